@@ -1,0 +1,358 @@
+Balasore-SURF interface
+=======================
+
+Balasore-SURF takes four monochrome camera streams on AXI4-Stream ports, finds SURF
+keypoints in each, and writes one 144-byte record per keypoint into a ring in memory
+owned by that stream. Software configures it over APB4 and is told of progress by one
+interrupt per stream. Everything runs on one clock, ``clk``, which the image signal
+processor also uses to deliver pixels.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 425 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes, honoured on read-write registers
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``s_axis_tvalid[k]``, ``s_axis_tready[k]``
+     - in, out
+     - 1 per stream
+     - Pixel handshake of stream k
+   * - ``s_axis_tdata``
+     - in
+     - 8 per stream
+     - Pixel of stream k in bits ``8k+7:8k``
+   * - ``s_axis_tuser[k]``
+     - in
+     - 1 per stream
+     - Start of frame, on the first pixel of a frame
+   * - ``s_axis_tlast[k]``
+     - in
+     - 1 per stream
+     - End of line, on the last pixel of each line
+   * - ``m_axi_aw*``
+     - out/in
+     - AXI4
+     - Write address: ``awid`` (``AXI_ID_W``), ``awaddr`` (``AXI_ADDR_W``), ``awlen``,
+       ``awsize`` (always 4), ``awburst`` (always INCR), ``awlock`` (0), ``awcache``
+       (``0011``), ``awprot`` (``000``), ``awqos`` (0)
+   * - ``m_axi_w*``
+     - out/in
+     - AXI4
+     - Write data, 128 bits, ``wstrb`` all ones
+   * - ``m_axi_b*``
+     - in/out
+     - AXI4
+     - Write response
+   * - ``irq[k]``
+     - out
+     - 1 per stream
+     - Level interrupt of stream k
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_STREAMS``
+     - 4
+     - Camera streams, 1 to 4
+   * - ``NUM_ENGINES``
+     - 3
+     - Orientation and descriptor engines, 1 to 4
+   * - ``MAX_WIDTH``, ``MAX_HEIGHT``
+     - 1280, 800
+     - Largest frame
+   * - ``ORIENT_EN``
+     - 1
+     - 0 builds upright-only engines without orientation units
+   * - ``OCTAVE2_EN``
+     - 1
+     - 0 leaves out the second octave and the stores of scales 4 and 5
+   * - ``DET_LANES``
+     - 2
+     - Detector output columns per clock, 1 or 2
+   * - ``QUEUE_DEPTH``
+     - 16
+     - Admission queue entries per stream and scale
+   * - ``AXI_ADDR_W``, ``AXI_ID_W``
+     - 40, 2
+     - AXI address and ID widths
+
+Register map
+------------
+
+The register file is 32 bits wide. Global registers sit at offset ``0x000`` and the
+registers of stream k at ``0x100 * (k + 1)``. An access to an address that maps no
+register completes with ``pslverr`` asserted and reads zero. A write to a read-only
+register is ignored and completes with ``pslverr`` asserted.
+
+Global registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x42535246``
+   * - ``0x004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+   * - ``0x008``
+     - ``PARAM0``
+     - RO
+     - [3:0] ``NUM_STREAMS``, [7:4] ``NUM_ENGINES``, [8] ``ORIENT_EN``, [9]
+       ``OCTAVE2_EN``, [11:10] ``DET_LANES``, [23:16] ``QUEUE_DEPTH``
+   * - ``0x00C``
+     - ``PARAM1``
+     - RO
+     - [15:0] ``MAX_WIDTH``, [31:16] ``MAX_HEIGHT``
+   * - ``0x010``
+     - ``CTRL``
+     - RW
+     - [0] ``HALT``
+   * - ``0x014``
+     - ``STATUS``
+     - RO
+     - [0] ``IDLE``
+   * - ``0x018``
+     - ``CYCLES``
+     - RO
+     - Free-running cycle count. Reading it takes a snapshot of ``ENG_BUSY``.
+   * - ``0x020 + 4e``
+     - ``ENG_BUSY[e]``
+     - RO
+     - Busy cycles of engine e at the last ``CYCLES`` read
+
+Stream registers, at offset ``0x100 * (k + 1)`` plus:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x00``
+     - ``CFG``
+     - RW shadow
+     - [0] ``ENABLE``, [1] ``UPRIGHT``
+   * - ``0x04``
+     - ``SIZE``
+     - RW shadow
+     - [11:0] ``WIDTH``, [27:16] ``HEIGHT``
+   * - ``0x08``
+     - ``LINE_PERIOD``
+     - RW shadow
+     - [15:0] smallest number of cycles between two line starts
+   * - ``0x0C``
+     - ``WEIGHT``
+     - RW shadow
+     - [7:0] dispatch weight, 1 to 255
+   * - ``0x10``
+     - ``PTS``
+     - RW shadow
+     - [15:0] ``MIN_PTS``, [31:16] ``MAX_PTS``
+   * - ``0x14``
+     - ``GRID``
+     - RW shadow
+     - [4:0] ``GRID_X``, [12:8] ``GRID_Y``, each 1 to 16
+   * - ``0x18``
+     - ``TH_INIT``
+     - RW shadow
+     - Threshold of the first frame after the settings take effect
+   * - ``0x1C``
+     - ``TH_MIN``
+     - RW shadow
+     - Lower bound of the threshold loop
+   * - ``0x20``
+     - ``TH_MAX``
+     - RW shadow
+     - Upper bound of the threshold loop
+   * - ``0x24``
+     - ``TH_GAIN``
+     - RW shadow
+     - [4:0] right shift of the threshold loop
+   * - ``0x28``, ``0x2C``
+     - ``RING_BASE_LO``, ``_HI``
+     - RW shadow
+     - Ring base address, 16-byte aligned, bits 31:0 and 39:32
+   * - ``0x30``
+     - ``RING_SIZE``
+     - RW shadow
+     - [15:0] ring size in records, at least 2
+   * - ``0x34``
+     - ``RING_THRESH``
+     - RW shadow
+     - [15:0] fill level that raises the ring threshold interrupt
+   * - ``0x38``, ``0x3C``
+     - ``WIN_BASE_LO``, ``_HI``
+     - RW shadow
+     - First byte address the stream may write
+   * - ``0x40``, ``0x44``
+     - ``WIN_LIMIT_LO``, ``_HI``
+     - RW shadow
+     - First byte address past the stream's window
+   * - ``0x48``
+     - ``ARM``
+     - RW
+     - Write [0] = 1 to arm the shadow set. Reads [0] armed and not yet taken.
+   * - ``0x4C``
+     - ``EPOCH``
+     - RO
+     - [1:0] epoch of the frame being ingested, [9:8] epoch of the output settings
+   * - ``0x50``
+     - ``RING_PROD``
+     - RO
+     - [15:0] producer index, [17:16] ring epoch
+   * - ``0x54``
+     - ``RING_CONS``
+     - RW
+     - [15:0] consumer index, [17:16] ring epoch the write is meant for
+   * - ``0x58``
+     - ``RING_STATUS``
+     - RO
+     - [16:0] fill level, [24] full, [25] output halted by a bus error
+   * - ``0x60``
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] ``FRAME_DONE``, [1] ``RING_THRESH``, [2] ``ERROR``
+   * - ``0x64``
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - ``0x68``
+     - ``ERR_STATUS``
+     - W1C
+     - [0] ingress line or frame error, [1] line period violated, [2] detector
+       overrun, [3] address window violated, [4] bus error response
+   * - ``0x6C``
+     - ``THRESHOLD``
+     - RO
+     - Threshold of the newest frame
+   * - ``0x7C``
+     - ``STAT_CLEAR``
+     - WO
+     - Write [0] = 1 to clear the statistics of the stream
+   * - ``0x80``
+     - ``STAT_CANDIDATES``
+     - RO
+     - Candidates from suppression. Reading it snapshots ``0x84`` to ``0xC0``.
+   * - ``0x84``
+     - ``STAT_ADMITTED``
+     - RO
+     - Points admitted to the queues
+   * - ``0x88``, ``0x8C``, ``0x90``
+     - ``STAT_REJ_CELL``, ``_FRAME``, ``_QUEUE``
+     - RO
+     - Candidates rejected by the cell cap, the frame cap and a full queue
+   * - ``0x94``
+     - ``STAT_EMITTED``
+     - RO
+     - Records written and acknowledged
+   * - ``0x98`` to ``0xAC``
+     - ``STAT_DROP_*``
+     - RO
+     - Admitted points dropped for ``DEADLINE``, ``RING_FULL``, ``ROW_LOST``,
+       ``STALE``, ``WINDOW`` and ``BUS_ERROR``, in that order
+   * - ``0xB0``
+     - ``STAT_RING_FULL``
+     - RO
+     - Times the ring became full
+   * - ``0xB4``, ``0xB8``, ``0xBC``
+     - ``STAT_INGRESS_ERR``, ``_TIMING_ERR``, ``_OVERRUN_ERR``
+     - RO
+     - Ingress errors, line period violations, detector overruns
+   * - ``0xC0``
+     - ``STAT_FRAMES``
+     - RO
+     - Frames done
+
+Record layout
+-------------
+
+Every record is 144 bytes, nine 128-bit beats, little endian. Beat 0 is the header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Format
+   * - 0 to 1
+     - x
+     - unsigned 12.4 pixels, pixel centres at integers
+   * - 2 to 3
+     - y
+     - unsigned 12.4 pixels
+   * - 4
+     - scale code
+     - [1:0] scale index: 0 to 3 for the detection scales 2.0, 2.8, 3.6 and 5.2
+       (stores with cell size 2, 3, 4 and 5)
+   * - 5
+     - flags
+     - [0] sign of the Laplacian, [1] upright
+   * - 6 to 7
+     - angle
+     - unsigned, units of 2 pi / 65536, counter-clockwise from the x axis
+   * - 8 to 11
+     - response
+     - Hessian response
+   * - 12 to 13
+     - frame number
+     - frames of the stream counted from reset, modulo 65536
+   * - 14 to 15
+     - sigma
+     - refined scale, unsigned 8.8
+   * - 16 to 143
+     - descriptor
+     - 64 x int16. Subregion (i, j), i the row and j the column of the 4x4 grid, holds
+       sum dx, sum dy, sum abs(dx), sum abs(dy) at index 16i + 4j + 0 to 3

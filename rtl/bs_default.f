@@ -1,0 +1,1 @@
+-f rtl/bs_files.f

@@ -1,0 +1,2 @@
+-GOCTAVE2_EN=0
+-f rtl/bs_files.f

@@ -1,0 +1,2 @@
+-GORIENT_EN=0
+-f rtl/bs_files.f
