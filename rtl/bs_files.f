@@ -16,14 +16,17 @@ rtl/if/bs_rec_if.sv
 rtl/if/bs_credit_if.sv
 rtl/ram/bs_ram_1rw.sv
 rtl/ram/bs_ram_1r1w.sv
-rtl/iig/bs_iig.sv
-rtl/det/bs_det.sv
-rtl/nms/bs_nms.sv
-rtl/msr/bs_msr.sv
-rtl/adm/bs_adm.sv
-rtl/sched/bs_sched.sv
-rtl/sri/bs_sri.sv
-rtl/engine/bs_engine.sv
-rtl/wr/bs_wr.sv
-rtl/regs/bs_regs.sv
+-f rtl/iig/files.f
+-f rtl/det/files.f
+-f rtl/nms/files.f
+-f rtl/msr/files.f
+-f rtl/adm/files.f
+-f rtl/sched/files.f
+-f rtl/sri/files.f
+-f rtl/ori/files.f
+-f rtl/desc/files.f
+-f rtl/norm/files.f
+-f rtl/engine/files.f
+-f rtl/wr/files.f
+-f rtl/regs/files.f
 rtl/top/bs_top.sv

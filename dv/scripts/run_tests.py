@@ -8,7 +8,7 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = ROOT / "build" / "tests"
+BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
@@ -23,6 +23,9 @@ def read_tests(path):
         if not line:
             continue
         fields = line.split()
+        if fields[0] == "include":
+            tests += read_tests(ROOT / fields[1])
+            continue
         tests.append({"name": fields[0], "flist": fields[1], "top": fields[2], "args": fields[3:]})
     return tests
 

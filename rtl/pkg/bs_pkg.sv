@@ -43,6 +43,13 @@ package bs_pkg;
   // Descriptor sample radius 11.5 * sqrt(2) cells, rounded up, in units of 2**-FRAC_W
   localparam int DESC_RADIUS_Q = 4164;
   localparam int STORE_RD_LAT = 3;
+  // Rows that may complete in a ring without a full row period, at one frame boundary
+  localparam int FAST_ROWS = 3;
+
+  // Engine timing bounds the dispatch deadline relies on, in cycles: dispatch to the
+  // orientation result, and descriptor start to the return of its last Haar read.
+  localparam int ENG_ORI_CYCLES_MAX = 320;
+  localparam int ENG_DESC_CYCLES_MAX = 620;
 
   // Frames and configuration epochs
   localparam int FTAG_W = 2;

@@ -1,0 +1,1 @@
+rtl/adm/bs_adm.sv

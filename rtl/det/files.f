@@ -1,0 +1,1 @@
+rtl/det/bs_det.sv

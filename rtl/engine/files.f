@@ -1,0 +1,1 @@
+rtl/engine/bs_engine.sv

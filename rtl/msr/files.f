@@ -1,0 +1,1 @@
+rtl/msr/bs_msr.sv

@@ -1,0 +1,1 @@
+rtl/nms/bs_nms.sv

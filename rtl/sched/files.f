@@ -1,0 +1,1 @@
+rtl/sched/bs_sched.sv

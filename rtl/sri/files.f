@@ -1,0 +1,1 @@
+rtl/sri/bs_sri.sv

@@ -1,0 +1,1 @@
+rtl/wr/bs_wr.sv
