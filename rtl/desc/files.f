@@ -1,0 +1,1 @@
+rtl/desc/bs_desc.sv

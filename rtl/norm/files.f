@@ -1,0 +1,1 @@
+rtl/norm/bs_norm.sv

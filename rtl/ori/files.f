@@ -1,0 +1,1 @@
+rtl/ori/bs_ori.sv
