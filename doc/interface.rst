@@ -85,6 +85,79 @@ Ports
      - 1 per stream
      - Level interrupt of stream k
 
+Pixel ingress
+-------------
+
+Each stream takes one pixel per beat. ``s_axis_tready`` is high whenever the block is
+out of reset, so the camera never waits. ``tuser`` marks the first pixel of a frame and
+``tlast`` the last pixel of every line. A stream that is not enabled, or whose frame has
+been ended by an error, accepts and discards its pixels until the next ``tuser``.
+
+Software must keep each enabled stream inside the ingress contract:
+
+- consecutive line starts of stream k are at least ``LINE_PERIOD`` cycles apart, and
+  ``LINE_PERIOD`` is at least the width,
+- the sum over enabled streams of ``WIDTH / LINE_PERIOD`` stays within the detector's
+  capacity, which the front-end specification gives.
+
+A line that starts early is still accepted and counted as a timing error. Lines and
+frames are checked against the active ``WIDTH`` and ``HEIGHT``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Line longer than ``WIDTH``
+     - Extra pixels are discarded, ingress error counted
+   * - Line shorter than ``WIDTH``
+     - The frame ends after the previous line, ingress error counted
+   * - ``tuser`` before ``HEIGHT`` lines
+     - The frame ends, ingress error counted, and the new frame starts
+   * - More than ``HEIGHT`` lines
+     - Extra lines are discarded until ``tuser``, ingress error counted
+
+A frame that ends early is processed as a frame of the lines received.
+
+Configuration and epochs
+------------------------
+
+Stream settings are written into a shadow set and take effect when software writes
+``ARM`` and the stream then starts a frame. The active set changes at that start of
+frame for ingress, detection and admission, whose later stages follow the frame in
+order. The output settings (ring, window, weight) change only once every point of
+the older settings has been written or dropped. An ``ARM`` written while the previous
+change is still draining is taken at a later start of frame. Each change starts a new
+epoch, which ``EPOCH`` reports.
+
+Record output
+-------------
+
+Each record is written with one AXI4 burst of nine beats, or two bursts when its 144
+bytes cross a 4 KB boundary. The AXI ID is the stream number. Slot i of a ring is at
+``RING_BASE + 144 * i``. The producer index advances, in ring order, when every
+response of the record has returned OKAY. A record whose bursts would leave the
+stream's window ``[WIN_BASE, WIN_LIMIT)`` is not written and is dropped as
+``WINDOW``. An error response stops the stream's output until the stream is armed
+again, and the stream's later records are dropped as ``BUS_ERROR``.
+
+The ring is full when the producer index minus the consumer index, modulo 65536,
+equals ``RING_SIZE``. A stream whose ring is full keeps its points queued until they
+can no longer meet their deadline, and then drops them as ``RING_FULL``. Other streams
+are not affected.
+
+Reset and HALT
+--------------
+
+``rst_n`` is synchronous and resets the whole block. While it is low, ``pready``,
+``s_axis_tready``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low and ``m_axi_bready``
+is low. A frame in progress is lost, and ingress waits for the next ``tuser``. AXI4 has
+no way to abandon a burst, so a reset while bursts are outstanding is legal only
+together with a reset of the interconnect. To reset the block alone, software sets
+``CTRL.HALT``: dispatch stops, the points in the engines finish, every accepted burst
+completes with all its beats and responses, and ``STATUS.IDLE`` reads 1. The block may
+then be reset alone. The first cycle after reset ends accepts APB accesses and pixels.
+
 Build parameters
 ----------------
 
