@@ -1,10 +1,11 @@
 // Two-port RAM wrapper, one read and one write port on one clock. A read of the address
 // being written in the same cycle returns the old data. Read data appears RD_LAT cycles
-// after the read enable and holds until the next read.
+// after the read enable and holds until the next read. With BS_ASAP7_MACROS defined,
+// arrays over 4,096 bits are built from the PDK's macros.
 module bs_ram_1r1w #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 32,
-    parameter int RD_LAT = 2,
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 32,
+    parameter  int RD_LAT = 2,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -16,18 +17,40 @@ module bs_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef BS_ASAP7_MACROS
+  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
   logic [WIDTH-1:0] macro_q;
 
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
-    end
-  end
+  if (USE_MACRO) begin : g_macro
+    bs_ram_1r1w_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk    (clk),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(macro_q)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
 
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      macro_q <= mem[rd_addr];
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        macro_q <= mem[rd_addr];
+      end
     end
   end
 

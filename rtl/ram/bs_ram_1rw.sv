@@ -1,10 +1,11 @@
 // Single-port RAM wrapper. A read returns data RD_LAT cycles after the enable; a write
 // cycle performs no read and leaves the read data unchanged. With RD_LAT = 2 the macro
-// output is registered inside the wrapper.
+// output is registered inside the wrapper. With BS_ASAP7_MACROS defined, arrays over
+// 4,096 bits are built from the PDK's macros.
 module bs_ram_1rw #(
-    parameter int DEPTH = 64,
-    parameter int WIDTH = 32,
-    parameter int RD_LAT = 2,
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 32,
+    parameter  int RD_LAT = 2,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -15,24 +16,41 @@ module bs_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+`ifdef BS_ASAP7_MACROS
+  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
   logic [WIDTH-1:0] macro_q;
 
-  always_ff @(posedge clk) begin
-    if (en && we) begin
-      mem[addr] <= wdata;
-    end else if (en) begin
-      macro_q <= mem[addr];
+  if (USE_MACRO) begin : g_macro
+    bs_ram_1rw_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(macro_q)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end else if (en) begin
+        macro_q <= mem[addr];
+      end
     end
   end
 
   if (RD_LAT == 2) begin : g_out_reg
-    logic rd_q;
     always_ff @(posedge clk) begin
-      rd_q <= en && !we;
-      if (rd_q) begin
-        rdata <= macro_q;
-      end
+      rdata <= macro_q;
     end
   end else begin : g_no_out_reg
     assign rdata = macro_q;
