@@ -29,3 +29,36 @@ ci: lint elab test
 
 clean:
 	rm -rf build
+
+# Formal proofs, one SymbiYosys file per line of dv/formal/proofs.txt
+.PHONY: formal
+formal:
+	@test -s dv/formal/proofs.txt || { echo "no proofs listed in dv/formal/proofs.txt"; exit 1; }
+	@mkdir -p build/formal
+	@fail=0; for p in $$(grep -v '^#' dv/formal/proofs.txt); do \
+	  echo "sby $$p"; \
+	  sby -f -d build/formal/$$(basename $$p .sby) $$p > build/formal/$$(basename $$p .sby).log 2>&1 \
+	    && tail -1 build/formal/$$(basename $$p .sby).log || { echo "FAILED $$p"; tail -5 build/formal/$$(basename $$p .sby).log; fail=1; }; \
+	done; exit $$fail
+
+# Layout and synthesis with the OpenROAD flow on ASAP7 (outside the per-landing CI)
+FLOW_HOME     ?= /opt/orfs/flow
+LAYOUT_PARAMS := NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1
+PNR_TOP       ?= bs_top
+PNR_PARAMS    ?= $(LAYOUT_PARAMS)
+PNR_NAME      ?= bs_layout
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk BS_ROOT=$(CURDIR) \
+       WORK_HOME=$(CURDIR)/build/pnr/$(PNR_NAME) NUM_CORES=$(JOBS)
+
+.PHONY: pnr synth
+pnr:
+	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)"
+	python3 syn/pnr_check.py build/pnr/$(PNR_NAME) $(PNR_NAME)
+
+synth:
+	$(MAKE) PNR_NAME=bs_full PNR_PARAMS= ORFS_TARGET=synth pnr-synth
+
+.PHONY: pnr-synth
+pnr-synth:
+	$(ORFS) BS_TOP=bs_top BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" synth
+	syn/synth_report.sh build/pnr/$(PNR_NAME) $(PNR_NAME)

@@ -1,0 +1,33 @@
+# OpenROAD flow configuration for Balasore-SURF on ASAP7. BS_ROOT is the repository,
+# BS_TOP the module to lay out and BS_PARAMS its parameter overrides.
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(BS_TOP)
+export DESIGN_NICKNAME = $(BS_NICKNAME)
+
+export VERILOG_FILES      = $(shell cd $(BS_ROOT) && syn/files.sh rtl/bs_files.f) \
+                            $(BS_ROOT)/rtl/ram/asap7/bs_ram_1rw_macro.sv \
+                            $(BS_ROOT)/rtl/ram/asap7/bs_ram_1r1w_macro.sv
+export VERILOG_DEFINES    = -D BS_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(BS_PARAMS)
+export SDC_FILE           = $(BS_ROOT)/syn/bs.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+FAKERAMS = fakeram7_256x32 fakeram_256x64 fakeram_256x128 fakeram7_2048x39 fakeram7_64x28 \
+           fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+export ADDER_MAP_FILE  :=
+export TNS_END_PERCENT  = 100

@@ -1,0 +1,75 @@
+# Balasore-SURF
+
+Balasore-SURF is a SURF keypoint and descriptor engine for four tracking cameras. Each
+camera streams 8-bit pixels on its own AXI4-Stream port and is never throttled. The
+block builds integral images, detects Hessian maxima at six scales in two octaves,
+admits points per stream under grid and frame caps, and dispatches them by weight to a
+pool of orientation and descriptor engines. Every keypoint leaves as a 144-byte record
+written by a 128-bit AXI4 manager into a ring owned by its stream. Software drives it
+over APB4 and gets one interrupt per stream.
+
+```
+ s_axis[0..3]                                                     APB4      irq[0..3]
+      |                                                             |           ^
+      v                                                             v           |
+ +---------+  integral rows  +--------+   +--------+   +--------+  +-------------+
+ | bs_iig  |---------------->| bs_det |-->| bs_nms |-->| bs_adm |  |   bs_regs   |
+ | x4      |                 | shared |   | shared |   | x4     |  | config,     |
+ +---------+                 +--------+   +--------+   +--------+  | stats, irq  |
+      | integral stream                                     | queue heads   +-------------+
+      v                                                     v
+ +---------+  watermarks    +----------------------------------------+
+ | bs_msr  |--------------->| bs_sched: claims, deadlines, weighted  |
+ | x4      |                | fair dispatch                          |
+ +---------+                +----------------------------------------+
+      ^ store reads                     | points
+      |                                 v
+ +---------+  samples  +--------+   +---------+   +---------+   +-------+
+ | bs_sri  |---------->| bs_ori |-->| bs_desc |-->| bs_norm |-->| bs_wr |--> m_axi (AW, W, B)
+ | crossbar|---------->| x3     |   | x3      |   | x3      |   |       |
+ +---------+           +--------+   +---------+   +---------+   +-------+
+```
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, one folder per unit, file lists `rtl/bs_<build>.f` |
+| `dv/` | Testbenches, reference models, test lists and the test runner |
+| `doc/` | Interface, specification, design review, test plan and known issues |
+| `syn/` | Yosys checks, OpenROAD flow configuration and constraints |
+| `sw/` | Register header for firmware |
+
+## Builds
+
+| Build | File list | Parameters |
+|---|---|---|
+| default | `rtl/bs_default.f` | 4 streams, 3 engines, 1280 x 800, two detector lanes |
+| upright only | `rtl/bs_upright.f` | `ORIENT_EN=0` |
+| one octave | `rtl/bs_octave1.f` | `OCTAVE2_EN=0` |
+| layout | `rtl/bs_layout.f` | 2 streams, 1 engine, 320-pixel rows, one detector lane |
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3
+with NumPy and SciPy. The test command is
+
+```
+bash .ci/run
+```
+
+which installs the Python packages, then runs `make lint`, `make elab` and `make test`
+and ends with a line `N passed, N failed`. The targets can be run alone:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every build |
+| `make elab` | Yosys reads every build and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | Unit and top-level tests listed in `dv/tests.txt` |
+| `make formal` | SymbiYosys proofs listed in `dv/formal/proofs.txt` |
+| `make pnr` | OpenROAD flow on the layout build |
+| `make synth` | Synthesis of the full-size build |
+
+## Status
+
+See `doc/known_issues.rst` for failing tests, missed targets and features not yet built.
