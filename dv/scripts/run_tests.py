@@ -5,6 +5,7 @@ import os
 import re
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -58,58 +59,62 @@ def build(flist, top, jobs):
     return (mdir / "sim") if result.returncode == 0 else None, log
 
 
+def run_one(test, binary, build_log, timeout):
+    log = BUILD / (test["name"] + ".log")
+    if binary is None:
+        return False, f"build failed, see {build_log}"
+    try:
+        result = subprocess.run([str(binary)] + test["args"], cwd=ROOT, capture_output=True,
+                                text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+        ok = result.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+        reason = "" if ok else f"exit {result.returncode}, see {log}"
+    except subprocess.TimeoutExpired as err:
+        output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        ok, reason = False, f"wall-clock time-out after {timeout} s"
+    log.write_text(output)
+    return ok, reason
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/tests.txt")
     parser.add_argument("--filter", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     tests = [t for t in read_tests(ROOT / args.list) if re.search(args.filter, t["name"])]
     known = read_known_failures(ROOT / "doc" / "known_issues.rst")
-    binaries = {}
-    passed, failed, known_failed, unexpected_pass = [], [], [], []
+    BUILD.mkdir(parents=True, exist_ok=True)
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 1 failed")
+        return 1
 
-    for test in tests:
-        key = (test["flist"], test["top"])
-        if key not in binaries:
-            binaries[key] = build(test["flist"], test["top"], args.jobs)
-        binary, build_log = binaries[key]
-        log = BUILD / (test["name"] + ".log")
-        if binary is None:
-            ok, reason = False, f"build failed, see {build_log.relative_to(ROOT)}"
+    keys = sorted({(t["flist"], t["top"]) for t in tests})
+    workers = max(1, args.jobs // 2)
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        built = dict(zip(keys, pool.map(lambda key: build(key[0], key[1], 2), keys)))
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda t: run_one(t, *built[(t["flist"], t["top"])], args.timeout), tests))
+
+    passed, failed, known_failed = [], [], []
+    for test, (ok, reason) in zip(tests, results):
+        name = test["name"]
+        if ok:
+            passed.append(name)
+            note = " (listed as a known failure)" if name in known else ""
+            print(f"PASS   {name}{note}")
+        elif name in known:
+            known_failed.append(name)
+            print(f"KNOWN  {name}: {reason}")
         else:
-            try:
-                result = subprocess.run([str(binary)] + test["args"], cwd=ROOT, capture_output=True,
-                                        text=True, timeout=args.timeout)
-                output = result.stdout + result.stderr
-                ok = result.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
-                reason = "" if ok else f"exit {result.returncode}, see {log.relative_to(ROOT)}"
-            except subprocess.TimeoutExpired as err:
-                output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-                ok, reason = False, f"wall-clock time-out after {args.timeout} s"
-            log.write_text(output)
-        if ok and test["name"] in known:
-            unexpected_pass.append(test["name"])
-            print(f"PASS   {test['name']} (listed as a known failure)")
-            passed.append(test["name"])
-        elif ok:
-            passed.append(test["name"])
-            print(f"PASS   {test['name']}")
-        elif test["name"] in known:
-            known_failed.append(test["name"])
-            print(f"KNOWN  {test['name']}: {reason}")
-        else:
-            failed.append(test["name"])
-            print(f"FAIL   {test['name']}: {reason}")
-        sys.stdout.flush()
+            failed.append(name)
+            print(f"FAIL   {name}: {reason}")
 
     if known_failed:
         print(f"{len(known_failed)} known failures, listed in doc/known_issues.rst: {' '.join(known_failed)}")
-    if not tests:
-        print("no tests selected")
-        return 1
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
