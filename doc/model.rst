@@ -1,0 +1,239 @@
+Reference models
+================
+
+We check the engine against two models. The transaction-level model (``dv/tlm``) is a
+bit-exact copy of the algorithm as the unit sections of ``doc/spec`` state it, written in
+SystemVerilog classes so that the top-level scoreboard can predict every record. The float
+model (``dv/model/surf_float.py``) runs the same algorithm in double precision with the
+same geometry, and ``dv/model/compare.py`` measures the requirements' accuracy and recall
+targets against it. Test frames come from ``dv/model/gen_frames.py``. Both models were
+written from the specification, ``bs_pkg`` and the top-level ports only.
+
+Test frames
+-----------
+
+``gen_frames.py`` draws a scene of Gaussian blobs, sine gratings or a fine texture of
+small blobs (``--kind blobs``, ``grating``, ``texture``, ``mixed`` or ``flat``) from a seed
+and renders it at every pixel centre. A warped copy (``--rotate`` degrees
+counter-clockwise on screen, ``--scale``) renders the same scene through the inverse of
+its homography, so no resampling blur enters the pair. ``--pair`` also writes the unwarped
+frame as ``<out>_ref``, and ``--noise`` adds Gaussian noise with its own seed per frame.
+The same arguments always give the same bytes.
+
+Each frame is two files. ``<out>.hex`` holds one byte per line in row-major order, ready
+for ``$readmemh`` or ``$fscanf``. ``<out>.txt`` holds one ``key value`` line each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Value
+   * - ``width``, ``height``
+     - Frame size in pixels
+   * - ``kind``, ``seed``
+     - Generator arguments
+   * - ``homography``
+     - Nine numbers, row-major, mapping pixel coordinates of the reference frame into
+       this frame
+   * - ``reference``
+     - File name of the reference frame, or ``none``
+
+Tests generate their frames at run time into their build folder, so nothing generated is
+committed.
+
+Record dump and manifest
+------------------------
+
+Both the top-level testbench and the model's self-tests write the records they see in one
+format, one record per line: the stream number, a space, and the 144 record bytes as 288
+hex digits, byte 0 first. A manifest names the frames, one line each: stream, frame
+number (as in the record header) and the frame's path without suffix. ``compare.py`` reads
+these two files and nothing else.
+
+Float model
+-----------
+
+The float model follows the specification step by step and leaves out only the number
+formats. The integral image, the box filters at L = 9 to 51, the 0.912 weight, the
+3x3x3 maxima and the scaled store with its border rule are those of the front end and
+store sections. Refinement solves the 3x3 system exactly. Orientation reads the scaled
+integral with bilinear interpolation at the 109 samples, weights by exp(-r2 / 12.5),
+bins by atan2 into 36 bins and takes the largest sector of six. The descriptor samples
+the 24 x 24 rotated grid of side-2 Haar responses with bilinear interpolation, uses the
+exact Gaussian weights of the descriptor section and normalizes to unit length, which
+maps to 32767.
+
+Accuracy and recall
+-------------------
+
+``compare.py --records R --manifest M --threshold T`` prints its figures and exits with 0
+only when every target below is met. T is the detection threshold in float units, that is
+the register value divided by 65536.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is measured
+     - Target
+   * - Position
+     - Each record is matched to the nearest float maximum of the same frame and scale
+       within 1 pixel. The distance counts.
+     - 99% within 0.1 pixel
+   * - Descriptor
+     - The float descriptor is computed at the record's own x, y and scale, with the float
+       model's own orientation at that position, and rounded to int16. Every component of
+       every matched record counts.
+     - 99% within 2 LSB
+   * - Recall
+     - See below, on every frame whose sidecar names a reference frame in the manifest
+     - Within 0.03 of the float model at each precision level the float model reaches
+
+We judge the descriptor at the record's position because the position target already
+allows 0.1 pixel, and a shift of 0.02 pixel alone moves components by tens of LSB.
+``compare.py`` also prints, as a diagnostic, the share of angles within one degree of the
+float model and the descriptor figure at the record's own angle, which separates
+orientation errors from descriptor arithmetic.
+
+Recall follows the evaluation of "SRI-SURF: A Better SURF Powered by Scaled-RAM
+Interpolator on FPGA", section V.B: recall is correct matches over correspondences, and
+precision is correct matches over all matches. A point of the reference frame has a
+correspondence when the homography takes it within 2.5 pixels of a point of the warped
+frame. Every reference point is matched to its nearest neighbour in descriptor distance,
+and a match is correct when that neighbour lies within 2.5 pixels of the mapped position.
+Sweeping the accepted distance gives the recall against precision curve. We pool all pairs
+of a run, read the best recall at precision 0.5, 0.6, 0.7, 0.8 and 0.9 on both curves, and
+compare them level by level, counting a difference in either direction. The float model's points for recall are its own maxima
+above T, so the caps must be off in such runs.
+
+Transaction-level model
+-----------------------
+
+One ``bs_tlm`` object models one stream. The API is fixed for the top-level testbench:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Use
+   * - ``new(int stream)``
+     - Model after reset: frame number 0, threshold 0, no configuration armed
+   * - ``set_cfg(bs_tlm_cfg cfg)``
+     - Arms a copy of ``cfg``. It is taken at the next ``run_frame``, which then starts a
+       new epoch and loads ``th_init``. Because the block holds an arm back while the
+       previous switch drains, the testbench calls it for the frame at which the block
+       takes the arm.
+   * - ``run_frame(pix, width, height, pts)``
+     - Runs one whole frame and appends every candidate, in the order ``bs_nms`` emits
+       them, to ``pts``. Then updates the threshold for the next frame.
+   * - ``threshold()``
+     - Threshold of the next frame
+   * - ``det_lanes``, ``orient_en``, ``octave2_en``
+     - Build parameters, set by the testbench after ``new``
+
+Each ``bs_tlm_point`` carries the stream, frame number, scale, x, y and sigma as in the
+record header, the response, Laplacian sign, angle, descriptor and the 144 record bytes,
+and ``capped`` when the cell or frame cap rejects it (``cap_reason`` 1 or 2). A capped
+point gets no descriptor and an all-zero record.
+
+The model predicts the caps on the assumption that no candidate is rejected for a full
+queue, and the threshold update on the assumption that every candidate it admits is
+admitted. Queue-full rejections, detector overruns, deadline and ring-full drops depend on timing
+and are not predicted, so the scoreboard matches records by stream, frame, scale, x and y. Frames cut
+short, reset in mid-frame and disabled frames are outside the model: the testbench stops
+tracking a stream after such a frame.
+
+Self-tests
+----------
+
+The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``tlm_examples``
+     - Worked examples of the specification: scaled coordinates, the package's
+       ``bs_to_scaled`` against the model over all scales, the first descriptor sample,
+       Haar rounding, CORDIC at pi/4 and for a zero vector, normalization, grid cells, the
+       Haar margin column and the threshold loop with its clamps
+   * - ``tlm_ori_example``
+     - The orientation section's example of a winner of (1000, 1000)
+   * - ``tlm_caps``
+     - Six texture frames with a 4 x 3 grid and ``max_pts`` = 30, replayed in candidate
+       order: cell numbers, cell and frame cap decisions, the threshold of every
+       candidate, frame numbers and the threshold loop up to its upper clamp
+   * - ``tlm_float_blobs``, ``tlm_float_texture``, ``tlm_float_upright``,
+       ``tlm_float_wide``
+     - ``compare.py`` on a generated pair, rotated or scaled, with the model's records
+
+Results of the last run (``BS_BUILD=build/verm python3 dv/scripts/run_tests.py --list
+dv/tlm/tests.txt --jobs 2``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Position within 0.1 px
+     - Components within 2 LSB
+     - At the record's angle
+     - Recall gap, largest
+   * - ``tlm_float_blobs`` (160x120, 30 degrees)
+     - 1.000
+     - 0.538
+     - 0.683
+     - 0.000
+   * - ``tlm_float_texture`` (128x96, scale 1.2)
+     - 1.000
+     - 0.401
+     - 0.550
+     - 0.040
+   * - ``tlm_float_upright`` (96x64)
+     - 1.000
+     - 0.701
+     - 0.701
+     - 0.000
+   * - ``tlm_float_wide`` (320x240, 45 degrees, scale 1.1, noise)
+     - 0.999
+     - 0.456
+     - 0.624
+     - 0.010
+
+The position target is met everywhere and the recall target everywhere but in
+``tlm_float_texture``, whose 25 correspondences are too few for a 0.03 margin. The
+descriptor target is not met: the arithmetic that the specification fixes loses more than
+2 LSB even at the record's own angle. The descriptor lane of ``bs_sri`` rounds every
+interpolated Haar response to an integer, which at the small responses of a 2-cell box is
+a large relative error. ``tlm_ori_example`` fails because the stated iteration gives angle
+8189, cosine 11589 and sine 11582 for (1000, 1000): the shifted terms of so small a vector
+lose their low bits.
+
+Assumptions
+-----------
+
+Where the specification left a question open, the model assumes the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Question
+     - Assumption
+   * - Orientation, Gaussian weights
+     - The table gives 4804, 4435 and 3488 for r2 = 25, 26 and 29, the formula
+       4435, 4094 and 3220
+     - The table, which the section calls the values used
+   * - Orientation, output
+     - The example (1000, 1000) does not give 8192 within one LSB
+     - The iteration as written
+   * - Front end, ``OCTAVE2_EN`` = 0
+     - Whether octave 2 maxima are still emitted
+     - None are emitted
+   * - Registers and admission, first frame
+     - The model has no ``enable``
+     - Every stream is armed before its first frame, because an unarmed stream is
+       disabled and sends nothing
+   * - Admission, grid
+     - Which width and height the cells use
+     - Those of the configuration, while the frame's pixels give everything else

@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Synthetic test frames: blobs, gratings and textures, optionally warped by a known homography.
+
+Each frame is written as <out>.hex (one byte per line, row-major, for $readmemh) and
+<out>.txt, a sidecar of "key value..." lines: width, height, kind, seed, homography
+(nine numbers, row-major, mapping reference-frame pixel coordinates into this frame)
+and reference (the name of the unwarped frame, or "none").
+"""
+import argparse
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+KINDS = ("blobs", "grating", "texture", "mixed", "flat")
+
+
+def make_scene(kind, width, height, seed):
+    """Return a list of primitives in reference-frame pixel coordinates."""
+    rng = np.random.default_rng(seed)
+    scene = {"background": float(rng.uniform(60, 110)), "blobs": [], "gratings": []}
+    area = width * height
+    if kind in ("blobs", "mixed"):
+        for _ in range(max(4, area // 900)):
+            scene["blobs"].append((rng.uniform(-8, width + 8), rng.uniform(-8, height + 8),
+                                   rng.uniform(1.5, 9.0), rng.uniform(-90, 90)))
+    if kind in ("texture", "mixed"):
+        for _ in range(max(16, area // 60)):
+            scene["blobs"].append((rng.uniform(-6, width + 6), rng.uniform(-6, height + 6),
+                                   rng.uniform(0.8, 3.5), rng.uniform(-45, 45)))
+    if kind in ("grating", "mixed"):
+        for _ in range(2):
+            theta = rng.uniform(0, math.pi)
+            period = rng.uniform(6, 30)
+            scene["gratings"].append((math.cos(theta) * 2 * math.pi / period,
+                                      math.sin(theta) * 2 * math.pi / period,
+                                      rng.uniform(0, 2 * math.pi),
+                                      rng.uniform(15, 35) if kind == "grating" else rng.uniform(4, 10)))
+    return scene
+
+
+def render(scene, xs, ys):
+    """Evaluate the scene at reference coordinates xs, ys (arrays of one shape)."""
+    img = np.full(xs.shape, scene["background"])
+    for bx, by, sigma, amp in scene["blobs"]:
+        near = (np.abs(xs - bx) < 5 * sigma) & (np.abs(ys - by) < 5 * sigma)
+        if near.any():
+            d2 = (xs[near] - bx) ** 2 + (ys[near] - by) ** 2
+            img[near] += amp * np.exp(-d2 / (2 * sigma * sigma))
+    for kx, ky, phase, amp in scene["gratings"]:
+        img += amp * np.sin(kx * xs + ky * ys + phase)
+    return img
+
+
+def warp_homography(width, height, angle_deg, scale, shift=(0.0, 0.0)):
+    """Rotation by angle (counter-clockwise in the image, y down) and scale about the centre."""
+    cx, cy = (width - 1) / 2, (height - 1) / 2
+    a = math.radians(angle_deg)
+    c, s = math.cos(a) * scale, math.sin(a) * scale
+    # y points down, so a counter-clockwise turn on screen is (x, y) -> (c x + s y, -s x + c y)
+    rot = np.array([[c, s, 0.0], [-s, c, 0.0], [0.0, 0.0, 1.0]])
+    to_origin = np.array([[1.0, 0, -cx], [0, 1.0, -cy], [0, 0, 1.0]])
+    back = np.array([[1.0, 0, cx + shift[0]], [0, 1.0, cy + shift[1]], [0, 0, 1.0]])
+    return back @ rot @ to_origin
+
+
+def frame(kind, width, height, seed, homography=None, noise=0.0):
+    """Render a frame as uint8; homography maps reference coordinates into this frame."""
+    ys, xs = np.mgrid[0:height, 0:width].astype(float)
+    if homography is not None:
+        inv = np.linalg.inv(homography)
+        den = inv[2, 0] * xs + inv[2, 1] * ys + inv[2, 2]
+        xr = (inv[0, 0] * xs + inv[0, 1] * ys + inv[0, 2]) / den
+        yr = (inv[1, 0] * xs + inv[1, 1] * ys + inv[1, 2]) / den
+        xs, ys = xr, yr
+    if kind == "flat":
+        img = np.full(xs.shape, 100.0)
+    else:
+        img = render(make_scene(kind, width, height, seed), xs, ys)
+    if noise > 0:
+        # Warped copies get their own noise, as a second exposure would
+        noise_seed = seed * 2 + (homography is not None)
+        img += np.random.default_rng(noise_seed).normal(0, noise, img.shape)
+    return np.clip(np.rint(img), 0, 255).astype(np.uint8)
+
+
+def write_frame(path, img, kind, seed, homography=None, reference="none"):
+    path = Path(path)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.with_suffix(".hex").write_text("".join(f"{v:02x}\n" for v in img.ravel()))
+    h = np.eye(3) if homography is None else homography
+    lines = [f"width {img.shape[1]}", f"height {img.shape[0]}", f"kind {kind}", f"seed {seed}",
+             "homography " + " ".join(f"{v:.12g}" for v in h.ravel()), f"reference {reference}"]
+    path.with_suffix(".txt").write_text("\n".join(lines) + "\n")
+
+
+def read_frame(path):
+    """Read a frame written by write_frame; returns (image, sidecar dict)."""
+    path = Path(path)
+    info = {}
+    for line in path.with_suffix(".txt").read_text().splitlines():
+        key, _, value = line.partition(" ")
+        info[key] = value
+    width, height = int(info["width"]), int(info["height"])
+    info["width"], info["height"] = width, height
+    info["homography"] = np.array([float(v) for v in info["homography"].split()]).reshape(3, 3)
+    values = [int(v, 16) for v in path.with_suffix(".hex").read_text().split()]
+    return np.array(values, dtype=np.uint8).reshape(height, width), info
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--kind", choices=KINDS, default="mixed")
+    parser.add_argument("--width", type=int, default=128)
+    parser.add_argument("--height", type=int, default=96)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--noise", type=float, default=0.0, help="Gaussian noise sigma, grey levels")
+    parser.add_argument("--rotate", type=float, default=0.0, help="degrees, counter-clockwise")
+    parser.add_argument("--scale", type=float, default=1.0)
+    parser.add_argument("--pair", action="store_true",
+                        help="also write <out>_ref, the unwarped frame the homography refers to")
+    parser.add_argument("--out", required=True, help="output path without suffix")
+    args = parser.parse_args()
+
+    homography = None
+    if args.rotate != 0.0 or args.scale != 1.0:
+        homography = warp_homography(args.width, args.height, args.rotate, args.scale)
+    reference = "none"
+    if args.pair:
+        reference = Path(args.out).name + "_ref"
+        write_frame(Path(args.out).parent / reference,
+                    frame(args.kind, args.width, args.height, args.seed, noise=args.noise),
+                    args.kind, args.seed)
+    img = frame(args.kind, args.width, args.height, args.seed, homography, args.noise)
+    write_frame(args.out, img, args.kind, args.seed, homography, reference)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
