@@ -1,1 +1,6 @@
+rtl/msr/bs_msr_pkg.sv
+rtl/msr/bs_msr_rd.sv
+rtl/msr/bs_msr_ring.sv
+rtl/msr/bs_msr_haar.sv
+rtl/msr/bs_msr_scale.sv
 rtl/msr/bs_msr.sv

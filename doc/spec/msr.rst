@@ -1,0 +1,306 @@
+Multi-scaled store (bs_msr)
+===========================
+
+Every stream has one ``bs_msr``. It samples the stream's integral image on the coarse
+grids of the four detection scales, keeps the recent rows of each grid in a scaled
+integral ring (SII ring) and derives a second ring of side-2 Haar responses from it.
+The engines read both rings through ``bs_sri`` while the frame is still arriving, so
+every stored row carries a tag and every read checks the tag before it touches a RAM.
+The store also publishes, per scale, how far each ring has advanced, which is what
+``bs_adm`` and ``bs_sched`` use to time their points.
+
+Scale ``s`` (0 to 3) has cell size ``s0 = s + 2``. With ``OCTAVE2_EN`` = 0 only scales
+0 and 1 are built; the watermarks of scales 2 and 3 are held at zero and their read
+ports never answer.
+
+Frame geometry
+--------------
+
+A frame starts with the start-of-frame token on ``int_i`` and takes its width W and
+height H from ``cfg[tok.epoch[0]]`` in that cycle. Its frame tag is ``tok.frame``. The
+store relies on the ingress limits of the front end (W even and at least 64, H at least
+32). It does not use the ``rows`` and ``truncated`` fields of the end-of-frame token and
+counts rows itself.
+
+At scale ``s0`` the grid has ``C = ceil(W / s0)`` columns. Grid column ``u`` is sampled
+at pixel column ``x(u) = s0*u + s0 - 1`` for ``u < C - 1``, and the last column at
+``x(C-1) = W - 1``. Rows work the same way, ``y(v) = s0*v + s0 - 1`` and
+``y(R-1) = H - 1`` with ``R = ceil(H / s0)``. The last column and row therefore cover a
+partial block when W or H is not a multiple of ``s0``. A grid value is the full
+integral ``I`` of the front end at the sampled pixel:
+
+``S(u, v) = I(x(u), y(v))``, 28 bits (``SII_W``), modulo 2\ :sup:`28` like ``I``.
+
+For example W = 100 at ``s0`` = 3 gives C = 34, columns 2, 5, ... 98 and column 33 at
+pixel 99. The store finds ``C`` by multiplying ``W + s0 - 1`` with a constant
+reciprocal, never by dividing.
+
+A grid row is *complete* when the beat at column W-1 of its sampled line has been
+stored. A frame is *whole* when its row R-1 is complete. Otherwise it was cut short
+(short line or early start of frame), and only its first ``R'`` complete rows count,
+where ``R'`` is the number of sampled lines that completed. Lines after the last
+complete sampled line are ignored. We write ``Rf`` for the number of rows a frame ends
+with: R for a whole frame, ``R'`` for a cut one.
+
+Border rule
+-----------
+
+Pixels outside the frame are zero. The SII left of or above the frame is therefore
+zero, and right of or below it equals the value at the last column or row. In grid
+terms, for any integers ``u``, ``v``:
+
+``S(u, v) = 0`` when ``u < 0`` or ``v < 0``, otherwise ``S(min(u, C-1), min(v, Rf-1))``.
+
+When ``Rf`` = 0 every value of the frame is zero. The clamp column ``C`` and clamp row
+``Rf`` are never written. A read past the last column or row is answered from column
+``C-1`` or row ``Rf-1``.
+
+Haar responses
+--------------
+
+The Haar ring holds, at grid point ``(u, v)``, the side-2 responses on the scaled grid,
+centred on the grid point. The box spans grid columns ``u-1`` to ``u+1`` and rows
+``v-1`` to ``v+1`` of the SII (2 ``s0`` pixels each way):
+
+``HX(u, v) = [S(u+1,v+1) - 2 S(u,v+1) + S(u-1,v+1)] - [S(u+1,v-1) - 2 S(u,v-1) + S(u-1,v-1)]``
+
+``HY(u, v) = [S(u+1,v+1) - S(u-1,v+1)] - 2 [S(u+1,v) - S(u-1,v)] + [S(u+1,v-1) - S(u-1,v-1)]``
+
+``HX`` is the right half minus the left half and ``HY`` the lower half minus the upper
+half. ``S`` follows the border rule above. A half box covers at most ``2 s0 * s0``
+pixels, at most 12,750 at ``s0`` = 5, so the low 16 bits of the modular sums are the
+exact signed responses. A read returns ``HX`` in bits [15:0] and ``HY`` in bits [31:16].
+
+Responses are stored for columns -1 to C-1 and rows -1 to ``Rf``-1 (whole frame) or
+``Rf``-2 (cut frame). Everything outside that range reads zero. Note that the border
+rule itself makes ``HX`` and ``HY`` zero in column C and row R of a whole frame, so
+only the top and left margins hold nonzero responses. Row ``R-1`` of a whole frame is
+the flushed row: it uses the clamp row as its lower neighbour. A cut frame has no
+flushed row, and its row ``Rf-1`` reads zero even though the border rule would give a
+nonzero value.
+
+For example, at ``s0`` = 2 and W = 64, column -1 of the Haar ring holds
+``HX(-1, v) = S(0, v+1) - S(0, v-1)``, the sum of pixels 0 and 1 over the four lines
+``2v`` to ``2v+3``.
+
+Row sequence numbers
+--------------------
+
+Rows are numbered continuously per scale across frames, modulo 2\ :sup:`16`. Frame row
+``v`` of frame tag ``f`` has sequence number ``fbase[f] + v``. The first frame after
+reset has ``fbase`` = 2, and each frame's ``fbase`` is the previous one plus ``Rf + 2``.
+Both rings use the same numbers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence number
+     - SII ring
+     - Haar ring
+   * - ``fbase - 1``
+     - gap row, never written
+     - upper margin row -1
+   * - ``fbase`` to ``fbase + Rf - 1``
+     - grid rows 0 to Rf-1
+     - Haar rows 0 to Rf-1 (Rf-1 not written in a cut frame)
+   * - ``fbase + Rf``
+     - clamp row, never written
+     - lower margin row, never written
+
+The gap row of the next frame is ``fbase + Rf + 1``. A row that is never written
+still passes through the ring, so it takes a slot and retires the row held there.
+
+Rings
+-----
+
+Every ring has ``RING_ROWS`` slots (``SII_ROWS`` = 42, ``HAAR_ROWS`` = 50).
+Consecutive sequence numbers take consecutive slots, so row ``q`` shares its slot with
+rows ``q - RING_ROWS`` and ``q + RING_ROWS``. The store tracks slots by counting, never
+by a modulo, and the slot numbers themselves are not visible outside. A row passes
+through three events:
+
+* *start*: the slot is retired. Its tag is cleared, so that no read can reach the old
+  row any more.
+* *writes*: the row's values go into the slot, one column per write.
+* *complete*: the slot's tag is set to the frame tag and frame row, and the row becomes
+  readable.
+
+A row is *live* from its completion to its slot's next start. The ring contains four
+banks, one ``bs_ram_1r1w`` per combination of slot parity and column parity, so the four
+values of a 2x2 read always come from four different banks. Each bank holds
+``RING_ROWS / 2`` slots of ``ceil(COLS / 2)`` words, where COLS is ``ceil(MAX_WIDTH /
+s0)`` for the SII ring and one more for the Haar ring (column -1). At ``MAX_WIDTH`` =
+1280 and ``s0`` = 2 that is 21 x 320 words of 28 bits and 25 x 321 words of 32 bits.
+
+A start-of-frame token with frame tag ``f`` also clears every tag of frame ``f``. A read
+only ever looks at the one slot its sequence number maps to, so an old tag could not
+match there anyway; the clear is kept so that the rule holds without that argument.
+
+Write side timing
+-----------------
+
+Cycle numbers below count from the cycle in which a beat or token is on ``int_i``.
+
+SII ring. The beat at column 0 of the sampled line of row ``v`` starts the row at
+cycle +2. Each sampled column is written at cycle +2 of its beat. The beat at column
+W-1 completes the row at cycle +2, so the row can be read from cycle +3.
+
+Haar ring. The Haar producer computes Haar row ``v-1`` while SII row ``v`` arrives,
+from SII rows ``v-2`` and ``v-1``, which it keeps in its own buffer, and row ``v``.
+On the last line of the frame (y = H-1) it also computes the flushed row ``R-1`` from
+rows ``R-2``, ``R-1`` and ``R-1`` again, and writes both rows side by side. The column-0
+beat of the sampled line starts Haar row ``v-1`` at cycle +2 (and on the last line the
+flushed row at cycle +3). The Haar value of column ``u-1`` is written at cycle +6 of the
+beat of SII column ``u``, and column ``C-1`` one cycle after column ``C-2``. Haar row
+``v-1`` completes at cycle +7 of the column W-1 beat, and the flushed row at cycle +8.
+
+End of frame. ``closed[f]`` and ``last_seq[f] = fbase + Rf - 1`` are visible from cycle
++12 of the end-of-frame token. From cycle +12 on, one row per cycle in each ring, every
+row up to ``fbase + Rf + 1`` (SII) and ``fbase + Rf`` (Haar) that is not complete is
+started if needed and completed without a tag: the clamp, gap and lower margin rows,
+and in a cut frame the rows that were being written when it ended. In a whole frame the
+SII ring reaches ``fbase + Rf + 1`` at cycle +14 and the Haar ring ``fbase + Rf`` at +13.
+The next frame cannot start a row before this has finished, because its first sampled
+line starts at least W beats after its start of frame.
+
+A ring can hold up to three started rows that are not yet complete. This happens when
+the last line follows the previous sampled line directly (a partial block of one line):
+the Haar row of the previous line is still being written when the last line starts
+both of its rows.
+
+Deadline contract
+-----------------
+
+What ``bs_sched`` relies on is this: when the newest complete row of a ring is ``n``
+and completed at cycle ``t_n``, the slot of every row ``r`` is retired no earlier than
+
+``t_n + (r + RING_ROWS - n - 1 - FAST_ROWS) * s0 * Pmin``
+
+where ``Pmin`` is the smaller ``line_period`` of the two configuration banks, and the
+``FAST_ROWS`` term (3) may be left out when none of the rows ``n + 1`` to
+``r + RING_ROWS`` is within the last three rows of a frame or its clamp, gap or margin
+rows. The reason is that a row starts at the first beat of a sampled line that comes at
+least ``s0`` line periods after the sampled line that completed row ``n``, and the
+difference between a line's start and its completion (under W cycles plus the pipeline)
+is covered by the ``- 1``. Exactly, Haar row ``m`` starts no earlier than
+``t_n + (m - n - 1) * s0 * line_period + (k * line_period - W - 4)``, where ``k`` is the
+number of lines of the block whose sampled line starts it (``s0``, or fewer in the
+partial last block). Only a one-line last block with a line period equal to W leaves a
+negative term, 4 cycles, which the scheduler's margin covers. Three rows can lose the
+spacing at the end of a frame:
+
+* the partial last block, whose sampled line can follow the previous one after a
+  single line period;
+* the flushed Haar row, which starts together with row ``R-2`` on the last line;
+* the clamp and gap rows of the SII ring and the lower margin of the Haar ring, which
+  pass within a few cycles at the end of frame.
+
+For example, at ``s0`` = 2, H = 800 and a 5,300-cycle line period, Haar rows 398 and
+399 are both written during line 799, so the slot of row 349 is retired at the start of
+line 799. A point whose top row is 349 sees newest row 397 until the end of line 799,
+and the formula gives ``(349 + 50 - 397 - 1 - 3)`` = -2 row periods, so the point can no
+longer be dispatched at that time, although one full row period seems to remain. At
+``s0`` = 3 and H = 800 the last block holds two lines (798 and 799), so its row comes
+one line period after the previous one instead of three. Both cases fall under
+``FAST_ROWS``.
+
+The SII ring never binds. A point's orientation rows start at ``floor(v) - 7``, so its
+first SII slot is taken back when SII row ``floor(v) + 35`` starts. Its Haar window
+starts at ``floor(v) - 17`` or ``floor(v) - 16``, so its first Haar slot is taken back by
+Haar row ``floor(v) + 33`` or ``+ 34``, which starts with the sampled line of SII row
+``floor(v) + 34`` or ``+ 35``, never later.
+
+Input that breaks the line period contract can retire rows earlier than this. The tags
+make it safe: the read reports the lost row.
+
+Watermarks
+----------
+
+``wm`` is registered and changes in the cycle after the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Value per scale
+   * - ``sii_any``, ``haar_any``
+     - Set once the ring has completed a row since reset
+   * - ``sii_newest``, ``haar_newest``
+     - Sequence number of the newest complete row, including rows completed without a
+       tag at the end of a frame
+   * - ``sii_oldest``, ``haar_oldest``
+     - The oldest row whose slot has not been retired since: ``top - RING_ROWS + 1``,
+       where ``top`` is the newest started row, or the first row after reset while fewer
+       than ``RING_ROWS`` rows have started
+   * - ``haar_age``
+     - Cycles since the newest Haar row completed, saturating at 2\ :sup:`19` - 1. It is
+       0 in the cycle after a completion.
+   * - ``fbase_valid[f]``, ``fbase[f]``
+     - Set at the start-of-frame token of frame tag ``f`` (visible two cycles later) and
+       kept until reset
+   * - ``closed[f]``, ``last_seq[f]``
+     - Set at end of frame as above, cleared by the next start of frame of tag ``f``
+
+Read ports
+----------
+
+Each scale has one SII port and one Haar port (``bs_srd_if``). A request gives the frame
+tag and the top-left grid point ``(row, col)`` of a 2x2 block. Exactly
+``STORE_RD_LAT`` = 3 cycles later the response holds ``rsp_data[i][j]``, the value at
+``(row + i, col + j)``, and ``rsp_row_ok[i]`` for row ``row + i``. A request can be
+given every cycle.
+
+For each of the two rows the store decides, from the frame tag's geometry at the time of
+the request:
+
+* the row is *outside* when the border rule gives constant values for it. SII rows
+  above the frame are outside. Haar rows outside -1 to the last stored Haar row are
+  outside. Rows below an open frame are not outside, because the frame's end is not yet
+  known.
+* otherwise the row maps to a stored row (for SII rows below the frame, row ``Rf-1``).
+  It is *needed* when at least one of the two columns is not constant, that is inside
+  -1 .. C-1 for the Haar ring or at least 0 for the SII ring.
+* a needed row is *live* when its slot's tag equals the requested frame tag and row.
+  The tag is compared in the cycle after the request, against the rows started up to
+  the request's own cycle.
+
+``rsp_row_ok[i]`` is 0 exactly when row ``i`` is needed and not live. A value is zero
+when its row or column is constant by the border rule, or when its row is needed and not
+live. Every other value is read from its bank. Only needed and live rows enable a RAM,
+so a request whose values are all constant enables none. A request for a frame tag
+whose ``fbase_valid`` is clear answers ``rsp_row_ok`` = 0 and zero data and enables no
+RAM.
+
+A write and a read of the same bank address in one cycle cannot happen for a live row,
+because a slot is retired at least one cycle before its first write.
+
+Parameters and memories
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory, per scale
+     - Words
+     - Width
+   * - SII bank (4)
+     - 21 * ceil(ceil(MAX_WIDTH / s0) / 2)
+     - 28
+   * - Haar bank (4)
+     - 25 * ceil((ceil(MAX_WIDTH / s0) + 1) / 2)
+     - 32
+   * - Haar producer buffer
+     - ceil(MAX_WIDTH / s0)
+     - 32 (low 16 bits of SII rows v-1 and v-2)
+
+Reset
+-----
+
+Reset clears every tag and the frame table, and closes the open frame without a token.
+The store ignores beats until the next start of frame. After reset ``sii_newest`` is 1
+and ``sii_oldest`` 2, ``haar_newest`` is 0 and ``haar_oldest`` 1, the ``any`` flags and
+every ``fbase_valid`` and ``closed`` bit are clear, ``fbase`` and ``last_seq`` are zero,
+and ``haar_age`` is saturated. Because
+``rsp_valid`` is a delayed copy of ``req_valid`` behind reset-cleared registers, no
+response leaves in the first cycles after reset unless a request came in.

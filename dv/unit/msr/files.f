@@ -1,0 +1,9 @@
+rtl/pkg/bs_pkg.sv
+rtl/if/bs_int_if.sv
+rtl/if/bs_wm_if.sv
+rtl/if/bs_srd_if.sv
+rtl/ram/bs_ram_1r1w.sv
+-f rtl/msr/files.f
+-f rtl/msr/sva.f
+dv/unit/msr/msr_model.sv
+dv/unit/msr/tb_msr.sv

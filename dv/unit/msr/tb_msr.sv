@@ -1,0 +1,700 @@
+// Unit testbench of bs_msr: drives generated frames as an integral stream, reads both
+// rings of every scale and compares with the reference model.
+module tb_msr;
+  import bs_pkg::*;
+  import msr_model_pkg::*;
+
+  localparam int MAX_W = 320;
+  localparam int NUM_PORTS = 2 * NUM_SCALES;
+  localparam int GUARD = 24;
+  localparam int T_ORI = ENG_ORI_CYCLES_MAX + 2 * ENG_DESC_CYCLES_MAX + 16;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Device under test
+  bs_int_if int_if ();
+  bs_wm_if wm ();
+  bs_srd_if #(.DATA_W(SII_W)) sii_rd[NUM_SCALES] ();
+  bs_srd_if #(.DATA_W(2 * HAAR_W)) haar_rd[NUM_SCALES] ();
+  bs_cfg_t [1:0] cfg;
+
+  bs_msr #(
+      .MAX_WIDTH (MAX_W),
+      .MAX_HEIGHT(800),
+      .OCTAVE2_EN(1'b1)
+  ) dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .int_i  (int_if),
+      .wm     (wm),
+      .sii_rd (sii_rd),
+      .haar_rd(haar_rd)
+  );
+
+  // Read ports as flat arrays: port p is ring p / NUM_SCALES of scale p % NUM_SCALES
+  logic                                                 req_valid[NUM_PORTS];
+  logic        [         FTAG_W-1:0]                    req_frame[NUM_PORTS];
+  logic signed [SCOORD_W-FRAC_W-1:0]                    req_row  [NUM_PORTS];
+  logic signed [SCOORD_W-FRAC_W-1:0]                    req_col  [NUM_PORTS];
+  logic                                                 rsp_valid[NUM_PORTS];
+  logic        [                1:0]                    rsp_ok   [NUM_PORTS];
+  logic        [                1:0][1:0][2*HAAR_W-1:0] rsp_data [NUM_PORTS];
+
+  for (genvar s = 0; s < NUM_SCALES; s++) begin : g_port
+    assign sii_rd[s].req_valid = req_valid[s];
+    assign sii_rd[s].req_frame = req_frame[s];
+    assign sii_rd[s].req_row = req_row[s];
+    assign sii_rd[s].req_col = req_col[s];
+    assign rsp_valid[s] = sii_rd[s].rsp_valid;
+    assign rsp_ok[s] = sii_rd[s].rsp_row_ok;
+    for (genvar i = 0; i < 2; i++) begin : g_i
+      for (genvar j = 0; j < 2; j++) begin : g_j
+        assign rsp_data[s][i][j] = 32'(sii_rd[s].rsp_data[i][j]);
+        assign rsp_data[NUM_SCALES+s][i][j] = haar_rd[s].rsp_data[i][j];
+      end
+    end
+    assign haar_rd[s].req_valid = req_valid[NUM_SCALES+s];
+    assign haar_rd[s].req_frame = req_frame[NUM_SCALES+s];
+    assign haar_rd[s].req_row = req_row[NUM_SCALES+s];
+    assign haar_rd[s].req_col = req_col[NUM_SCALES+s];
+    assign rsp_valid[NUM_SCALES+s] = haar_rd[s].rsp_valid;
+    assign rsp_ok[NUM_SCALES+s] = haar_rd[s].rsp_row_ok;
+  end
+
+  typedef struct {
+    longint t;
+    int     tag;
+    int     row;
+    int     col;
+    bit     must_ok;
+  } read_t;
+
+  read_t    pending          [NUM_PORTS][$];
+  read_t    planned          [NUM_PORTS][$];
+  msr_model model;
+  int       errors = 0;
+  int       checked = 0;
+  int       checked_rows = 0;
+  int       live_rows = 0;
+  int       lost_rows = 0;
+  int       must_rows = 0;
+  string    test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("TEST FAILED: %s", msg);
+    if (errors > 20) $fatal(1);
+  endfunction
+
+  // Response check against the model
+  function automatic void check(int port, read_t rq, logic [1:0] ok,
+                                logic [1:0][1:0][2*HAAR_W-1:0] data);
+    int s = port % NUM_SCALES;
+    int ring = port / NUM_SCALES;
+    msr_frame f = model.frame_at(rq.tag, rq.t);
+    bit closed;
+    int last;
+    int cols;
+    checked++;
+    if (model.tag_unsure(rq.tag, rq.t)) return;
+    if (f == null) begin
+      if (ok != 2'b00 || data != '0)
+        fail($sformatf("port %0d answered for an unknown frame", port));
+      return;
+    end
+    if (f.eof_cycle >= 0 && rq.t > f.eof_cycle + EOF_CLOSE + GUARD) closed = 1'b1;
+    else if (f.eof_cycle < 0 || rq.t < f.eof_cycle + EOF_CLOSE - GUARD) closed = 1'b0;
+    else return;
+    last = (ring == RING_SII) ? f.rows[s] - 1 : f.haar_last(s);
+    cols = f.cols(s);
+    for (int i = 0; i < 2; i++) begin
+      int r = rq.row + i;
+      bit outside;
+      bit needed;
+      bit any_col;
+      int phys;
+      row_state_e state;
+      logic [1:0][2*HAAR_W-1:0] expect_value;
+      if (ring == RING_SII) begin
+        outside = r < 0 || (closed && last < 0);
+        phys = (closed && r > last) ? last : r;
+        any_col = rq.col + 1 >= 0;
+      end else begin
+        outside = r < -1 || (closed && r > last);
+        phys = r;
+        any_col = (rq.col + 1 >= -1) && (rq.col <= cols - 1);
+      end
+      needed = !outside && any_col;
+      state  = needed ? model.row_state(s, ring, f.fbase[s] + phys, f.num, rq.t) : ROW_LIVE;
+      if (rq.must_ok && needed) begin
+        must_rows++;
+        if (!ok[i])
+          fail(
+              $sformatf(
+              "port %0d row %0d of frame %0d lost before its deadline (t %0d)", port, r, f.num, rq.t
+              ));
+      end
+      if (state == ROW_UNSURE) begin
+        if (!ok[i]) begin
+          if (data[i] != '0) fail($sformatf("port %0d nonzero data on a lost row", port));
+          continue;
+        end
+        state = ROW_LIVE;
+      end
+      checked_rows++;
+      if (ok[i] != (state == ROW_LIVE)) begin
+        fail($sformatf(
+             "port %0d frame %0d row %0d col %0d: row_ok %0d, model %0d (t %0d)",
+             port,
+             f.num,
+             r,
+             rq.col,
+             ok[i],
+             state == ROW_LIVE,
+             rq.t
+             ));
+        continue;
+      end
+      if (needed && state == ROW_LIVE) live_rows++;
+      if (needed && state != ROW_LIVE) lost_rows++;
+      for (int j = 0; j < 2; j++) begin
+        int c = rq.col + j;
+        if (!needed || state != ROW_LIVE) expect_value[j] = '0;
+        else if (ring == RING_SII) expect_value[j] = (c < 0) ? '0 : 32'(f.sii(s, c, phys));
+        else expect_value[j] = f.haar(s, c, phys);
+        if (data[i][j] != expect_value[j]) begin
+          fail($sformatf(
+               "port %0d frame %0d (%0d, %0d): data %h, model %h (t %0d)",
+               port,
+               f.num,
+               r,
+               c,
+               data[i][j],
+               expect_value[j],
+               rq.t
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // Read engine: planned reads go out at their cycle, responses are checked in order
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rsp_valid[p]) begin
+        if (pending[p].size() == 0) fail($sformatf("port %0d response without a request", p));
+        else check(p, pending[p].pop_front(), rsp_ok[p], rsp_data[p]);
+      end
+      req_valid[p] = 1'b0;
+      if (rst_n && planned[p].size() != 0 && planned[p][0].t <= cycle) begin
+        automatic read_t rq = planned[p].pop_front();
+        rq.t = cycle;
+        req_valid[p] = 1'b1;
+        req_frame[p] = FTAG_W'(rq.tag);
+        req_row[p] = 12'(rq.row);
+        req_col[p] = 12'(rq.col);
+        pending[p].push_back(rq);
+      end
+    end
+  end
+
+  function automatic void plan(int port, longint t, int tag, int row, int col, bit must_ok);
+    read_t rq;
+    rq.t = t;
+    rq.tag = tag;
+    rq.row = row;
+    rq.col = col;
+    rq.must_ok = must_ok;
+    for (int k = planned[port].size(); k >= 0; k--) begin
+      if (k == 0 || planned[port][k-1].t <= t) begin
+        planned[port].insert(k, rq);
+        break;
+      end
+    end
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Stream driver
+  task automatic idle_until(longint t);
+    while (cycle < t) @(negedge clk);
+  endtask
+
+  longint abort_cycle = -1;
+  bit beat_gaps = 1'b0;
+
+  task automatic drive_frame(msr_frame f, int blank);
+    longint line_start;
+    cfg[0].width  = 12'(f.width);
+    cfg[0].height = 12'(f.height);
+    model.add_frame(f);
+    for (int y = 0; y < f.height; y++) begin
+      int len = (y == f.cut_line) ? f.cut_len : f.width;
+      line_start = cycle;
+      if (y == f.cut_line && len == 0) begin
+        int_if.tok_valid = 1'b1;
+        int_if.tok = '{
+            eof: 1'b1,
+            truncated: 1'b1,
+            epoch: '0,
+            frame: FTAG_W'(f.tag),
+            frame_num: 16'(f.num),
+            rows: 12'(y)
+        };
+        model.end_frame(f, cycle);
+        @(negedge clk);
+        int_if.tok_valid = 1'b0;
+        break;
+      end
+      for (int x = 0; x < len; x++) begin
+        bit sof = x == 0 && y == 0;
+        bit eof = x == len - 1 && (y == f.height - 1 || y == f.cut_line);
+        int_if.valid = 1'b1;
+        int_if.x = 12'(x);
+        int_if.y = 12'(y);
+        int_if.value = 28'(f.integral[y*f.width+x]);
+        int_if.eol = x == f.width - 1;
+        int_if.tok_valid = sof || eof;
+        if (sof) begin
+          int_if.tok = '{
+              eof: 1'b0,
+              truncated: 1'b0,
+              epoch: '0,
+              frame: FTAG_W'(f.tag),
+              frame_num: 16'(f.num),
+              rows: '0
+          };
+          f.sof_cycle = cycle;
+        end
+        if (abort_cycle >= 0 && cycle >= abort_cycle) begin
+          int_if.valid = 1'b0;
+          int_if.tok_valid = 1'b0;
+          return;
+        end
+        model.beat(f, x, y, cycle);
+        if (eof) begin
+          int_if.tok = '{
+              eof: 1'b1,
+              truncated: y == f.cut_line,
+              epoch: '0,
+              frame: FTAG_W'(f.tag),
+              frame_num: 16'(f.num),
+              rows: 12'((y == f.cut_line) ? y : f.height)
+          };
+          model.end_frame(f, cycle);
+        end
+        @(negedge clk);
+        // Optional idle beats inside a line, as when the camera pauses
+        if (beat_gaps && x != len - 1 && ($urandom % 8) == 0) begin
+          int_if.valid = 1'b0;
+          int_if.tok_valid = 1'b0;
+          repeat (1 + $urandom % 3) @(negedge clk);
+        end
+      end
+      int_if.valid = 1'b0;
+      int_if.tok_valid = 1'b0;
+      if (y == f.cut_line) break;
+      idle_until(line_start + f.line_period);
+    end
+    idle_until(cycle + blank);
+  endtask
+
+  // Random reads around the rows being written, for every port
+  bit random_reads = 1'b0;
+
+  always @(negedge clk) begin
+    if (random_reads && rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        automatic int s = p % NUM_SCALES;
+        automatic msr_frame f;
+        automatic int tag;
+        if (planned[p].size() != 0 || model.frames.size() == 0 || ($urandom % 3) == 0) continue;
+        f   = model.frames[model.frames.size()-1-(($urandom%4==0&&model.frames.size()>1)?1 : 0)];
+        tag = ($urandom % 16 == 0) ? $urandom % 4 : f.tag;
+        plan(p, cycle, tag, int'($urandom % (f.rows[s] + 8)) - 3, int'($urandom % (f.cols(s
+             ) + 6)) - 3, 1'b0);
+      end
+    end
+  end
+
+  // Every block of a closed frame
+  task automatic read_all(msr_frame f);
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      for (int r = -3; r <= f.rows[s] + 2; r++) begin
+        for (int c = -3; c <= f.cols(s) + 2; c++) begin
+          plan(s, cycle, f.tag, r, c, 1'b0);
+          plan(NUM_SCALES + s, cycle, f.tag, r, c, 1'b0);
+        end
+      end
+    end
+    wait_reads();
+  endtask
+
+  task automatic wait_reads();
+    bit busy = 1'b1;
+    while (busy) begin
+      @(negedge clk);
+      busy = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) busy |= planned[p].size() != 0 || pending[p].size() != 0;
+    end
+  endtask
+
+  // Dispatch as late as the scheduler's deadline check allows, then read the whole
+  // descriptor window with the top row last, at the end of the guaranteed time.
+  function automatic int diff16(int a, int b);
+    return int'($signed(16'(a - b)));
+  endfunction
+
+  // The scheduler's readiness and time-left rules for a point's Haar window
+  function automatic bit window_ready(msr_frame f, int s, int bot_seq);
+    int newest = int'(wm.haar_newest[s]);
+    return (wm.haar_any[s] && diff16(
+        newest, bot_seq
+    ) >= 0) || (wm.closed[s][f.tag] && diff16(
+        newest, int'(wm.last_seq[s][f.tag])
+    ) >= 0);
+  endfunction
+
+  function automatic longint time_left(msr_frame f, int s, int top_seq, int period);
+    int nrows = (f.height + s + 1) / (s + 2);
+    int newest = int'(wm.haar_newest[s]);
+    int frame_end = wm.closed[s][f.tag] ? int'(wm.last_seq[s][f.tag])
+                                        : int'(wm.fbase[s][f.tag]) + nrows;
+    int rows_left = diff16(top_seq + HAAR_ROWS - 1, newest);
+    int age = int'(wm.haar_age[s]);
+    if (diff16(top_seq + HAAR_ROWS - 1, frame_end - FAST_ROWS + 1) >= 0) rows_left -= FAST_ROWS;
+    if (rows_left < 0) rows_left = 0;
+    return longint'(rows_left) * period - ((age < period) ? age : period);
+  endfunction
+
+  task automatic deadline_point(msr_frame f, int s, int vq, output bit tested);
+    int s0 = s + 2;
+    int nrows = (f.height + s0 - 1) / s0;
+    int top = (vq - DESC_RADIUS_Q) >>> 8;
+    int bot = ((vq + DESC_RADIUS_Q) >>> 8) + 1;
+    int top_seq;
+    int bot_seq;
+    int period;
+    longint t_left;
+    longint t_prev = -1;
+    longint still = 0;
+    tested = 1'b0;
+    if (top < -1) top = -1;
+    if (bot > nrows) bot = nrows;
+    while (cycle < f.sof_cycle + 4 || f.sof_cycle < 0) @(negedge clk);
+    top_seq = int'(wm.fbase[s][f.tag]) + top;
+    bot_seq = int'(wm.fbase[s][f.tag]) + bot;
+    period = s0 * ((cfg[0].line_period < cfg[1].line_period) ? int'(cfg[0].line_period)
+                                                               : int'(cfg[1].line_period));
+    forever begin
+      @(negedge clk);
+      if (!window_ready(f, s, bot_seq)) continue;
+      t_left = time_left(f, s, top_seq, period);
+      if (t_left < T_ORI) break;
+      // Past the last row the time left stops falling, and the point goes out at once
+      still  = (t_left == t_prev) ? still + 1 : 0;
+      t_prev = t_left;
+      if (t_left <= T_ORI + 1 || still > 64) begin
+        if (t_left <= T_ORI + 1) tight_points++;
+        for (int r = bot - 1; r >= top; r--) begin
+          plan(NUM_SCALES + s, cycle + t_left - 2 - (r - top), f.tag, r, 0, 1'b1);
+        end
+        tested = 1'b1;
+        break;
+      end
+    end
+  endtask
+
+  // Points at sub-pixel rows whose rotated window spans 35 rows, through the whole frame
+  // or its last 60 rows
+  int tested_points = 0;
+  int tight_points = 0;
+  int points = 0;
+
+  task automatic deadline_scale(msr_frame f, int s, bit whole_frame);
+    int nrows = (f.height + s + 1) / (s + 2);
+    int start_row = whole_frame ? 1 : nrows - 60;
+    for (int v = start_row; v < nrows + 2; v += whole_frame ? 3 : 1) begin
+      bit tested;
+      deadline_point(f, s, v * 256 + 204, tested);
+      points++;
+      if (tested) tested_points++;
+    end
+  endtask
+
+  // At s0 = 2 the last line writes Haar rows 398 and 399, and row 399 takes the slot of
+  // row 349. Two hundred cycles into line 799 a point with top row 349 must already be
+  // dead by the scheduler's rule, and the row must be gone soon after the line starts.
+  task automatic flush_case(msr_frame f);
+    longint t = f.sof_cycle + 799 * longint'(f.line_period) + 200;
+    longint t_left;
+    while (f.sof_cycle < 0) @(negedge clk);
+    t = f.sof_cycle + 799 * longint'(f.line_period) + 200;
+    idle_until(t);
+    t_left = time_left(f, 0, f.fbase[0] + 349, 2 * f.line_period);
+    $display("top row 349 at 200 cycles into line 799: time left %0d", t_left);
+    if (t_left >= T_ORI) fail("the point with top row 349 still looks dispatchable");
+    plan(NUM_SCALES, cycle, f.tag, 349, 4, 1'b0);
+    plan(NUM_SCALES, cycle + 1, f.tag, 350, 4, 1'b0);
+    flush_lost = 1'b1;
+  endtask
+
+  bit flush_lost = 1'b0;
+
+  // Tests
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    int_if.valid = 1'b0;
+    int_if.tok_valid = 1'b0;
+    int_if.eol = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) req_valid[p] = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  function automatic void set_period(int line_period);
+    cfg[0].line_period = 16'(line_period);
+    cfg[1].line_period = 16'(line_period);
+  endfunction
+
+  task automatic check_watermarks(msr_frame f, longint t_last);
+    // Flushed row at +9, closure at +12, end rows after it
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      if (int'(wm.haar_newest[s]) != f.fbase[s] + f.rows[s] - 1)
+        fail($sformatf(
+             "scale %0d haar_newest %0d after the flush, expected %0d",
+             s,
+             wm.haar_newest[s],
+             f.fbase[s] + f.rows[s] - 1
+             ));
+    end
+  endtask
+
+  int frame_num = 0;
+
+  function automatic msr_frame new_frame(int width, int height, int line_period, int cut_line,
+                                         int cut_len);
+    msr_frame f = new(
+        frame_num, width, height, line_period, cut_line, cut_len, frame_num * 7919 + 17
+    );
+    frame_num++;
+    return f;
+  endfunction
+
+  initial begin
+    longint watchdog;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tag";
+    model = new(GUARD);
+    cfg   = '0;
+    set_period(80);
+    reset_dut();
+
+    case (test_name)
+      "tag": begin
+        // Reads of rows not yet written, live, retired and of reused frame tags
+        random_reads = 1'b1;
+        for (int n = 0; n < 6; n++) begin
+          drive_frame(new_frame(64 + 8 * (n % 3), 120 - 10 * (n % 2), 80, -1, 0), 200 * (n % 2));
+        end
+        // Idle beats inside lines, then small frames, so that a reused frame tag still
+        // finds its old rows in the rings
+        beat_gaps = 1'b1;
+        drive_frame(new_frame(64, 100, 120, -1, 0), 0);
+        drive_frame(new_frame(70, 60, 120, 45, 20), 0);
+        drive_frame(new_frame(64, 47, 120, -1, 0), 0);
+        beat_gaps = 1'b0;
+        for (int n = 0; n < 6; n++) drive_frame(new_frame(64, 32, 80, -1, 0), 40);
+        random_reads = 1'b0;
+        wait_reads();
+      end
+      "border": begin
+        msr_frame f;
+        f = new_frame(70, 43, 80, -1, 0);
+        drive_frame(f, 40);
+        read_all(f);
+        f = new_frame(66, 40, 80, -1, 0);
+        drive_frame(f, 40);
+        read_all(f);
+      end
+      "flush": begin
+        msr_frame f;
+        longint   t_end;
+        for (int n = 0; n < 3; n++) begin
+          f = new_frame(64, 41 + 12 * n, 64, -1, 0);
+          fork
+            drive_frame(f, 0);
+            begin
+              while (f.eof_cycle < 0) @(negedge clk);
+              t_end = f.eof_cycle;
+              idle_until(t_end + 9);
+              check_watermarks(f, t_end);
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                if (wm.closed[s][f.tag]) fail("frame closed before its time");
+              end
+              idle_until(t_end + EOF_CLOSE);
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                if (!wm.closed[s][f.tag]) fail("frame not closed at its time");
+                if (int'(wm.last_seq[s][f.tag]) != f.fbase[s] + f.rows[s] - 1)
+                  fail($sformatf(
+                       "scale %0d last_seq %0d, expected %0d",
+                       s,
+                       wm.last_seq[s][f.tag],
+                       f.fbase[s] + f.rows[s] - 1
+                       ));
+              end
+              idle_until(t_end + EOF_CLOSE + 1);
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                if (int'(wm.haar_newest[s]) != f.fbase[s] + f.rows[s])
+                  fail($sformatf("scale %0d lower margin row not passed at +13", s));
+              end
+              idle_until(t_end + EOF_CLOSE + 2);
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                if (int'(wm.sii_newest[s]) != f.fbase[s] + f.rows[s] + 1)
+                  fail($sformatf("scale %0d gap row not passed at +14", s));
+              end
+              idle_until(t_end + EOF_ROWS + 4);
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                if (int'(wm.sii_newest[s]) != f.fbase[s] + f.rows[s] + 1)
+                  fail($sformatf("scale %0d sii_newest %0d at the end of frame", s, wm.sii_newest[s]
+                       ));
+                if (int'(wm.haar_newest[s]) != f.fbase[s] + f.rows[s])
+                  fail($sformatf(
+                       "scale %0d haar_newest %0d at the end of frame", s, wm.haar_newest[s]));
+                if (int'(wm.sii_oldest[s]) != max2(2, f.fbase[s] + f.rows[s] + 2 - SII_ROWS))
+                  fail($sformatf("scale %0d sii_oldest %0d at the end of frame", s, wm.sii_oldest[s]
+                       ));
+                if (int'(wm.haar_oldest[s]) != max2(1, f.fbase[s] + f.rows[s] + 1 - HAAR_ROWS))
+                  fail($sformatf(
+                       "scale %0d haar_oldest %0d at the end of frame", s, wm.haar_oldest[s]));
+              end
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                for (int r = f.rows[s] - 3; r <= f.rows[s] + 1; r++) begin
+                  for (int c = -2; c <= f.cols(s) + 1; c++) begin
+                    plan(NUM_SCALES + s, cycle, f.tag, r, c, 1'b0);
+                    plan(s, cycle, f.tag, r, c, 1'b0);
+                  end
+                end
+              end
+            end
+          join
+          wait_reads();
+        end
+      end
+      "trunc": begin
+        msr_frame cut;
+        msr_frame next;
+        // A short line at row 57, then at once the next frame; then an early start of frame
+        cut  = new_frame(64, 100, 70, 57, 30);
+        next = new_frame(64, 100, 70, -1, 0);
+        fork
+          begin
+            drive_frame(cut, 0);
+            drive_frame(next, 0);
+          end
+          begin
+            while (cut.eof_cycle < 0) @(negedge clk);
+            idle_until(cut.eof_cycle + EOF_CLOSE + GUARD + 1);
+            while (next.eof_cycle < 0) begin
+              for (int s = 0; s < NUM_SCALES; s++) begin
+                for (int r = cut.rows[s] - 4; r <= cut.rows[s] + 20; r += 3) begin
+                  plan(s, cycle, cut.tag, r, $urandom % 40 - 2, 1'b0);
+                  plan(NUM_SCALES + s, cycle, cut.tag, r, $urandom % 40 - 2, 1'b0);
+                end
+              end
+              wait_reads();
+              idle_until(cycle + 37);
+            end
+          end
+        join
+        wait_reads();
+        cut = new_frame(64, 60, 70, 33, 0);
+        drive_frame(cut, 0);
+        next = new_frame(64, 40, 70, -1, 0);
+        drive_frame(next, 30);
+        read_all(cut);
+        read_all(next);
+      end
+      "reset": begin
+        msr_frame f;
+        // Reset in the middle of a frame with reads in flight, a read in the first cycle
+        // after reset, then two frames with random reads
+        random_reads = 1'b1;
+        f = new_frame(64, 120, 80, -1, 0);
+        abort_cycle = cycle + 70 * 80 + 33;
+        drive_frame(f, 0);
+        random_reads = 1'b0;
+        rst_n = 1'b0;
+        int_if.valid = 1'b0;
+        int_if.tok_valid = 1'b0;
+        repeat (3) @(negedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          planned[p].delete();
+          pending[p].delete();
+          req_valid[p] = 1'b0;
+        end
+        model = new(GUARD);
+        abort_cycle = -1;
+        rst_n = 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) plan(p, cycle, p % 4, 0, 0, 1'b0);
+        wait_reads();
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (wm.fbase_valid[p%NUM_SCALES] != '0 || wm.closed[p%NUM_SCALES] != '0
+              || wm.sii_any[p%NUM_SCALES] || wm.haar_any[p%NUM_SCALES])
+            fail("watermarks not cleared by reset");
+        end
+        random_reads = 1'b1;
+        drive_frame(new_frame(64, 120, 80, -1, 0), 0);
+        drive_frame(new_frame(72, 100, 80, -1, 0), 100);
+        random_reads = 1'b0;
+        wait_reads();
+      end
+      "deadline", "deadline_eof": begin
+        msr_frame f;
+        automatic int height = (test_name == "deadline") ? 200 : 800;
+        automatic int period = (test_name == "deadline") ? 200 : 5300;
+        set_period(period);
+        f = new_frame(64, height, period, -1, 0);
+        fork
+          drive_frame(f, 8 * period);
+          deadline_scale(f, 0, test_name == "deadline");
+          deadline_scale(f, 1, test_name == "deadline");
+          deadline_scale(f, 2, test_name == "deadline");
+          deadline_scale(f, 3, test_name == "deadline");
+          if (test_name == "deadline_eof") flush_case(f);
+        join
+        wait_reads();
+        $display(
+            "deadline points %0d, dispatched %0d, %0d of them at the deadline, window rows %0d",
+            points, tested_points, tight_points, must_rows);
+        if (tight_points < points / 3) fail("too few points reached their deadline");
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    $display("reads %0d, rows checked %0d, live %0d, lost %0d", checked, checked_rows, live_rows,
+             lost_rows);
+    if (errors == 0 && checked > 0) $display("TEST PASSED");
+    else fail("errors or no reads");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    longint limit = 6000000;
+    void'($value$plusargs("cycles=%d", limit));
+    while (cycle < limit) @(negedge clk);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+endmodule

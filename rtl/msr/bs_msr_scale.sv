@@ -1,0 +1,418 @@
+// Store of one scale: samples the integral stream on the s0 grid, runs the Haar producer
+// and keeps the frame table and row numbering of both rings. At the end of a frame it
+// waits for the last Haar writes, closes the frame and then passes the clamp, gap and
+// margin rows through the rings one per cycle.
+module bs_msr_scale
+  import bs_pkg::*;
+  import bs_msr_pkg::*;
+#(
+    parameter int S0 = 2,
+    parameter int MAX_WIDTH = 1280,
+    localparam int NUM_FRAMES = 1 << FTAG_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Integral stream, registered at the store input
+    input logic              in_valid,
+    input logic [ POS_W-1:0] in_x,
+    input logic [ POS_W-1:0] in_y,
+    input logic [ SII_W-1:0] in_value,
+    input logic              in_sof,
+    input logic              in_eof,
+    input logic [FTAG_W-1:0] in_frame,
+    input logic [ POS_W-1:0] width,
+    input logic [ POS_W-1:0] height,
+
+    // Watermarks
+    output logic                                sii_any,
+    output logic [  ROWSEQ_W-1:0]               sii_newest,
+    output logic [  ROWSEQ_W-1:0]               sii_oldest,
+    output logic                                haar_any,
+    output logic [  ROWSEQ_W-1:0]               haar_newest,
+    output logic [  ROWSEQ_W-1:0]               haar_oldest,
+    output logic [ MSR_AGE_W-1:0]               haar_age,
+    output logic [NUM_FRAMES-1:0]               fbase_valid,
+    output logic [NUM_FRAMES-1:0][ROWSEQ_W-1:0] fbase,
+    output logic [NUM_FRAMES-1:0]               closed,
+    output logic [NUM_FRAMES-1:0][ROWSEQ_W-1:0] last_seq,
+
+    bs_srd_if.store sii_rd,
+    bs_srd_if.store haar_rd
+);
+
+  localparam int COLS = msr_cols(MAX_WIDTH, S0);
+  localparam int COL_W = $clog2(COLS + 2);
+  localparam int SII_COL_W = $clog2(COLS + 1);
+  localparam int SII_SLOT_W = $clog2(SII_ROWS);
+  localparam int HAAR_SLOT_W = $clog2(HAAR_ROWS);
+  localparam int RECIP = msr_recip(S0);
+  localparam int PROD_W = POS_W + 1 + MSR_RECIP_SHIFT;
+  localparam int WAIT_W = $clog2(MSR_EOF_WAIT + 1);
+
+  function automatic logic [SII_SLOT_W-1:0] sii_slot_next(input logic [SII_SLOT_W-1:0] slot);
+    return (slot == SII_SLOT_W'(SII_ROWS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [HAAR_SLOT_W-1:0] haar_slot_next(input logic [HAAR_SLOT_W-1:0] slot);
+    return (slot == HAAR_SLOT_W'(HAAR_ROWS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  // Ring state
+  logic [ SII_SLOT_W-1:0] sii_top_slot;
+  logic [   ROWSEQ_W-1:0] sii_top_seq;
+  logic [HAAR_SLOT_W-1:0] haar_top_slot;
+  logic [   ROWSEQ_W-1:0] haar_top_seq;
+
+  // Sampling state
+  logic                   open;
+  logic [     FTAG_W-1:0] frame;
+  logic [      POS_W-1:0] next_x;
+  logic [      COL_W-1:0] col;
+  logic [      POS_W-1:0] next_y;
+  logic [  MSR_IDX_W-1:0] row;
+  logic                   whole;
+  logic [   ROWSEQ_W-1:0] end_seq;
+  logic [   ROWSEQ_W-1:0] next_fbase;
+  logic [ SII_SLOT_W-1:0] sii_line_slot;
+  logic [HAAR_SLOT_W-1:0] haar_line_slot;
+  logic [HAAR_SLOT_W-1:0] haar_flush_slot;
+
+  // Position of this beat in the grid. A start of frame applies before its beat, and
+  // every line begins at column 0.
+  logic [      POS_W-1:0] cur_next_x;
+  logic [      COL_W-1:0] cur_col;
+  logic [      POS_W-1:0] cur_next_y;
+  logic [  MSR_IDX_W-1:0] cur_row;
+  logic [   ROWSEQ_W-1:0] cur_end_seq;
+  logic                   cur_open;
+  logic                   beat;
+  logic                   line_sampled;
+  logic                   col_sampled;
+  logic                   last_line;
+  logic                   line_first;
+  logic                   line_end;
+  logic                   sample;
+  logic                   frame_end;
+  logic [ SII_SLOT_W-1:0] cur_sii_slot;
+  logic [HAAR_SLOT_W-1:0] cur_haar_slot;
+  logic [HAAR_SLOT_W-1:0] cur_flush_slot;
+
+  always_comb begin
+    cur_next_x = (in_x == '0) ? POS_W'(S0 - 1) : next_x;
+    cur_col = (in_x == '0) ? '0 : col;
+    cur_next_y = in_sof ? POS_W'(S0 - 1) : next_y;
+    cur_row = in_sof ? '0 : row;
+    cur_end_seq = in_sof ? next_fbase : end_seq;
+    cur_open = in_sof || open;
+    beat = in_valid && cur_open && (in_x < width) && (in_y < height);
+    last_line = in_y == height - 1'b1;
+    line_sampled = (in_y == cur_next_y) || last_line;
+    col_sampled = (in_x == cur_next_x) || (in_x == width - 1'b1);
+    line_first = beat && line_sampled && (in_x == '0);
+    line_end = beat && line_sampled && (in_x == width - 1'b1);
+    sample = beat && line_sampled && col_sampled;
+    frame_end = in_eof && open;
+    cur_sii_slot = line_first ? sii_slot_next(sii_top_slot) : sii_line_slot;
+    cur_haar_slot = line_first ? haar_slot_next(haar_top_slot) : haar_line_slot;
+    cur_flush_slot = line_first ? haar_slot_next(haar_slot_next(haar_top_slot)) : haar_flush_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      whole <= 1'b0;
+      next_fbase <= ROWSEQ_W'(MSR_SEQ_FIRST);
+    end else begin
+      if (in_sof) begin
+        open  <= 1'b1;
+        whole <= 1'b0;
+      end
+      if (line_end && last_line) begin
+        whole <= 1'b1;
+      end
+      if (frame_end) begin
+        open <= 1'b0;
+        next_fbase <= cur_end_seq + (line_end ? ROWSEQ_W'(3) : ROWSEQ_W'(2));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_sof) begin
+      frame <= in_frame;
+    end
+    if (in_valid) begin
+      next_x <= sample ? cur_next_x + POS_W'(S0) : cur_next_x;
+      col <= sample ? cur_col + 1'b1 : cur_col;
+    end
+    if (in_sof || line_end) begin
+      next_y <= line_end ? cur_next_y + POS_W'(S0) : cur_next_y;
+      row <= line_end ? cur_row + 1'b1 : cur_row;
+      end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
+    end
+    if (line_first) begin
+      sii_line_slot   <= cur_sii_slot;
+      haar_line_slot  <= cur_haar_slot;
+      haar_flush_slot <= cur_flush_slot;
+    end
+  end
+
+  // Write-side events, one cycle after the beat
+  logic                   line_adv_q;
+  logic                   flush_adv_q;
+  logic                   sii_done_q;
+  logic                   sii_wr_q;
+  logic                   smp_q;
+  logic                   sof_q;
+  logic [            1:0] sof_d;
+  logic [      COL_W-1:0] col_q;
+  logic [      SII_W-1:0] value_q;
+  logic                   last_q;
+  logic                   flush_q;
+  logic [  MSR_IDX_W-1:0] row_q;
+  logic [     FTAG_W-1:0] frame_q;
+  logic [ SII_SLOT_W-1:0] sii_slot_q;
+  logic [HAAR_SLOT_W-1:0] haar_slot_q;
+  logic [HAAR_SLOT_W-1:0] flush_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_adv_q <= 1'b0;
+      flush_adv_q <= 1'b0;
+      sii_done_q <= 1'b0;
+      sii_wr_q <= 1'b0;
+      smp_q <= 1'b0;
+      sof_q <= 1'b0;
+      sof_d <= '0;
+    end else begin
+      line_adv_q <= line_first;
+      flush_adv_q <= line_adv_q && flush_q;
+      sii_done_q <= line_end;
+      sii_wr_q <= sample;
+      smp_q <= sample;
+      sof_q <= in_sof;
+      sof_d <= {sof_d[0], sof_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    col_q <= cur_col;
+    value_q <= in_value;
+    last_q <= in_x == width - 1'b1;
+    flush_q <= last_line;
+    row_q <= cur_row;
+    frame_q <= in_sof ? in_frame : frame;
+    sii_slot_q <= cur_sii_slot;
+    haar_slot_q <= cur_haar_slot;
+    flush_slot_q <= cur_flush_slot;
+  end
+
+  // Column count of the new frame
+  logic [   POS_W:0] cols_sum;
+  logic [PROD_W-1:0] cols_prod;
+
+  always_ff @(posedge clk) begin
+    cols_sum  <= (POS_W + 1)'(width) + (POS_W + 1)'(S0 - 1);
+    cols_prod <= PROD_W'(cols_sum) * PROD_W'(RECIP);
+  end
+
+  // End of frame
+  logic [   WAIT_W-1:0] eof_wait;
+  logic                 closing;
+  logic [   FTAG_W-1:0] close_frame;
+  logic [ ROWSEQ_W-1:0] close_end_seq;
+  logic [MSR_IDX_W-1:0] close_rows;
+  logic                 close_whole;
+  logic                 seq_active;
+  logic [ ROWSEQ_W-1:0] sii_target;
+  logic [ ROWSEQ_W-1:0] haar_target;
+  logic                 sii_seq_go;
+  logic                 haar_seq_go;
+  logic                 sii_seq_adv;
+  logic                 haar_seq_adv;
+
+  assign closing = eof_wait == WAIT_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eof_wait   <= '0;
+      seq_active <= 1'b0;
+    end else begin
+      if (frame_end) begin
+        eof_wait <= WAIT_W'(MSR_EOF_WAIT);
+      end else if (eof_wait != '0) begin
+        eof_wait <= eof_wait - 1'b1;
+      end
+      if (closing) begin
+        seq_active <= 1'b1;
+      end else if (!sii_seq_go && !haar_seq_go) begin
+        seq_active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_end) begin
+      close_frame <= frame;
+      close_end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
+      close_rows <= line_end ? cur_row + 1'b1 : cur_row;
+      close_whole <= whole || (line_end && last_line);
+    end
+    if (closing) begin
+      sii_target  <= close_end_seq + 1'b1;
+      haar_target <= close_end_seq;
+    end
+  end
+
+  // Rows that are never written pass through the rings one per cycle.
+  assign sii_seq_go   = seq_active && (sii_newest != sii_target);
+  assign haar_seq_go  = seq_active && (haar_newest != haar_target);
+  assign sii_seq_adv  = sii_seq_go && (sii_top_seq == sii_newest);
+  assign haar_seq_adv = haar_seq_go && (haar_top_seq == haar_newest);
+
+  // Frame table
+  logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_cols;
+  logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] sii_last;
+  logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] haar_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fbase_valid <= '0;
+      fbase <= '0;
+      closed <= '0;
+      last_seq <= '0;
+    end else begin
+      if (closing) begin
+        closed[close_frame]   <= 1'b1;
+        last_seq[close_frame] <= close_end_seq - 1'b1;
+      end
+      if (in_sof) begin
+        fbase_valid[in_frame] <= 1'b1;
+        fbase[in_frame] <= next_fbase;
+        closed[in_frame] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (closing) begin
+      sii_last[close_frame]  <= close_rows - 1'b1;
+      haar_last[close_frame] <= close_whole ? close_rows - 1'b1 : close_rows - MSR_IDX_W'(2);
+    end
+    if (sof_d[1]) begin
+      frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);
+    end
+  end
+
+  // Rings
+  logic                                  haar_done;
+  logic [   FTAG_W-1:0]                  haar_done_frame;
+  logic [MSR_IDX_W-1:0]                  haar_done_row;
+  logic [          1:0]                  haar_wr_valid;
+  logic [          1:0][HAAR_SLOT_W-1:0] haar_wr_slot;
+  logic [          1:0][      COL_W-1:0] haar_wr_col;
+  logic [          1:0][   2*HAAR_W-1:0] haar_wr_data;
+
+  bs_msr_ring #(
+      .ROWS    (SII_ROWS),
+      .COLS    (COLS),
+      .DATA_W  (SII_W),
+      .HAAR    (1'b0),
+      .TOP_INIT(MSR_SEQ_FIRST - 1)
+  ) u_sii (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adv         (line_adv_q || sii_seq_adv),
+      .done        (sii_done_q || sii_seq_go),
+      .done_live   (sii_done_q),
+      .done_frame  (frame_q),
+      .done_row    (row_q),
+      .inval       (sof_q),
+      .inval_frame (frame),
+      .top_slot    (sii_top_slot),
+      .top_seq     (sii_top_seq),
+      .newest_seq  (sii_newest),
+      .oldest_seq  (sii_oldest),
+      .any         (sii_any),
+      .wr_valid    ({1'b0, sii_wr_q}),
+      .wr_slot     ({SII_SLOT_W'(0), sii_slot_q}),
+      .wr_col      ({SII_COL_W'(0), SII_COL_W'(col_q)}),
+      .wr_data     ({SII_W'(0), value_q}),
+      .frame_valid (fbase_valid),
+      .frame_base  (fbase),
+      .frame_closed(closed),
+      .frame_cols  (frame_cols),
+      .frame_last  (sii_last),
+      .rd          (sii_rd)
+  );
+
+  bs_msr_haar #(
+      .COLS(COLS),
+      .RING_SLOT_W(HAAR_SLOT_W)
+  ) u_haar (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .smp_valid     (smp_q),
+      .smp_col       (col_q),
+      .smp_value     (value_q[HAAR_W-1:0]),
+      .smp_last      (last_q),
+      .smp_flush     (flush_q),
+      .smp_row       (row_q),
+      .smp_frame     (frame_q),
+      .smp_slot      (haar_slot_q),
+      .smp_flush_slot(flush_slot_q),
+      .wr_valid      (haar_wr_valid),
+      .wr_slot       (haar_wr_slot),
+      .wr_col        (haar_wr_col),
+      .wr_data       (haar_wr_data),
+      .done          (haar_done),
+      .done_frame    (haar_done_frame),
+      .done_row      (haar_done_row)
+  );
+
+  bs_msr_ring #(
+      .ROWS    (HAAR_ROWS),
+      .COLS    (COLS + 1),
+      .DATA_W  (2 * HAAR_W),
+      .HAAR    (1'b1),
+      .TOP_INIT(MSR_SEQ_FIRST - 2)
+  ) u_haar_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adv         (line_adv_q || flush_adv_q || haar_seq_adv),
+      .done        (haar_done || haar_seq_go),
+      .done_live   (haar_done),
+      .done_frame  (haar_done_frame),
+      .done_row    (haar_done_row),
+      .inval       (sof_q),
+      .inval_frame (frame),
+      .top_slot    (haar_top_slot),
+      .top_seq     (haar_top_seq),
+      .newest_seq  (haar_newest),
+      .oldest_seq  (haar_oldest),
+      .any         (haar_any),
+      .wr_valid    (haar_wr_valid),
+      .wr_slot     (haar_wr_slot),
+      .wr_col      (haar_wr_col),
+      .wr_data     (haar_wr_data),
+      .frame_valid (fbase_valid),
+      .frame_base  (fbase),
+      .frame_closed(closed),
+      .frame_cols  (frame_cols),
+      .frame_last  (haar_last),
+      .rd          (haar_rd)
+  );
+
+  // Age of the newest Haar row
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      haar_age <= '1;
+    end else if (haar_done || haar_seq_go) begin
+      haar_age <= '0;
+    end else if (haar_age != '1) begin
+      haar_age <= haar_age + 1'b1;
+    end
+  end
+
+endmodule

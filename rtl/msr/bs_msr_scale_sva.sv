@@ -1,0 +1,35 @@
+// Checker of the write side of one scale: the end-of-frame rows never meet the rows of a
+// line, and the Haar producer's clamp column never meets a sample.
+module bs_msr_scale_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic seq_active,
+    input logic line_adv,
+    input logic flush_adv,
+    input logic sii_done,
+    input logic haar_done,
+    input logic smp_valid,
+    input logic clamp_step,
+    input logic in_sof,
+    input logic in_eof,
+    input logic open
+);
+
+  a_end_rows_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_active |-> !line_adv && !flush_adv && !sii_done && !haar_done)
+  else $error("end-of-frame rows met the rows of a line");
+
+  a_clamp_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) clamp_step |-> !smp_valid)
+  else $error("clamp column met a sample");
+
+  a_sof_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sof |-> !open)
+  else $error("start of frame while a frame is open");
+
+  a_tokens_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(in_sof && in_eof))
+  else $error("start and end of frame in one cycle");
+
+endmodule

@@ -1,0 +1,96 @@
+// Checker of one store ring: no bank is read without a matching row tag, writes land only
+// in retired slots, and the read port answers every request exactly STORE_RD_LAT later.
+module bs_msr_sva
+  import bs_pkg::*;
+  import bs_msr_pkg::*;
+#(
+    parameter int ROWS = 42,
+    parameter int COLS = 640,
+    localparam int RING_SLOT_W = $clog2(ROWS),
+    localparam int HALF_COLS = (COLS + 1) / 2,
+    localparam int DEPTH = (ROWS / 2) * HALF_COLS,
+    localparam int BANK_ADDR_W = $clog2(DEPTH)
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [            3:0]                  bank_rd_en,
+    input logic [            3:0][BANK_ADDR_W-1:0] bank_rd_addr,
+    input logic [            3:0]                  bank_wr_en,
+    input logic [            3:0][BANK_ADDR_W-1:0] bank_wr_addr,
+    input logic [       ROWS-1:0]                  tag_valid,
+    input logic [       ROWS-1:0][     FTAG_W-1:0] tag_frame,
+    input logic [       ROWS-1:0][  MSR_IDX_W-1:0] tag_row,
+    input logic [     FTAG_W-1:0]                  rd_frame,
+    input logic [  MSR_IDX_W-1:0]                  rd_row0,
+    input logic [  MSR_IDX_W-1:0]                  rd_row1,
+    input logic [            1:0]                  wr_valid,
+    input logic [            1:0][RING_SLOT_W-1:0] wr_slot,
+    input logic [RING_SLOT_W-1:0]                  top_slot,
+    input logic [   ROWSEQ_W-1:0]                  top_seq,
+    input logic [   ROWSEQ_W-1:0]                  newest_seq,
+    input logic [   ROWSEQ_W-1:0]                  oldest_seq,
+    input logic                                    req_valid,
+    input logic                                    rsp_valid
+);
+
+  // Slot of a bank word, decoded from the address independently of the read pipeline
+  function automatic int word_slot(input int bank, input logic [BANK_ADDR_W-1:0] addr);
+    return 2 * (int'(addr) / HALF_COLS) + bank / 2;
+  endfunction
+
+  function automatic int slot_distance(input int slot, input int top);
+    return (top >= slot) ? top - slot : top + ROWS - slot;
+  endfunction
+
+  for (genvar b = 0; b < 4; b++) begin : g_bank
+    a_read_tag :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_rd_en[b] |-> word_slot(
+        b, bank_rd_addr[b]
+    ) < ROWS && tag_valid[word_slot(
+        b, bank_rd_addr[b]
+    )] && tag_frame[word_slot(
+        b, bank_rd_addr[b]
+    )] == rd_frame && (tag_row[word_slot(
+        b, bank_rd_addr[b]
+    )] == rd_row0 || tag_row[word_slot(
+        b, bank_rd_addr[b]
+    )] == rd_row1))
+    else $error("bank %0d read without a matching row tag", b);
+
+    a_write_retired :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_wr_en[b] |-> !tag_valid[word_slot(
+        b, bank_wr_addr[b]
+    )])
+    else $error("bank %0d written in a live slot", b);
+  end
+
+  a_write_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) &wr_valid |-> wr_slot[0][0] != wr_slot[1][0])
+  else $error("both write ports on one slot parity");
+
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    a_write_started :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[p] |-> slot_distance(
+        int'(wr_slot[p]), int'(top_slot)
+    ) <= 2)
+    else $error("write port %0d outside the started rows", p);
+  end
+
+  a_newest_behind_top :
+  assert property (@(posedge clk) disable iff (!rst_n) (top_seq - newest_seq) <= ROWSEQ_W'(3))
+  else $error("ring completed a row that was not started");
+
+  a_oldest_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (top_seq - oldest_seq + 1'b1) <= ROWSEQ_W'(ROWS))
+  else $error("ring holds more rows than slots");
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##STORE_RD_LAT rsp_valid)
+  else $error("read port response missing");
+
+  a_no_spurious_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !req_valid |-> ##STORE_RD_LAT !rsp_valid)
+  else $error("read port response without a request");
+
+endmodule
