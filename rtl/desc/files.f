@@ -1,1 +1,6 @@
+rtl/desc/bs_desc_tab_pkg.sv
+rtl/desc/bs_desc_pkg.sv
+rtl/desc/bs_desc_mul.sv
+rtl/desc/bs_desc_addr.sv
+rtl/desc/bs_desc_acc.sv
 rtl/desc/bs_desc.sv

@@ -1,0 +1,2 @@
+rtl/desc/bs_desc_sva.sv
+rtl/desc/bs_desc_bind.sv

@@ -1,0 +1,2 @@
+rtl/norm/bs_norm_sva.sv
+rtl/norm/bs_norm_bind.sv

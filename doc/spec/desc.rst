@@ -1,0 +1,259 @@
+Descriptor unit (bs_desc) and engine wrapper (bs_engine)
+=========================================================
+
+``bs_desc`` turns an oriented point into the 64 sums of its SURF descriptor. It lays a
+24 x 24 grid of samples, one scaled cell apart, over the point's store and turns it by
+the point's angle. It reads one interpolated Haar pair per sample through the engine's
+descriptor lane, one read per clock, and rotates each pair into the point's own frame.
+Each rotated pair is weighted by a Gaussian and added into the 4 x 4 overlapping
+subregions that contain the sample, which gives sum dx, sum dy, sum abs(dx) and sum
+abs(dy) per subregion. The sums go to ``bs_norm`` on ``bs_vec_if``, which scales them to
+int16 and assembles the record (see the normalization section).
+
+The arithmetic below is exact integer arithmetic. ``>>>`` is an arithmetic right shift
+(floor division by a power of two), ``sat_n(x)`` clamps x to the n-bit two's complement
+range.
+
+Point and angle
+---------------
+
+A point arrives on ``bs_ori_if`` with its angle and ``C = cos_a``, ``S = sin_a`` (signed,
+Q1.14, so 1.0 is 16384). If the point is upright, ``bs_desc`` ignores the three fields
+and uses angle 0, ``C`` = 16384 and ``S`` = 0. The interface requires
+``abs(C) + abs(S) <= 23174`` for every point that is not lost, which any rounding of a
+true cosine and sine to Q1.14 meets. This bound keeps every read inside the Haar rows
+that the scheduler waits for (see below), and a checker asserts it.
+
+The point's position in the store's scaled grid is ``u0 = bs_to_scaled(x, scale)`` and
+``v0 = bs_to_scaled(y, scale)`` from ``bs_pkg``, signed with 8 fraction bits.
+
+Sample grid and read order
+--------------------------
+
+Sample ``(r, c)``, with row ``r`` and column ``c`` from 0 to 23, sits at the offset
+``(c - 11.5, r - 11.5)`` cells along the point's x and y axes. The point's x axis is
+``(cos, sin)`` in store coordinates (u to the right, v down) and its y axis is
+``(-sin, cos)``. In fixed point, with 15 fraction bits,
+
+``A_u(r, c) = 128 * u0 + 64 + (2c - 23) * C - (2r - 23) * S``
+
+``A_v(r, c) = 128 * v0 + 64 + (2c - 23) * S + (2r - 23) * C``
+
+and the read position is ``req_u = A_u >>> 7``, ``req_v = A_v >>> 7``, taken modulo
+2\ :sup:`20` as signed 20-bit values (the rounding is half up to 1/256 cell). Reads go
+row by row, ``r`` = 0 first, and ``c`` = 0 to 23 within a row, so read number
+``24r + c`` is sample ``(r, c)``. Every read carries the point's stream, scale and frame
+tag, and the last read (sample (23, 23)) has ``req_last`` set.
+
+The hardware forms the positions by stepping: it starts at ``A(0, 0)``, adds
+``(2C, 2S)`` per column and ``(-2S, 2C)`` per row, in 28-bit registers, so no address
+needs a multiply. The stepped values equal the formula exactly.
+
+For example, a point at x = 100.0, y = 50.0 at scale 0 (cell size 2) has
+``u0 = floor(1608 * 16 / 2) - 256 = 12608`` (49.25 cells) and ``v0 = 6208``. At angle 0
+sample (0, 0) reads at ``u = (128 * 12608 + 64 - 23 * 16384) >>> 7 = 9664`` (37.75 cells,
+11.5 cells left of the point).
+
+**Rows read.** With ``vq = v0``, the largest offset of a read from ``vq`` is
+``23 * (abs(C) + abs(S)) / 128`` units of 1/256 cell, which the bound above keeps within
+``DESC_RADIUS_Q`` = 4164. Every read therefore has
+``vq - DESC_RADIUS_Q <= req_v <= vq + DESC_RADIUS_Q``, and its bilinear block lies in the
+Haar rows ``floor((vq - DESC_RADIUS_Q) / 256)`` to ``floor((vq + DESC_RADIUS_Q) / 256) + 1``
+that the scheduler waits for.
+
+Rotation
+--------
+
+Each response carries ``hx = rsp_data[15:0]`` and ``hy = rsp_data[31:16]``, signed. The
+pair is turned into the point's frame and rounded to five fraction bits:
+
+``rx = sat_22((hx * C + hy * S + 256) >>> 9)``
+
+``ry = sat_22((hy * C - hx * S + 256) >>> 9)``
+
+At angle 0 this gives ``rx = 32 * hx`` and ``ry = 32 * hy``. The five fraction bits keep
+the rounding well below that of the interpolated Haar values even in low-contrast
+windows, where a coarser rotation costs several LSB of the normalized descriptor.
+
+Subregions and weights
+----------------------
+
+Subregion ``(i, j)``, with ``i`` the row and ``j`` the column of the 4 x 4 grid, covers
+the 9 x 9 samples with ``5i <= r <= 5i + 8`` and ``5j <= c <= 5j + 8``. Neighbouring
+subregions overlap by four rows or columns, so a sample lies in one or two subregion rows
+and one or two subregion columns, at most four subregions in all. The subregion rows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sample rows ``r``
+     - Subregion rows ``i``
+   * - 0 to 4
+     - 0
+   * - 5 to 8
+     - 0, 1
+   * - 9
+     - 1
+   * - 10 to 13
+     - 1, 2
+   * - 14
+     - 2
+   * - 15 to 18
+     - 2, 3
+   * - 19 to 23
+     - 3
+
+and the columns follow the same table.
+
+The weight of sample ``(r, c)`` in subregion ``(i, j)`` is separable. With
+``t = r - 5i - 4`` and ``s = c - 5j - 4``, both from -4 to 4,
+
+``w = (W[i][t] * W[j][s] + 128) >> 8``
+
+an unsigned value below 2\ :sup:`16`. The table is
+
+``W[k][t] = floor(4096 * exp(-t^2 / 12.5) * exp(-(k - 1.5)^2 / 4.5) + 0.5)``
+
+that is a Gaussian of sigma 2.5 samples about the subregion centre, times a Gaussian of
+sigma 1.5 subregions about the window centre, split per axis. The overlapping 9 x 9
+subregions are those of "SRI-SURF: A Better SURF Powered by Scaled-RAM Interpolator on
+FPGA", section II.A, which weights each subregion with a single Gaussian of sigma 3.3s
+about its centre. We use the narrower sample Gaussian of the common software
+implementations instead, with the second Gaussian so that the outer subregions count
+less. A floating-point model must use the same two Gaussians.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - t = -4
+     - -3
+     - -2
+     - -1
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+   * - 0, 3
+     - 691
+     - 1209
+     - 1804
+     - 2293
+     - 2484
+     - 2293
+     - 1804
+     - 1209
+     - 691
+   * - 1, 2
+     - 1077
+     - 1886
+     - 2814
+     - 3577
+     - 3875
+     - 3577
+     - 2814
+     - 1886
+     - 1077
+
+Sums
+----
+
+A sample adds into each subregion that contains it the contributions
+
+``cx = (w * rx + 2048) >>> 12``, ``cy = (w * ry + 2048) >>> 12``
+
+and each subregion keeps four signed 32-bit sums, indexed by ``k``: 0 sum of ``cx``,
+1 sum of ``cy``, 2 sum of ``abs(cx)``, 3 sum of ``abs(cy)``. The sums cannot overflow: a
+subregion's weights add up to less than 2\ :sup:`21`, so every sum stays below
+2\ :sup:`30` in magnitude. Descriptor component ``16i + 4j + k`` is sum ``k`` of
+subregion ``(i, j)``.
+
+Lost rows
+---------
+
+A point that arrives with ``lost`` set is not read at all. ``bs_desc`` pulses
+``haar_done`` with the point's stream and scale, ``abort_valid`` with its slot and
+``resolve`` with reason ``ROW_LOST``, all in the cycle after it accepts the point.
+
+A point that gets ``rsp_ok`` = 0 on any of its reads still makes all 576 reads. When its
+last read has returned it pulses ``haar_done``, ``abort_valid`` and ``resolve``
+(``ROW_LOST``) together, and sends nothing to ``bs_norm``.
+
+For every other point ``haar_done`` pulses in the cycle after its last response, and
+``resolve`` stays idle. The record is resolved later by the writer.
+
+Output to bs_norm
+-----------------
+
+``bs_vec_if`` carries the sums of a point in 16 beats on consecutive cycles, with
+``beat`` 0 to 15. Beat ``b`` holds subregion ``i = b / 4``, ``j = b mod 4``, with sum
+``k`` in ``sums[k]``, so descriptor component ``n`` is in beat ``n / 4``, lane
+``n mod 4``. Every beat also carries the point, its slot, the upright flag and the angle
+used (0 for an upright point). There is no backpressure. Beat 0 comes 9 cycles after the
+response of the point's last read.
+
+Timing
+------
+
+With the point accepted (``valid`` and ``ready``) in cycle 0, the first read is made in
+cycle 5 and the last in cycle 580, one per clock with no gap. With the lane answering
+``SRI_LAT`` cycles after each request, the last read returns in cycle ``580 + SRI_LAT``.
+``ENG_DESC_CYCLES_MAX`` = 620 therefore holds for any ``SRI_LAT`` up to 40, and
+``bs_sri`` has 8.
+
+``ready`` is high when reset is released, no setup or read of an earlier point is under
+way, and, for a lost point, no read of an earlier point is still outstanding. The next
+point can therefore be accepted in cycle 581, while the earlier point's responses and
+sums are still in flight. A stream of points that are waiting on ``bs_ori_if`` gets one
+point every 581 cycles. A lost point waits until the responses of the point
+before it are in, so that the two points never pulse ``haar_done`` in the same cycle.
+
+``busy`` is high from the cycle after a point is accepted until its last beat to
+``bs_norm`` or its abort.
+
+Reset
+-----
+
+Reset returns the unit to idle and drops every point in it without any pulse. ``ready``
+is low while ``rst_n`` is low, and responses that arrive during or after reset for reads
+made before it are ignored (``bs_sri`` makes none).
+
+Engine wrapper
+--------------
+
+``bs_engine`` holds one ``bs_ori`` (when ``ORIENT_EN`` = 1), one ``bs_desc`` and one
+``bs_norm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - ``ORIENT_EN`` = 1
+     - ``ORIENT_EN`` = 0
+   * - ``disp.ready``
+     - ``bs_ori`` start ready
+     - High while the point register is empty and reset is released
+   * - ``disp.sii_done``
+     - From ``bs_ori``
+     - Never pulses
+   * - ``disp.haar_done``, ``abort_valid``, ``resolve``
+     - From ``bs_desc``
+     - From ``bs_desc``
+   * - ``disp.busy``, ``busy``
+     - Any point in ``bs_ori``, ``bs_desc`` or ``bs_norm``
+     - Any point in the point register, ``bs_desc`` or ``bs_norm``
+
+With ``ORIENT_EN`` = 0 the dispatched point is held in a one-entry register and offered
+to ``bs_desc`` as an upright point (angle 0, ``C`` = 16384, ``S`` = 0, ``lost`` low), so
+its record has the upright flag set. The register is free again in the cycle after
+``bs_desc`` takes it.
+
+Steady-state interval
+---------------------
+
+An engine fed back to back gives one record per 581 cycles, as long as orientation of
+the next point is done by the time the descriptor of the current one has made its last
+read. That is against the target of 640 cycles per engine, and gives 194 cycles per
+record across three engines against 214. The unit tests ``desc_interval`` and
+``engine_interval`` measure it.
