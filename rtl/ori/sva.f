@@ -1,0 +1,1 @@
+rtl/ori/bs_ori_sva.sv

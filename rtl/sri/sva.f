@@ -1,0 +1,2 @@
+rtl/sri/bs_sri_sva.sv
+rtl/sri/bs_sri_port_sva.sv
