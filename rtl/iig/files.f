@@ -1,1 +1,2 @@
+rtl/iig/bs_iig_lb.sv
 rtl/iig/bs_iig.sv

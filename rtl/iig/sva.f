@@ -1,0 +1,1 @@
+rtl/iig/bs_iig_sva.sv

@@ -1,1 +1,5 @@
+rtl/nms/bs_nms_pkg.sv
+rtl/nms/bs_nms_rows.sv
+rtl/nms/bs_nms_fifo.sv
+rtl/nms/bs_nms_solve.sv
 rtl/nms/bs_nms.sv

@@ -1,0 +1,714 @@
+// Testbench of the detection front end: bs_iig per stream, bs_det and bs_nms, driven by
+// generated frames and checked against the reference model.
+module fe_tb
+  import bs_pkg::*;
+  import fe_model_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int MAX_WIDTH   = 320,
+    parameter int DET_LANES   = 2,
+    parameter bit OCTAVE2_EN  = 1'b1
+);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // Stimulus and configuration
+  logic        [NUM_STREAMS-1:0]              tvalid;
+  logic        [NUM_STREAMS-1:0][  PIX_W-1:0] tdata;
+  logic        [NUM_STREAMS-1:0]              tuser;
+  logic        [NUM_STREAMS-1:0]              tlast;
+  logic        [NUM_STREAMS-1:0]              tready;
+  bs_cfg_t     [NUM_STREAMS-1:0][        1:0] cfg;
+  logic        [NUM_STREAMS-1:0]              arm_pending;
+  logic        [NUM_STREAMS-1:0]              epoch_switch;
+  logic        [NUM_STREAMS-1:0][EPOCH_W-1:0] epoch;
+  bs_iig_evt_t [NUM_STREAMS-1:0]              evt;
+  logic        [NUM_STREAMS-1:0]              overrun;
+  logic        [NUM_STREAMS-1:0][ RESP_W-1:0] th_value;
+
+  logic        [NUM_STREAMS-1:0]              cand_valid;
+  bs_cand_t    [NUM_STREAMS-1:0]              cand_data;
+  logic        [NUM_STREAMS-1:0]              cand_tok_valid;
+  bs_tok_t     [NUM_STREAMS-1:0]              cand_tok;
+  logic        [NUM_STREAMS-1:0]              int_valid;
+  logic        [NUM_STREAMS-1:0][  POS_W-1:0] int_x;
+  logic        [NUM_STREAMS-1:0][  POS_W-1:0] int_y;
+  logic        [NUM_STREAMS-1:0][  SII_W-1:0] int_value;
+  logic        [NUM_STREAMS-1:0]              int_tok_valid;
+  bs_tok_t     [NUM_STREAMS-1:0]              int_tok;
+
+  bs_int_if int_if[NUM_STREAMS] ();
+  bs_lb_if lb_if[NUM_STREAMS] ();
+  bs_resp_if #(.LANES(DET_LANES)) resp_if ();
+  bs_th_if th_if[NUM_STREAMS] ();
+  bs_cand_if cand_if[NUM_STREAMS] ();
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
+    bs_iig #(
+        .STREAM_ID (k),
+        .MAX_WIDTH (MAX_WIDTH),
+        .MAX_HEIGHT(800)
+    ) u_iig (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_axis_tvalid(tvalid[k]),
+        .s_axis_tready(tready[k]),
+        .s_axis_tdata (tdata[k]),
+        .s_axis_tuser (tuser[k]),
+        .s_axis_tlast (tlast[k]),
+        .cfg          (cfg[k]),
+        .arm_pending  (arm_pending[k]),
+        .epoch_switch (epoch_switch[k]),
+        .epoch        (epoch[k]),
+        .int_o        (int_if[k]),
+        .lb           (lb_if[k]),
+        .evt          (evt[k])
+    );
+    assign th_if[k].threshold = th_value[k];
+    assign cand_valid[k] = cand_if[k].valid;
+    assign cand_data[k] = cand_if[k].cand;
+    assign cand_tok_valid[k] = cand_if[k].tok_valid;
+    assign cand_tok[k] = cand_if[k].tok;
+    assign int_valid[k] = int_if[k].valid;
+    assign int_x[k] = int_if[k].x;
+    assign int_y[k] = int_if[k].y;
+    assign int_value[k] = int_if[k].value;
+    assign int_tok_valid[k] = int_if[k].tok_valid;
+    assign int_tok[k] = int_if[k].tok;
+    assign th_if[k].frame = '0;
+  end
+
+  bs_det #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_WIDTH  (MAX_WIDTH),
+      .MAX_HEIGHT (800),
+      .OCTAVE2_EN (OCTAVE2_EN),
+      .DET_LANES  (DET_LANES)
+  ) u_det (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .lb     (lb_if),
+      .resp   (resp_if),
+      .overrun(overrun)
+  );
+
+  bs_nms #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_WIDTH  (MAX_WIDTH),
+      .MAX_HEIGHT (800),
+      .OCTAVE2_EN (OCTAVE2_EN),
+      .DET_LANES  (DET_LANES)
+  ) u_nms (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .resp (resp_if),
+      .th   (th_if),
+      .cand (cand_if)
+  );
+
+  // Frame plan of one stream
+  typedef struct {
+    int width;
+    int height;
+    int period;
+    int kind;
+    int cut_row;
+    int cut_kind;
+    int blank;
+    int fast;
+    bit arm;
+  } plan_t;
+
+  localparam int CUT_NONE = 0;
+  localparam int CUT_SHORT = 1;
+  localparam int CUT_LONG = 2;
+  localparam int CUT_TUSER = 3;
+
+  typedef struct {
+    fe_model model;
+    int      rows;
+    bit      truncated;
+  } expect_t;
+
+  expect_t                   expected              [NUM_STREAMS] [$];
+  plan_t                     plans                 [NUM_STREAMS] [$];
+  int                        errors = 0;
+  int                        violating = -1;
+  bit                        want_overrun = 0;
+  int                        frames_checked        [NUM_STREAMS];
+  int                        cands_checked         [NUM_STREAMS];
+  int                        ingress_errs          [NUM_STREAMS];
+  int                        timing_errs           [NUM_STREAMS];
+  int                        overruns              [NUM_STREAMS];
+  int                        integrals_checked = 0;
+  int                        seed = 1;
+  longint                    cycle = 0;
+  bit      [NUM_STREAMS-1:0] done;
+  bit                        abort = 1'b0;
+  bit      [NUM_STREAMS-1:0] running = '0;
+  int                        reset_at = 0;
+  plan_t                     after_reset           [NUM_STREAMS] [$];
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED: %s", msg);
+    errors++;
+  endfunction
+
+  // Image content
+  function automatic void fill(fe_model m, int kind, int frame_seed);
+    int rnd;
+    rnd = frame_seed;
+    case (kind)
+      0: begin
+        // Blobs on a flat background
+        int cx[12], cy[12], rr[12], amp[12];
+        for (int i = 0; i < 12; i++) begin
+          cx[i]  = $urandom(rnd + i) % m.width;
+          cy[i]  = $urandom(rnd + 100 + i) % m.height;
+          rr[i]  = 2 + $urandom(rnd + 200 + i) % 7;
+          amp[i] = 60 + $urandom(rnd + 300 + i) % 120;
+        end
+        foreach (m.pix[y, x]) begin
+          int v;
+          v = 40;
+          for (int i = 0; i < 12; i++) begin
+            int d2;
+            d2 = (x - cx[i]) * (x - cx[i]) + (y - cy[i]) * (y - cy[i]);
+            if (d2 < rr[i] * rr[i]) v += amp[i] * (rr[i] * rr[i] - d2) / (rr[i] * rr[i]);
+          end
+          m.pix[y][x] = (v > 255) ? 8'd255 : 8'(v);
+        end
+      end
+      1: begin
+        // Two crossed gratings
+        foreach (m.pix[y, x]) begin
+          int tx, ty;
+          tx = (x * 7) % 40;
+          ty = (y * 5 + x) % 52;
+          tx = (tx < 20) ? tx : 40 - tx;
+          ty = (ty < 26) ? ty : 52 - ty;
+          m.pix[y][x] = 8'(20 + tx * 5 + ty * 3);
+        end
+      end
+      default: begin
+        // Blocky texture
+        int cells[16][16];
+        for (int i = 0; i < 16; i++)
+        for (int j = 0; j < 16; j++) cells[i][j] = $urandom(rnd + i * 16 + j) % 256;
+        foreach (m.pix[y, x]) begin
+          m.pix[y][x] = 8'((cells[(y/5)%16][(x/6)%16] * 3 + cells[(y/3)%16][(x/4)%16]) / 4);
+        end
+      end
+    endcase
+  endfunction
+
+  // Configuration of a stream's next frame, armed so it switches at the next tuser
+  task automatic arm(int k, plan_t p);
+    int bank;
+    bank = (epoch[k] + 1) % 2;
+    cfg[k][bank].enable = 1'b1;
+    cfg[k][bank].width = POS_W'(p.width);
+    cfg[k][bank].height = POS_W'(p.height);
+    cfg[k][bank].line_period = LINE_PERIOD_W'(p.period);
+    cfg[k][bank].th_init = th_value[k];
+    arm_pending[k] = 1'b1;
+  endtask
+
+  // Pixel driver of one stream
+  task automatic drive(int k);
+    int frame_no;
+    running[k] = 1'b1;
+    frame_no   = 0;
+    while (plans[k].size() > 0) begin
+      plan_t p;
+      expect_t e;
+      fe_model m;
+      int rows_sent;
+      p = plans[k].pop_front();
+      m = new(p.width, p.height);
+      fill(m, p.kind, seed * 1000 + k * 100 + frame_no);
+      rows_sent = p.height;
+      if (p.cut_kind != CUT_NONE && p.cut_kind != CUT_LONG) rows_sent = p.cut_row;
+      m.rows = rows_sent;
+      m.run(OCTAVE2_EN);
+      e.model = m;
+      e.rows = rows_sent;
+      e.truncated = (rows_sent != p.height);
+      if (p.arm) arm(k, p);
+      expected[k].push_back(e);
+      for (int y = 0; y < p.height; y++) begin
+        int len;
+        len = p.width;
+        if (p.cut_kind == CUT_SHORT && y == p.cut_row) len = p.width / 2;
+        if (p.cut_kind == CUT_LONG && y == p.cut_row) len = p.width + 5;
+        if (p.cut_kind == CUT_TUSER && y == p.cut_row) break;
+        for (int x = 0; x < len; x++) begin
+          @(negedge clk);
+          if (abort) begin
+            tvalid[k] = 1'b0;
+            tuser[k]  = 1'b0;
+            tlast[k]  = 1'b0;
+            return;
+          end
+          if (tvalid[k] && tuser[k]) arm_pending[k] = 1'b0;
+          tvalid[k] = 1'b1;
+          tdata[k]  = (x < p.width) ? m.pix[y][x] : 8'hee;
+          tuser[k]  = (x == 0 && y == 0);
+          tlast[k]  = (x == len - 1);
+          @(posedge clk);
+        end
+        @(negedge clk);
+        if (tvalid[k] && tuser[k]) arm_pending[k] = 1'b0;
+        tvalid[k] = 1'b0;
+        tuser[k]  = 1'b0;
+        tlast[k]  = 1'b0;
+        if (p.cut_kind == CUT_SHORT && y == p.cut_row) break;
+        for (int i = 0; i < ((p.fast > 0) ? p.fast : p.period) - len - 1; i++) begin
+          @(negedge clk);
+          if (abort) begin
+            running[k] = 1'b0;
+            return;
+          end
+        end
+      end
+      for (int i = 0; i < p.blank; i++) begin
+        @(negedge clk);
+        if (abort) begin
+          running[k] = 1'b0;
+          return;
+        end
+      end
+      frame_no++;
+    end
+    running[k] = 1'b0;
+    done[k] = 1'b1;
+  endtask
+
+  // Candidate and token monitor of one stream
+  task automatic monitor(int k);
+    fe_cand_t got[4][$];
+    bit open;
+    open = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        open = 0;
+        continue;
+      end
+      if (cand_valid[k]) begin
+        fe_cand_t c;
+        c.scale = cand_data[k].scale;
+        c.x = cand_data[k].x;
+        c.y = cand_data[k].y;
+        c.sigma = cand_data[k].sigma;
+        c.response = cand_data[k].response;
+        c.lap = cand_data[k].lap_sign;
+        if (!open) fail($sformatf("stream %0d candidate outside a frame", k));
+        got[c.scale].push_back(c);
+      end
+      if (cand_tok_valid[k] && !cand_tok[k].eof) begin
+        if (open) fail($sformatf("stream %0d start token inside a frame", k));
+        open = 1;
+        for (int s = 0; s < 4; s++) got[s].delete();
+      end
+      if (cand_tok_valid[k] && cand_tok[k].eof) begin
+        expect_t  e;
+        fe_cand_t want[4][$];
+        if (!open) fail($sformatf("stream %0d end token outside a frame", k));
+        open = 0;
+        if (expected[k].size() == 0) begin
+          fail($sformatf("stream %0d unexpected frame", k));
+          continue;
+        end
+        e = expected[k].pop_front();
+        if (cand_tok[k].rows != POS_W'(e.rows) || cand_tok[k].truncated != e.truncated)
+          fail($sformatf(
+               "stream %0d end token rows %0d truncated %0d, expected %0d %0d",
+               k,
+               cand_tok[k].rows,
+               cand_tok[k].truncated,
+               e.rows,
+               e.truncated
+               ));
+        // The stream that breaks its line period may lose rows, so only its tokens count
+        if (k == violating) begin
+          frames_checked[k]++;
+          continue;
+        end
+        foreach (e.model.cands[i]) begin
+          if (e.model.cands[i].response > longint'(th_value[k]))
+            want[e.model.cands[i].scale].push_back(e.model.cands[i]);
+        end
+        for (int s = 0; s < 4; s++) begin
+          if (got[s].size() != want[s].size()) begin
+            fail($sformatf(
+                 "stream %0d frame %0d scale %0d: %0d candidates, expected %0d",
+                 k,
+                 frames_checked[k],
+                 s,
+                 got[s].size(),
+                 want[s].size()
+                 ));
+          end
+          for (int i = 0; i < got[s].size() && i < want[s].size(); i++) begin
+            if (got[s][i] != want[s][i]) begin
+              fail($sformatf(
+                   "stream %0d scale %0d cand %0d: got x %0d y %0d sg %0d r %0d l %0d, expected x %0d y %0d sg %0d r %0d l %0d",
+                   k,
+                   s,
+                   i,
+                   got[s][i].x,
+                   got[s][i].y,
+                   got[s][i].sigma,
+                   got[s][i].response,
+                   got[s][i].lap,
+                   want[s][i].x,
+                   want[s][i].y,
+                   want[s][i].sigma,
+                   want[s][i].response,
+                   want[s][i].lap
+                   ));
+              break;
+            end
+          end
+          cands_checked[k] += got[s].size();
+        end
+        frames_checked[k]++;
+      end
+    end
+  endtask
+
+  // Integral monitor: every value against the model of the frame being ingested
+  task automatic integrals(int k);
+    int frame;
+    frame = 0;
+    forever begin
+      @(posedge clk);
+      if (int_tok_valid[k] && int_tok[k].eof) frame++;
+      if (int_valid[k]) begin
+        expect_t e;
+        longint  want;
+        int x, y;
+        x = int_x[k];
+        y = int_y[k];
+        if (expected[k].size() == 0) continue;
+        e = expected[k][$];
+        if (y < e.model.rows && x < e.model.width) begin
+          want = e.model.integral[y][x];
+          if (longint'(int_value[k]) != want) begin
+            fail(
+                $sformatf(
+                "stream %0d integral at (%0d, %0d) = %0d, expected %0d", k, x, y, int_value[k], want
+                ));
+          end
+          integrals_checked++;
+        end
+      end
+    end
+  endtask
+
+  // Event counters
+  always @(posedge clk) begin
+    cycle++;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (evt[k].ingress_err) ingress_errs[k]++;
+      if (evt[k].timing_err) timing_errs[k]++;
+      if (overrun[k]) overruns[k]++;
+    end
+  end
+
+  // Scenarios
+  function automatic plan_t mk(int width, int height, int period, int kind);
+    plan_t p;
+    p.width = width;
+    p.height = height;
+    p.period = period;
+    p.kind = kind;
+    p.cut_row = 0;
+    p.cut_kind = CUT_NONE;
+    p.blank = 200;
+    p.fast = 0;
+    p.arm = 1'b0;
+    return p;
+  endfunction
+
+  string test;
+  int max_cycles;
+  int want_ingress[NUM_STREAMS];
+  int want_timing_min[NUM_STREAMS];
+  int want_overrun_max[NUM_STREAMS];
+
+  initial begin
+    plan_t p;
+    if (!$value$plusargs("test=%s", test)) test = "blobs";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    violating = -1;
+    tvalid = '0;
+    tdata = '0;
+    tuser = '0;
+    tlast = '0;
+    cfg = '0;
+    arm_pending = '0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      th_value[k] = 32'd4096;
+      want_ingress[k] = 0;
+      want_timing_min[k] = 0;
+      want_overrun_max[k] = 0;
+      done[k] = 1'b1;
+    end
+
+    case (test)
+      "blobs": begin
+        // Single stream, detector caught up, three contents and widths
+        p = mk(64, 64, 200, 0);
+        p.arm = 1;
+        plans[0].push_back(p);
+        p = mk(128, 48, 300, 1);
+        p.arm = 1;
+        plans[0].push_back(p);
+        p = mk(MAX_WIDTH, 40, MAX_WIDTH + 40, 2);
+        p.arm = 1;
+        plans[0].push_back(p);
+        p = mk(96, 72, 200, 0);
+        p.arm = 1;
+        plans[0].push_back(p);
+      end
+      "four": begin
+        // Four streams at the capacity limit of the contract
+        int w[4] = '{MAX_WIDTH, 200, 128, 64};
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          int rc, per;
+          rc  = (w[k] + DET_LANES - 1) / DET_LANES + 26 / DET_LANES + 3;
+          per = rc * NUM_STREAMS + 4;
+          if (per < w[k] + 2) per = w[k] + 2;
+          for (int f = 0; f < 2; f++) begin
+            p = mk(w[k], 56 + 8 * k, per, (k + f) % 3);
+            p.arm = (f == 0);
+            p.blank = 0;
+            plans[k].push_back(p);
+          end
+        end
+      end
+      "violate": begin
+        // Stream 1 sends lines far faster than its line period
+        int w[4] = '{128, 96, 128, 64};
+        violating = 1;
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          int per;
+          per = (w[k] / DET_LANES + 16) * NUM_STREAMS + 8;
+          p = mk(w[k], 64, per, k % 3);
+          p.arm = 1;
+          p.blank = 0;
+          if (k == 1) p.fast = w[k] + 1;
+          plans[k].push_back(p);
+          p.arm = 0;
+          plans[k].push_back(p);
+        end
+      end
+      "errors": begin
+        p = mk(96, 64, 160, 0);
+        p.arm = 1;
+        p.cut_kind = CUT_SHORT;
+        p.cut_row = 40;
+        p.blank = 400;
+        plans[0].push_back(p);
+        p = mk(96, 64, 160, 1);
+        p.cut_kind = CUT_LONG;
+        p.cut_row = 20;
+        plans[0].push_back(p);
+        p = mk(96, 64, 160, 2);
+        p.cut_kind = CUT_TUSER;
+        p.cut_row = 50;
+        p.blank = 0;
+        plans[0].push_back(p);
+        p = mk(96, 48, 160, 0);
+        p.arm = 1;
+        plans[0].push_back(p);
+        want_ingress[0] = 3;
+      end
+      "b2b": begin
+        // Back-to-back frames with a width change, no vertical blanking
+        p = mk(160, 64, 170, 0);
+        p.arm = 1;
+        p.blank = 0;
+        plans[0].push_back(p);
+        p = mk(96, 56, 170, 2);
+        p.arm = 1;
+        p.blank = 0;
+        plans[0].push_back(p);
+        p = mk(160, 48, 170, 1);
+        p.arm = 1;
+        p.blank = 0;
+        plans[0].push_back(p);
+      end
+      "reset": begin
+        // Reset in mid-frame on two streams, then a start of frame in the first cycle
+        // after reset
+        reset_at = 6000;
+        for (int k = 0; k < 2; k++) begin
+          p = mk(128 - 32 * k, 64, 200, k);
+          p.arm = 1;
+          p.blank = 0;
+          plans[k].push_back(p);
+          plans[k].push_back(p);
+          p.arm  = 0;
+          p.kind = 2 - k;
+          after_reset[k].push_back(p);
+          p.kind = k;
+          after_reset[k].push_back(p);
+        end
+      end
+      "overrun": begin
+        // Stream 0 shortens its line period after a wide frame, so the rows that finish
+        // the wide frame are overwritten before the detector reaches them
+        violating = 0;
+        want_overrun = 1;
+        p = mk(MAX_WIDTH, 40, MAX_WIDTH + 20, 0);
+        p.arm = 1;
+        p.blank = 0;
+        plans[0].push_back(p);
+        p = mk(64, 72, 64, 2);
+        p.arm = 1;
+        p.blank = 0;
+        plans[0].push_back(p);
+        p = mk(96, 64, 400, 1);
+        p.arm = 1;
+        plans[1].push_back(p);
+      end
+      "narrow": begin
+        // Three wide streams with long lines and a narrow fast one
+        for (int k = 0; k < 3; k++) begin
+          p = mk(MAX_WIDTH, 60, 5300, k % 3);
+          p.arm = 1;
+          p.blank = 0;
+          plans[k].push_back(p);
+        end
+        for (int f = 0; f < 18; f++) begin
+          p = mk(160, 64, 240, f % 3);
+          p.arm = (f == 0);
+          p.blank = 0;
+          plans[3].push_back(p);
+        end
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test));
+      end
+    endcase
+
+    // A stream that changes width keeps every line period above the cost of its widest
+    // row, because the rows of the previous frame finish under the new frame's period.
+    if (test != "narrow" && test != "four" && test != "overrun") begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        foreach (plans[k][i]) begin
+          int widest;
+          widest = MAX_WIDTH / DET_LANES + 26 / DET_LANES + 3 + 16;
+          if (plans[k][i].period < widest) plans[k][i].period = widest;
+        end
+        foreach (after_reset[k][i]) begin
+          int widest;
+          widest = MAX_WIDTH / DET_LANES + 26 / DET_LANES + 3 + 16;
+          if (after_reset[k][i].period < widest) after_reset[k][i].period = widest;
+        end
+      end
+    end
+
+    for (int k = 0; k < NUM_STREAMS; k++) done[k] = (plans[k].size() == 0);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (plans[k].size() > 0) begin
+        automatic int kk = k;
+        fork
+          drive(kk);
+          monitor(kk);
+          integrals(kk);
+        join_none
+      end
+    end
+
+    // Reset in mid-traffic: the bank of epoch 0 holds the running configuration, so the
+    // frames after reset need no arm
+    if (reset_at > 0) begin
+      wait (cycle == reset_at);
+      @(negedge clk);
+      abort  = 1'b1;
+      rst_n  = 1'b0;
+      tvalid = '0;
+      wait (running == '0);
+      @(negedge clk);
+      abort = 1'b0;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        expected[k].delete();
+        plans[k].delete();
+        cfg[k][0] = cfg[k][1];
+        arm_pending[k] = 1'b0;
+        done[k] = (after_reset[k].size() == 0);
+        while (after_reset[k].size() > 0) plans[k].push_back(after_reset[k].pop_front());
+      end
+      repeat (3) @(negedge clk);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (plans[k].size() > 0) begin
+          automatic int kk = k;
+          fork
+            drive(kk);
+          join_none
+        end
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+  end
+
+  // End of test
+  initial begin
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      if (cycle > max_cycles) begin
+        fail($sformatf("watchdog after %0d cycles", cycle));
+        $fatal(1, "TEST FAILED: watchdog");
+      end
+      if (&done) begin
+        bit pending;
+        for (int i = 0; i < 200000; i++) begin
+          @(posedge clk);
+          pending = 0;
+          for (int k = 0; k < NUM_STREAMS; k++) if (expected[k].size() != 0) pending = 1;
+          if (!pending) break;
+        end
+        repeat (200) @(posedge clk);
+        if (pending) fail("frames without an end token at the output");
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          $display(
+              "stream %0d: frames %0d candidates %0d ingress errors %0d timing errors %0d overruns %0d",
+              k, frames_checked[k], cands_checked[k], ingress_errs[k], timing_errs[k], overruns[k]);
+          if (ingress_errs[k] != want_ingress[k])
+            fail($sformatf(
+                 "stream %0d ingress errors %0d, expected %0d", k, ingress_errs[k], want_ingress[k]
+                 ));
+          if (k != violating && timing_errs[k] != 0)
+            fail($sformatf("stream %0d timing errors %0d", k, timing_errs[k]));
+          if (k != violating && overruns[k] != 0)
+            fail($sformatf("stream %0d overruns %0d", k, overruns[k]));
+        end
+        if (violating >= 0 && !want_overrun && timing_errs[violating] == 0)
+          fail("violation not counted");
+        if (want_overrun && overruns[violating] == 0) fail("no overrun counted");
+        $display("integrals checked %0d, cycles %0d", integrals_checked, cycle);
+        if (errors == 0) begin
+          $display("TEST PASSED");
+          $finish;
+        end else begin
+          $fatal(1, "TEST FAILED: %0d errors", errors);
+        end
+      end
+    end
+  end
+
+endmodule

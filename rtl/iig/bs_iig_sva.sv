@@ -1,0 +1,55 @@
+// Checks on the ingress unit: always ready, frame tokens apart from each other, rows of
+// the line buffer completed only after their lines started.
+module bs_iig_sva
+  import bs_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                s_axis_tready,
+    input logic                s_axis_tvalid,
+    input logic                s_axis_tuser,
+    input logic                epoch_switch,
+    input logic                in_frame,
+    input logic                sof_d,
+    input logic                eof_d,
+    input logic                line_start,
+    input logic                timing_err_d,
+    input logic [ROWSEQ_W-1:0] done_seq,
+    input logic [ROWSEQ_W-1:0] line_seq
+);
+
+  // The camera is never held
+  assert property (@(posedge clk) rst_n |-> s_axis_tready);
+
+  // Epoch switches only at a start of frame
+  assert property (@(posedge clk) epoch_switch |-> s_axis_tvalid && s_axis_tuser);
+
+  // One token a cycle, and a start only from a closed frame
+  assert property (@(posedge clk) disable iff (!rst_n) !(sof_d && eof_d));
+  assert property (@(posedge clk) disable iff (!rst_n) sof_d |-> !in_frame);
+
+  // Timing errors are judged at line starts only
+  assert property (@(posedge clk) disable iff (!rst_n) timing_err_d |-> line_start);
+
+  // A row completes only after its line started
+  logic [ROWSEQ_W-1:0] seq_gap;
+  assign seq_gap = line_seq + 1'b1 - done_seq;
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_gap[ROWSEQ_W-1]);
+
+endmodule
+
+bind bs_iig bs_iig_sva u_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tuser (s_axis_tuser),
+    .epoch_switch (epoch_switch),
+    .in_frame     (in_frame),
+    .sof_d        (sof_d),
+    .eof_d        (eof_d),
+    .line_start   (line_start),
+    .timing_err_d (timing_err_d),
+    .done_seq     (lb.done_seq),
+    .line_seq     (lb.line_seq)
+);
