@@ -13,7 +13,7 @@ all: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall --top-module bs_top rtl/lint/waivers.vlt -f rtl/bs_$*.f -f rtl/bs_sva.f
+	$(VERILATOR) --lint-only -Wall --top-module bs_top rtl/lint/waivers.vlt $(wildcard rtl/lint/waivers_$*.vlt) -f rtl/bs_$*.f -f rtl/bs_sva.f
 	$(SLANG) --quiet --top bs_top -Werror -f rtl/bs_$*.f -f rtl/bs_sva.f
 
 elab: $(addprefix elab-,$(BUILDS))

@@ -32,14 +32,12 @@ package bs_pkg;
   // Interpolated lane data
   // SII lane: sum of weight * integral modulo 2**SII_IW, weights in units of 2**-(2*FRAC_W).
   localparam int SII_IW = 36;
-  localparam int HAARI_W = 16;
+  localparam int HAARI_W = 20;
 
   // Store geometry
   localparam int SII_ROWS = 42;
   localparam int HAAR_ROWS = 50;
   localparam int ROWSEQ_W = 16;
-  localparam int ORI_ROWS_ABOVE = 7;
-  localparam int ORI_ROWS_BELOW = 8;
   // Descriptor sample radius 11.5 * sqrt(2) cells, rounded up, in units of 2**-FRAC_W
   localparam int DESC_RADIUS_Q = 4164;
   localparam int STORE_RD_LAT = 3;
@@ -216,8 +214,11 @@ package bs_pkg;
                                                               input logic [SCALE_W-1:0] scale);
     logic [19:0] dividend;
     logic [24:0] recip;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the quotient bits of the reciprocal product are kept
     logic [44:0] product;
-    logic [19:0] quotient;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SCOORD_W-2:0] quotient;
     dividend = {coord + 16'd8, 4'd0};
     case (scale)
       2'd0: recip = 25'd8388608;
@@ -226,8 +227,8 @@ package bs_pkg;
       default: recip = 25'd3355444;
     endcase
     product = 45'(dividend) * 45'(recip);
-    quotient = product[43:24];
-    return $signed({1'b0, quotient[SCOORD_W-2:0]}) - SCOORD_W'(1 << FRAC_W);
+    quotient = product[24+SCOORD_W-2:24];
+    return $signed({1'b0, quotient}) - SCOORD_W'(1 << FRAC_W);
   endfunction
 
 endpackage
