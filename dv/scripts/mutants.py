@@ -12,12 +12,20 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS_FILE = ROOT / "dv" / "mutants" / "units.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+UNIT_TESTS = {
+    "iig": "dv/unit/fe/tests.txt", "det": "dv/unit/fe/tests.txt", "nms": "dv/unit/fe/tests.txt",
+    "msr": "dv/unit/msr/tests.txt", "adm": "dv/unit/sched/tests.txt", "sched": "dv/unit/sched/tests.txt",
+    "sri": "dv/unit/ori/tests.txt", "ori": "dv/unit/ori/tests.txt", "desc": "dv/unit/desc/tests.txt",
+    "norm": "dv/unit/desc/tests.txt", "engine": "dv/unit/desc/tests.txt", "wr": "dv/unit/wr/tests.txt",
+    "regs": "dv/unit/regs/tests.txt",
+}
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -86,7 +94,9 @@ def draw(args):
     picked = {"control": [], "data": []}
     for unit, file, number, kind, text in shuffled(pool, args.seed):
         new = mutate(text)
-        if new is None or len(picked[kind]) >= args.count // 2 + (kind == "control") * (args.count % 2):
+        if new is None or unit not in args.units:
+            continue
+        if len(picked[kind]) >= args.count // 2 + (kind == "control") * (args.count % 2):
             continue
         picked[kind].append((unit, file, number, kind, text, new))
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
@@ -98,35 +108,55 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
+def run_mutant(row, jobs):
+    """Apply one row to a copy of the tree and run its test, or its unit's whole list when
+    no test is named yet. Returns killed, survived or unbuilt, and the catching test."""
+    work = ROOT / "build" / "mutants" / str(row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = work / row["file"]
+    lines = target.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        shutil.rmtree(work, ignore_errors=True)
+        return "gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, BS_BUILD=str(work / "build"))
+    command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", str(jobs)]
+    if row["test"]:
+        command += ["--filter", f"^{row['test']}$"]
+    else:
+        command += ["--list", UNIT_TESTS[row["unit"]]]
+    result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True)
+    shutil.rmtree(work, ignore_errors=True)
+    if "build failed" in result.stdout:
+        return "unbuilt", ""
+    caught = [line.split()[1].rstrip(":") for line in result.stdout.splitlines()
+              if line.startswith("FAIL ") and "time-out" not in line]
+    return ("killed", caught[0]) if caught else ("survived", row["test"])
+
+
 def run(args):
     units = set(UNITS_FILE.read_text().split()) if UNITS_FILE.exists() else set()
-    rows = [r for r in read_table() if r["unit"] in units and r["test"]]
+    table = read_table()
+    rows = [r for r in table if r["unit"] in units and (r["test"] or args.discover)]
     killed = survived = 0
-    for row in rows:
-        work = ROOT / "build" / "mutants" / row["id"]
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = work / row["file"]
-        lines = target.read_text().splitlines()
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: line gone from {row['file']}")
-            survived += 1
+    with ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        outcomes = list(pool.map(lambda r: run_mutant(r, args.jobs), rows))
+    for row, (outcome, test) in zip(rows, outcomes):
+        if outcome in ("gone", "unbuilt"):
+            print(f"mutant {row['id']} {row['unit']}: {outcome}, its row leaves the table")
+            table = [r for r in table if r["id"] != row["id"]]
             continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        target.write_text("\n".join(lines) + "\n")
-        env = dict(os.environ, BS_BUILD=str(work / "build"))
-        result = subprocess.run([sys.executable, "dv/scripts/run_tests.py", "--filter", f"^{row['test']}$",
-                                 "--jobs", "2"], cwd=work, env=env, capture_output=True, text=True)
-        if "build failed" in result.stdout:
-            print(f"mutant {row['id']}: does not build, its row leaves the table")
-            shutil.rmtree(work, ignore_errors=True)
-            continue
-        caught = "0 passed, 1 failed" in result.stdout and "time-out" not in result.stdout
-        killed += caught
-        survived += not caught
-        print(f"mutant {row['id']} {row['unit']} {'killed' if caught else 'SURVIVED'} by {row['test']}")
-        shutil.rmtree(work, ignore_errors=True)
+        if args.discover and outcome == "killed":
+            row["test"] = test
+        killed += outcome == "killed"
+        survived += outcome == "survived"
+        print(f"mutant {row['id']} {row['unit']} {outcome} by {test or row['test'] or 'its unit tests'}")
+        sys.stdout.flush()
+    if args.discover:
+        write_table(table)
     print(f"{killed} passed, {survived} failed")
     return 0 if survived == 0 else 1
 
@@ -138,7 +168,10 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="balasore")
     p_draw.add_argument("units", nargs="+")
-    sub.add_parser("run")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--discover", action="store_true")
+    p_run.add_argument("--jobs", type=int, default=2)
+    p_run.add_argument("--parallel", type=int, default=3)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
