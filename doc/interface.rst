@@ -198,7 +198,8 @@ Register map
 The register file is 32 bits wide. Global registers sit at offset ``0x000`` and the
 registers of stream k at ``0x100 * (k + 1)``. An access to an address that maps no
 register completes with ``pslverr`` asserted and reads zero. A write to a read-only
-register is ignored and completes with ``pslverr`` asserted.
+register is ignored and completes with ``pslverr`` asserted. Every register resets to zero
+except the identity and parameter registers, ``WEIGHT`` (1) and ``GRID`` (``0x0101``).
 
 Global registers:
 
@@ -297,15 +298,15 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x28``, ``0x2C``
      - ``RING_BASE_LO``, ``_HI``
      - RW shadow
-     - Ring base address, 16-byte aligned, bits 31:0 and 39:32
+     - Ring base address, bits 31:4 and 39:32 (bits 3:0 read zero)
    * - ``0x30``
      - ``RING_SIZE``
      - RW shadow
-     - [15:0] ring size in records, at least 2
+     - [15:0] ring size N in records, 2 to 32768
    * - ``0x34``
      - ``RING_THRESH``
      - RW shadow
-     - [15:0] fill level that raises the ring threshold interrupt
+     - [15:0] fill level that raises the ring threshold interrupt, 0 for never
    * - ``0x38``, ``0x3C``
      - ``WIN_BASE_LO``, ``_HI``
      - RW shadow
@@ -329,11 +330,16 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x54``
      - ``RING_CONS``
      - RW
-     - [15:0] consumer index, [17:16] ring epoch the write is meant for
+     - [15:0] consumer index, [17:16] ring epoch the write is meant for. Reads the
+       consumer index in use and the ring epoch.
    * - ``0x58``
      - ``RING_STATUS``
      - RO
      - [16:0] fill level, [24] full, [25] output halted by a bus error
+   * - ``0x5C``
+     - ``RING_FINAL``
+     - RO
+     - [15:0] last producer index of the previous ring, [17:16] that ring's epoch
    * - ``0x60``
      - ``IRQ_STATUS``
      - W1C
@@ -354,7 +360,7 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x7C``
      - ``STAT_CLEAR``
      - WO
-     - Write [0] = 1 to clear the statistics of the stream
+     - Write [0] = 1 to clear the statistics of the stream. Reads zero.
    * - ``0x80``
      - ``STAT_CANDIDATES``
      - RO
@@ -388,6 +394,49 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
      - ``STAT_FRAMES``
      - RO
      - Frames done
+
+Ring indices count records modulo 2N, and index i is stored at ``RING_BASE + (i mod N) *
+144``. The fill level is the producer index minus the consumer index, modulo 2N, and the
+ring is full at N. The producer index advances when a record's write responses are all
+OKAY, and frame done of a frame is raised only after its last record is counted. When a
+re-arm takes new output settings with the same ring base and size, the indices keep
+running. When the ring moves or changes size, both indices restart at 0, the ring epoch
+becomes the new output epoch, and ``RING_FINAL`` keeps the old ring's last producer index.
+A ``RING_CONS`` write whose epoch is not the current ring epoch is ignored.
+
+Requests that meet
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in the same cycle
+     - Outcome
+   * - ``RING_CONS`` write and producer advance
+     - Both are kept, and the order is free. The fill level uses both two cycles later.
+   * - ``RING_CONS`` write and a ring switch
+     - The write is taken only if its epoch equals the ring epoch after the switch. A
+       write of the old epoch is dropped when the ring changes and kept when it does not.
+   * - ``ARM`` write and a start of frame taking an earlier arm
+     - The earlier arm is taken, and the new write leaves the stream armed for the next
+       start of frame.
+   * - ``ARM`` write and a start of frame with the stream not armed
+     - The start of frame does not see the arm, which is taken at the next start of frame.
+   * - Shadow register write and the copy into the active bank
+     - The bank gets the value from before the write, and the shadow keeps the new value.
+   * - W1C write and a new event on the same bit
+     - The bit stays set.
+   * - ``STAT_CANDIDATES`` read and counter events
+     - A read with its setup phase in cycle s returns, and snapshots, every event up to
+       cycle s - 2. Every later event is counted and shows in the next snapshot.
+   * - ``STAT_CLEAR`` and counter events
+     - Events up to the cycle before the access phase are cleared. Events from the access
+       phase on are counted.
+   * - Register access during reset exit
+     - ``pready`` is low in the first cycle after ``rst_n`` rises, so a transfer whose
+       access phase falls there waits one cycle. No register changes while ``rst_n`` is
+       low.
 
 Record layout
 -------------

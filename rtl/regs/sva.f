@@ -1,0 +1,1 @@
+rtl/regs/bs_regs_sva.sv

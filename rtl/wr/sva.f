@@ -1,0 +1,2 @@
+rtl/wr/bs_wr_fifo_sva.sv
+rtl/wr/bs_wr_sva.sv

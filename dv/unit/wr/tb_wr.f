@@ -1,0 +1,7 @@
+rtl/pkg/bs_pkg.sv
+rtl/if/bs_rec_if.sv
+rtl/if/bs_credit_if.sv
+rtl/ram/bs_ram_1r1w.sv
+-f rtl/wr/files.f
+-f rtl/wr/sva.f
+dv/unit/wr/tb_wr.sv

@@ -1,0 +1,1070 @@
+// Record writer testbench: engine models, a scheduler that keeps ring space, an AXI
+// memory with backpressure, late and failing responses, and a consumer that checks every
+// record it takes from a ring against a reference written from the writer specification.
+module tb_wr
+  import bs_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int NUM_ENGINES = 3
+);
+  localparam int AXI_ID_W = 2;
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT connections
+  bs_cfg_t     [NUM_STREAMS-1:0][           1:0] cfg;
+  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] out_epoch;
+  logic                                          halt;
+  logic                                          idle;
+  logic        [NUM_STREAMS-1:0]                 cons_wr;
+  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0] cons_wr_idx;
+  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] cons_wr_epoch;
+  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0] prod_idx;
+  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0] cons_idx;
+  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] ring_epoch;
+  bs_resolve_t                                   resolve;
+  logic        [NUM_STREAMS-1:0]                 ring_full_evt;
+  logic        [NUM_STREAMS-1:0]                 ring_thresh;
+  logic        [NUM_STREAMS-1:0]                 out_error;
+  logic                                          awvalid;
+  logic                                          awready;
+  logic        [   AXI_ID_W-1:0]                 awid;
+  logic        [     ADDR_W-1:0]                 awaddr;
+  logic        [            7:0]                 awlen;
+  logic        [            2:0]                 awsize;
+  logic        [            1:0]                 awburst;
+  logic                                          awlock;
+  logic        [            3:0]                 awcache;
+  logic        [            2:0]                 awprot;
+  logic        [            3:0]                 awqos;
+  logic                                          wvalid;
+  logic                                          wready;
+  logic        [ AXI_DATA_W-1:0]                 wdata;
+  logic        [ AXI_STRB_W-1:0]                 wstrb;
+  logic                                          wlast;
+  logic                                          bvalid;
+  logic                                          bready;
+  logic        [   AXI_ID_W-1:0]                 bid;
+  logic        [            1:0]                 bresp;
+
+  bs_rec_if rec[NUM_ENGINES] ();
+  bs_credit_if credit ();
+
+  bs_wr #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_ENGINES(NUM_ENGINES),
+      .AXI_ADDR_W (ADDR_W),
+      .AXI_ID_W   (AXI_ID_W)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .out_epoch    (out_epoch),
+      .halt         (halt),
+      .idle         (idle),
+      .rec          (rec),
+      .credit       (credit),
+      .cons_wr      (cons_wr),
+      .cons_wr_idx  (cons_wr_idx),
+      .cons_wr_epoch(cons_wr_epoch),
+      .prod_idx     (prod_idx),
+      .cons_idx     (cons_idx),
+      .ring_epoch   (ring_epoch),
+      .resolve      (resolve),
+      .ring_full_evt(ring_full_evt),
+      .ring_thresh  (ring_thresh),
+      .out_error    (out_error),
+      .awvalid      (awvalid),
+      .awready      (awready),
+      .awid         (awid),
+      .awaddr       (awaddr),
+      .awlen        (awlen),
+      .awsize       (awsize),
+      .awburst      (awburst),
+      .awlock       (awlock),
+      .awcache      (awcache),
+      .awprot       (awprot),
+      .awqos        (awqos),
+      .wvalid       (wvalid),
+      .wready       (wready),
+      .wdata        (wdata),
+      .wstrb        (wstrb),
+      .wlast        (wlast),
+      .bvalid       (bvalid),
+      .bready       (bready),
+      .bid          (bid),
+      .bresp        (bresp)
+  );
+
+  // Test knobs
+  string test_name;
+  int unsigned seed;
+  int aw_stall_pct;
+  int w_stall_pct;
+  int b_latency_max;
+  int errors;
+  longint cycle;
+
+  task automatic fail(input string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    $fatal(1);
+  endtask
+
+  function automatic int urand(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        $display("stream %0d: in flight %0d, producer %0d, consumer %0d, fill %0d, halted %0d", k,
+                 in_flight[k], prod_idx[k], cons_idx[k], credit.ring_fill[k], credit.out_halted[k]);
+      end
+      $display("records %0d, idle %0d", next_id, idle);
+      fail("watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference of the rings
+
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+
+  typedef struct {
+    int    id;
+    int    stream;
+    logic [FTAG_W-1:0] frame;
+    logic [EPOCH_W-1:0] epoch;
+    beat_t beats[REC_BEATS];
+  } record_t;
+
+  record_t records[int];
+  int next_id;
+
+  // Per stream reference state
+  int ref_alloc[NUM_STREAMS];
+  int ref_slot[NUM_STREAMS];
+  bit ref_halted[NUM_STREAMS];
+  int ref_emitted[NUM_STREAMS];
+  int ref_window[NUM_STREAMS];
+  int ref_bus_error[NUM_STREAMS];
+  int ref_ring_full[NUM_STREAMS];
+  int ring_full_expected[NUM_STREAMS];
+  bit overcommit[NUM_STREAMS];
+  int ring_content[NUM_STREAMS][int];  // index -> record id
+  int ref_epoch[NUM_STREAMS];
+  int ref_ring_epoch[NUM_STREAMS];
+  logic [ADDR_W-1:0] err_lo[NUM_STREAMS];
+  logic [ADDR_W-1:0] err_hi[NUM_STREAMS];
+
+  // Observed
+  int got_emitted[NUM_STREAMS];
+  int got_window[NUM_STREAMS];
+  int got_bus_error[NUM_STREAMS];
+  int got_ring_full[NUM_STREAMS];
+  int got_out_error[NUM_STREAMS];
+  int in_flight[NUM_STREAMS];
+  int consumed[NUM_STREAMS];
+
+  function automatic bs_cfg_t active_cfg(input int k);
+    return cfg[k][out_epoch[k][0]];
+  endfunction
+
+  function automatic int ring_n(input int k);
+    return int'(active_cfg(k).ring_records);
+  endfunction
+
+  // A record reaches its stream in completion order
+  function automatic void ref_complete(input int id);
+    int k = records[id].stream;
+    bs_cfg_t c = active_cfg(k);
+    logic [ADDR_W:0] addr;
+    logic [ADDR_W:0] last;
+    if (ref_halted[k]) begin
+      ref_bus_error[k]++;
+      return;
+    end
+    if (ring_full_expected[k] > 0) begin
+      ring_full_expected[k]--;
+      ref_ring_full[k]++;
+      return;
+    end
+    addr = (ADDR_W + 1)'(c.ring_base) + (ADDR_W + 1)'(ref_slot[k] * REC_BYTES);
+    last = addr + REC_BYTES;
+    if (addr < (ADDR_W + 1)'(c.win_base) || last > (ADDR_W + 1)'(c.win_limit)) begin
+      ref_window[k]++;
+      return;
+    end
+    if (addr + REC_BYTES > (ADDR_W + 1)'(err_lo[k]) && addr < (ADDR_W + 1)'(err_hi[k])) begin
+      ref_bus_error[k]++;
+      ref_halted[k] = 1'b1;
+      return;
+    end
+    ring_content[k][ref_alloc[k]] = id;
+    ref_emitted[k]++;
+    ref_alloc[k] = (ref_alloc[k] + 1 == 2 * ring_n(k)) ? 0 : ref_alloc[k] + 1;
+    ref_slot[k]  = (ref_slot[k] + 1 == ring_n(k)) ? 0 : ref_slot[k] + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Engines and dispatch
+
+  bit slot_busy[NUM_ENGINES][CREDITS_PER_ENGINE];
+  int engine_queue[NUM_ENGINES][$];
+  int engine_slot_of[int];
+  bit dispatch_on[NUM_STREAMS];
+  int dispatch_pct;
+  logic [FTAG_W-1:0] frame_tag[NUM_STREAMS];
+
+  // Engine beat drivers
+  logic [NUM_ENGINES-1:0] drv_valid;
+  logic [NUM_ENGINES-1:0][BEAT_W-1:0] drv_beat;
+  logic [NUM_ENGINES-1:0][AXI_DATA_W-1:0] drv_data;
+  logic [NUM_ENGINES-1:0][STREAM_W-1:0] drv_stream;
+  logic [NUM_ENGINES-1:0][FTAG_W-1:0] drv_frame;
+  logic [NUM_ENGINES-1:0][EPOCH_W-1:0] drv_epoch;
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0] drv_slot;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_rec
+    assign rec[e].valid  = drv_valid[e];
+    assign rec[e].beat   = drv_beat[e];
+    assign rec[e].data   = drv_data[e];
+    assign rec[e].stream = drv_stream[e];
+    assign rec[e].frame  = drv_frame[e];
+    assign rec[e].epoch  = drv_epoch[e];
+    assign rec[e].slot   = drv_slot[e];
+  end
+
+  int eng_beat[NUM_ENGINES];
+  int eng_id[NUM_ENGINES];
+  int beat_gap_pct;
+
+  // Free ring space seen by the dispatcher: committed fill from the writer plus points
+  // still in flight must stay within the ring
+  function automatic bit has_room(input int k);
+    return int'(credit.ring_fill[k]) + in_flight[k] < ring_n(k);
+  endfunction
+
+  task automatic dispatch_one(input int k);
+    int e;
+    int s;
+    int id;
+    int found = 0;
+    int start = urand(0, NUM_ENGINES - 1);
+    for (int i = 0; i < NUM_ENGINES && !found; i++) begin
+      e = (start + i) % NUM_ENGINES;
+      for (s = 0; s < CREDITS_PER_ENGINE; s++) begin
+        if (!slot_busy[e][s]) begin
+          found = 1;
+          break;
+        end
+      end
+    end
+    if (!found) return;
+    id = next_id++;
+    records[id].id = id;
+    records[id].stream = k;
+    records[id].frame = frame_tag[k];
+    records[id].epoch = out_epoch[k];
+    for (int b = 0; b < REC_BEATS; b++) begin
+      records[id].beats[b] = {$urandom, $urandom, $urandom, 8'(b), 8'(k), 16'(id)};
+    end
+    slot_busy[e][s] = 1'b1;
+    engine_slot_of[id] = s;
+    engine_queue[e].push_back(id);
+    in_flight[k]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drv_valid <= '0;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        eng_beat[e] = 0;
+      end
+    end else begin
+      // Slot releases
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (credit.release_valid[e]) begin
+          if (!slot_busy[e][credit.release_slot[e]]) begin
+            fail($sformatf("release of free slot %0d of engine %0d", credit.release_slot[e], e));
+          end
+          slot_busy[e][credit.release_slot[e]] = 1'b0;
+        end
+      end
+
+      // Reference completion order: beat 8 seen in engine order
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (drv_valid[e] && drv_beat[e] == BEAT_W'(REC_BEATS - 1)) begin
+          ref_complete(eng_id[e]);
+        end
+      end
+
+      // Dispatch, starting from a different stream every cycle
+      for (int i = 0; i < NUM_STREAMS; i++) begin
+        int k;
+        k = int'((cycle + i) % NUM_STREAMS);
+        if (dispatch_on[k] && urand(0, 99) < dispatch_pct && has_room(k)) begin
+          dispatch_one(k);
+        end
+      end
+
+      // Beats, with random gaps
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        int b;
+        b = -1;
+        drv_valid[e] <= 1'b0;
+        if (urand(0, 99) >= beat_gap_pct) begin
+          if (eng_beat[e] == 0 && engine_queue[e].size() > 0) begin
+            eng_id[e] = engine_queue[e].pop_front();
+            b = 0;
+          end else if (eng_beat[e] > 0) begin
+            b = eng_beat[e];
+          end
+        end
+        if (b >= 0) begin
+          int id;
+          id = eng_id[e];
+          drv_valid[e]  <= 1'b1;
+          drv_beat[e]   <= BEAT_W'(b);
+          drv_data[e]   <= records[id].beats[b];
+          drv_stream[e] <= STREAM_W'(records[id].stream);
+          drv_frame[e]  <= records[id].frame;
+          drv_epoch[e]  <= records[id].epoch;
+          drv_slot[e]   <= SLOT_W'(engine_slot_of[id]);
+          eng_beat[e] = (b == REC_BEATS - 1) ? 0 : b + 1;
+        end
+      end
+    end
+  end
+
+  // Resolve events
+  always @(posedge clk) begin
+    if (rst_n && resolve.valid) begin
+      int k;
+      k = int'(resolve.stream);
+      in_flight[k]--;
+      if (in_flight[k] < 0) fail($sformatf("stream %0d resolved more records than it had", k));
+      case (resolve.reason)
+        RSN_EMITTED: got_emitted[k]++;
+        RSN_WINDOW: got_window[k]++;
+        RSN_BUS_ERROR: got_bus_error[k]++;
+        RSN_RING_FULL: got_ring_full[k]++;
+        default: fail($sformatf("unexpected resolve reason %0d", resolve.reason));
+      endcase
+      if (resolve.epoch != out_epoch[k]) begin
+        fail($sformatf("stream %0d resolve of epoch %0d under %0d", k, resolve.epoch, out_epoch[k]
+             ));
+      end
+    end
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (rst_n && out_error[k]) got_out_error[k]++;
+      if (rst_n && ring_full_evt[k] && int'(credit.ring_fill[k]) != ring_n(k)) begin
+        fail($sformatf("ring full event of stream %0d at fill %0d", k, credit.ring_fill[k]));
+      end
+      if (rst_n && int'(credit.ring_fill[k]) + in_flight[k] > ring_n(
+              k
+          ) && ring_n(
+              k
+          ) > 0 && !overcommit[k]) begin
+        fail(
+            $sformatf(
+            "stream %0d fill %0d plus %0d in flight over ring", k, credit.ring_fill[k], in_flight[k]
+            ));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI memory
+
+  typedef struct {
+    int id;
+    logic [ADDR_W-1:0] addr;
+    int beats;
+  } burst_t;
+
+  typedef struct {
+    longint due;
+    int id;
+    logic [1:0] resp;
+  } bresp_t;
+
+  beat_t mem[logic [ADDR_W-1:0]];
+  burst_t aw_q[$];
+  bresp_t b_q[$];
+  longint last_due[NUM_STREAMS];
+  int w_beat;
+  bit burst_error;
+  int outstanding_bursts;
+  int split_bursts;
+  int w_beats;
+  int error_bursts;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      aw_q.delete();
+      b_q.delete();
+      for (int k = 0; k < NUM_STREAMS; k++) last_due[k] = 0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      w_beat = 0;
+      outstanding_bursts = 0;
+    end else begin
+      // AW
+      if (awvalid && awready) begin
+        burst_t b;
+        b.id = int'(awid);
+        b.addr = awaddr;
+        b.beats = int'(awlen) + 1;
+        if (awsize != 3'd4 || awburst != 2'b01 || wstrb != '1) fail("AW attributes");
+        if (b.beats > REC_BEATS) fail("burst longer than a record");
+        if ((awaddr & 40'hFFF) + 40'(b.beats * 16) > 40'h1000) fail("burst crosses 4 KB");
+        if (awaddr[3:0] != 0) fail("unaligned burst");
+        if (awaddr < active_cfg(
+                b.id
+            ).win_base || awaddr + 40'(b.beats * 16) > active_cfg(
+                b.id
+            ).win_limit) begin
+          fail($sformatf("burst at %h outside the window of stream %0d", awaddr, b.id));
+        end
+        aw_q.push_back(b);
+        if (b.beats < REC_BEATS) split_bursts++;
+        outstanding_bursts++;
+        if (outstanding_bursts > 8) fail("more than 8 bursts outstanding");
+      end
+      awready <= (urand(0, 99) >= aw_stall_pct);
+
+      // W, in AW order
+      if (wvalid && wready) begin
+        burst_t b;
+        logic [ADDR_W-1:0] a;
+        if (aw_q.size() == 0) fail("W beat before its AW");
+        b = aw_q[0];
+        a = b.addr + ADDR_W'(w_beat * 16);
+        if (w_beat == 0) begin
+          burst_error = (b.addr + 40'(b.beats * 16) > err_lo[b.id]) && (b.addr < err_hi[b.id]);
+        end
+        if (!burst_error) mem[a] = wdata;
+        w_beats++;
+        if (wlast != (w_beat == b.beats - 1)) fail("wlast on the wrong beat");
+        w_beat++;
+        if (w_beat == b.beats) begin
+          bresp_t r;
+          void'(aw_q.pop_front());
+          w_beat = 0;
+          r.id   = b.id;
+          r.resp = burst_error ? 2'b10 : 2'b00;
+          if (burst_error) error_bursts++;
+          r.due = cycle + longint'(urand(1, b_latency_max));
+          if (r.due < last_due[b.id]) r.due = last_due[b.id];
+          last_due[b.id] = r.due;
+          b_q.push_back(r);
+        end
+      end
+      wready <= (urand(0, 99) >= w_stall_pct);
+
+      // B, in order per ID, any order across IDs
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        outstanding_bursts--;
+      end
+      if (!bvalid || bready) begin
+        int pick;
+        pick = -1;
+        for (int i = 0; i < b_q.size(); i++) begin
+          bit first_of_id;
+          first_of_id = 1'b1;
+          for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) first_of_id = 1'b0;
+          if (first_of_id && b_q[i].due <= cycle && (pick < 0 || b_q[i].due < b_q[pick].due)) begin
+            pick = i;
+          end
+        end
+        if (pick >= 0 && !(bvalid && !bready)) begin
+          bvalid <= 1'b1;
+          bid <= AXI_ID_W'(b_q[pick].id);
+          bresp <= b_q[pick].resp;
+          b_q.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Consumer
+
+  bit consume_on[NUM_STREAMS];
+  int consume_all_req[NUM_STREAMS];
+  int consume_pct;
+  logic [NUM_STREAMS-1:0] auto_wr;
+  logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] auto_idx;
+  logic [NUM_STREAMS-1:0][EPOCH_W-1:0] auto_epoch;
+  logic [NUM_STREAMS-1:0] man_wr;
+  logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] man_idx;
+  logic [NUM_STREAMS-1:0][EPOCH_W-1:0] man_epoch;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      cons_wr[k] = auto_wr[k] || man_wr[k];
+      cons_wr_idx[k] = man_wr[k] ? man_idx[k] : auto_idx[k];
+      cons_wr_epoch[k] = man_wr[k] ? man_epoch[k] : auto_epoch[k];
+    end
+  end
+
+  task automatic check_record(input int k, input int index);
+    check_at(k, active_cfg(k).ring_base, ring_n(k), index);
+  endtask
+
+  task automatic check_at(input int k, input logic [ADDR_W-1:0] base, input int n, input int index);
+    int slot = (index >= n) ? index - n : index;
+    logic [ADDR_W-1:0] a = base + ADDR_W'(slot * REC_BYTES);
+    int id;
+    if (!ring_content[k].exists(index))
+      fail($sformatf("stream %0d index %0d has no record", k, index));
+    id = ring_content[k][index];
+    for (int b = 0; b < REC_BEATS; b++) begin
+      if (!mem.exists(a + ADDR_W'(16 * b)) || mem[a+ADDR_W'(16*b)] !== records[id].beats[b]) begin
+        fail($sformatf(
+             "stream %0d index %0d beat %0d: memory %h, expected record %0d %h",
+             k,
+             index,
+             b,
+             mem.exists(
+                 a + ADDR_W'(16 * b)
+             ) ? mem[a+ADDR_W'(16*b)] : 'x,
+             id,
+             records[id].beats[b]
+             ));
+      end
+    end
+    ring_content[k].delete(index);
+    consumed[k]++;
+  endtask
+
+  // Reads up to the producer index and hands the slots back
+  task automatic consume(input int k, input int max_records);
+    int p = int'(prod_idx[k]);
+    int c = int'(cons_idx[k]);
+    int n = ring_n(k);
+    int count = 0;
+    while (c != p && count < max_records) begin
+      check_record(k, c);
+      c = (c + 1 == 2 * n) ? 0 : c + 1;
+      count++;
+    end
+    if (count > 0) begin
+      auto_wr[k] <= 1'b1;
+      auto_idx[k] <= RING_IDX_W'(c);
+      auto_epoch[k] <= ring_epoch[k];
+    end
+  endtask
+
+  // The consumer waits for its own write to land before it reads the indices again
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      auto_wr <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        auto_wr[k] <= 1'b0;
+        if (consume_all_req[k] == 2) begin
+          consume_all_req[k] = 1;
+        end else if (consume_all_req[k] == 3) begin
+          consume(k, 1 << 16);
+          consume_all_req[k] = 2;
+        end else if (consume_on[k] && urand(0, 99) < consume_pct && !auto_wr[k]) begin
+          consume(k, urand(1, 8));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settings
+
+  task automatic set_stream(input int k, input int bank, input logic [ADDR_W-1:0] base, input int n,
+                            input logic [ADDR_W-1:0] win_lo, input logic [ADDR_W-1:0] win_hi,
+                            input int weight);
+    cfg[k][bank] = '0;
+    cfg[k][bank].enable = 1'b1;
+    cfg[k][bank].ring_base = base;
+    cfg[k][bank].ring_records = RING_IDX_W'(n);
+    cfg[k][bank].ring_thresh = RING_IDX_W'(n / 2);
+    cfg[k][bank].win_base = win_lo;
+    cfg[k][bank].win_limit = win_hi;
+    cfg[k][bank].weight = WEIGHT_W'(weight);
+  endtask
+
+  // Waits until nothing of the stream is in flight, then moves its output epoch
+  task automatic switch_output(input int k, input logic [ADDR_W-1:0] base, input int n,
+                               input logic [ADDR_W-1:0] win_lo, input logic [ADDR_W-1:0] win_hi,
+                               input int weight);
+    int bank = 1 - int'(out_epoch[k][0]);
+    bit moved;
+    dispatch_on[k] = 1'b0;
+    wait (in_flight[k] == 0);
+    repeat (4) @(posedge clk);
+    set_stream(k, bank, base, n, win_lo, win_hi, weight);
+    moved = (base != active_cfg(k).ring_base) || (n != ring_n(k));
+    @(negedge clk);
+    out_epoch[k] = out_epoch[k] + 1'b1;
+    @(posedge clk);
+    #0;
+    if (moved) begin
+      ref_alloc[k] = 0;
+      ref_slot[k]  = 0;
+      if (ring_content[k].size() != 0) fail("ring moved with records unread");
+      ref_ring_epoch[k] = int'(out_epoch[k]);
+    end else begin
+      ref_slot[k] = (ref_alloc[k] >= n) ? ref_alloc[k] - n : ref_alloc[k];
+    end
+    ref_halted[k] = 1'b0;
+    frame_tag[k]  = frame_tag[k] + 1'b1;
+  endtask
+
+  task automatic drain_all();
+    for (int k = 0; k < NUM_STREAMS; k++) dispatch_on[k] = 1'b0;
+    for (int k = 0; k < NUM_STREAMS; k++) wait (in_flight[k] == 0);
+    for (int k = 0; k < NUM_STREAMS; k++) wait (engine_queue[k%NUM_ENGINES].size() == 0);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic check_counts(input string where);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (got_emitted[k] != ref_emitted[k] || got_window[k] != ref_window[k]
+          || got_bus_error[k] != ref_bus_error[k]) begin
+        fail($sformatf(
+             "%s: stream %0d emitted/window/bus error %0d/%0d/%0d, expected %0d/%0d/%0d",
+             where,
+             k,
+             got_emitted[k],
+             got_window[k],
+             got_bus_error[k],
+             ref_emitted[k],
+             ref_window[k],
+             ref_bus_error[k]
+             ));
+      end
+      if (got_ring_full[k] != ref_ring_full[k]) begin
+        fail($sformatf(
+             "%s: stream %0d ring full drops %0d, expected %0d",
+             where,
+             k,
+             got_ring_full[k],
+             ref_ring_full[k]
+             ));
+      end
+      if (got_out_error[k] != ref_window[k] + ref_bus_error[k]) begin
+        fail($sformatf("%s: stream %0d out_error pulses %0d", where, k, got_out_error[k]));
+      end
+      if (int'(prod_idx[k]) != ref_alloc[k]) begin
+        fail($sformatf(
+             "%s: stream %0d producer %0d, expected %0d", where, k, prod_idx[k], ref_alloc[k]));
+      end
+      if (int'(ring_epoch[k]) != ref_ring_epoch[k] % 4) begin
+        fail($sformatf(
+             "%s: stream %0d ring epoch %0d, expected %0d",
+             where,
+             k,
+             ring_epoch[k],
+             ref_ring_epoch[k] % 4
+             ));
+      end
+    end
+    $write("cycle %0d %s: emitted/window/bus error", cycle, where);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      $write(" %0d/%0d/%0d", got_emitted[k], got_window[k], got_bus_error[k]);
+    end
+    $write("\n");
+  endtask
+
+  task automatic consume_all();
+    for (int k = 0; k < NUM_STREAMS; k++) consume_on[k] = 1'b0;
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      consume_all_req[k] = 3;
+      wait (consume_all_req[k] == 1);
+      consume_all_req[k] = 0;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int t = 0;
+    while (!idle) begin
+      @(posedge clk);
+      t++;
+      if (t > 2000) fail("writer not idle after draining");
+    end
+  endtask
+
+  task automatic run_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_random();
+    logic [ADDR_W-1:0] base[NUM_STREAMS];
+    int n[NUM_STREAMS];
+    base[0] = 40'h1_0000_0F40;
+    n[0] = 37;
+    base[1] = 40'h2_0000_0000;
+    n[1] = 64;
+    base[2] = 40'h3_0000_0FF0;
+    n[2] = 100;
+    base[3] = 40'h4_0000_0E10;
+    n[3] = 13;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      switch_output(k, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), urand(1, 4));
+    end
+
+    // Open traffic
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(20000);
+    drain_all();
+    consume_all();
+    check_counts("open traffic");
+
+    // A bus error on stream 1 halts it until re-armed
+    err_lo[1] = base[1] + ADDR_W'(20 * REC_BYTES);
+    err_hi[1] = err_lo[1] + 16;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(15000);
+    drain_all();
+    consume_all();
+    check_counts("bus error");
+    if (!ref_halted[1]) fail("the bus error case did not hit the error range");
+    err_lo[1] = '1;
+    err_hi[1] = '1;
+    switch_output(1, base[1], n[1], base[1], base[1] + ADDR_W'(n[1] * REC_BYTES), 2);
+
+    // Stream 3 loses the upper part of its window, then stream 0 moves its ring
+    switch_output(3, base[3], n[3], base[3], base[3] + ADDR_W'(7 * REC_BYTES), 3);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(10000);
+    consume_on[0]  = 1'b0;
+    dispatch_on[0] = 1'b0;
+    wait (in_flight[0] == 0);
+    consume_all();
+    consume_on[0] = 1'b1;
+    for (int k = 1; k < NUM_STREAMS; k++) consume_on[k] = 1'b1;
+    switch_output(0, 40'h5_0000_0FB0, 29, 40'h5_0000_0000, 40'h5_1000_0000, 1);
+    dispatch_on[0] = 1'b1;
+    run_cycles(10000);
+    drain_all();
+    consume_all();
+    check_counts("window");
+    if (ref_window[3] == 0) fail("no window violation was produced");
+  endtask
+
+  // Two streams and one engine, as in the layout build
+  task automatic test_small();
+    logic [ADDR_W-1:0] base[2];
+    int n[2];
+    base[0] = 40'h1_0000_0F40;
+    n[0] = 31;
+    base[1] = 40'h2_0000_0FA0;
+    n[1] = 45;
+    for (int k = 0; k < 2; k++) begin
+      switch_output(k, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), k + 1);
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(15000);
+    drain_all();
+    consume_all();
+    check_counts("open traffic");
+
+    err_lo[1] = base[1] + ADDR_W'(10 * REC_BYTES);
+    err_hi[1] = err_lo[1] + 16;
+    switch_output(0, base[0], n[0], base[0], base[0] + ADDR_W'(20 * REC_BYTES), 1);
+    for (int k = 0; k < 2; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(15000);
+    drain_all();
+    consume_all();
+    check_counts("errors");
+    if (!ref_halted[1] || ref_window[0] == 0) fail("no bus error or no window violation");
+  endtask
+
+  // Reset in the middle of bursts, with the memory reset alongside, and new settings and a
+  // record beat in the first cycle after reset
+  task automatic test_reset();
+    logic [ADDR_W-1:0] base[NUM_STREAMS];
+    int n[NUM_STREAMS];
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      base[k] = 40'h1_0000_0F00 + ADDR_W'(k) * 40'h1_0000_0000;
+      n[k] = 20 + 7 * k;
+      switch_output(k, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), k + 1);
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(3000);
+    while (!(wvalid && outstanding_bursts > 2)) @(negedge clk);
+    $display("cycle %0d: reset with %0d bursts outstanding", cycle, outstanding_bursts);
+    rst_n = 1'b0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b0;
+      consume_on[k]  = 1'b0;
+    end
+    repeat (3) @(negedge clk);
+    if (awvalid || wvalid || bready) fail("AXI handshake signal high in reset");
+
+    // Models back to their reset state
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      engine_queue[e].delete();
+      for (int s = 0; s < CREDITS_PER_ENGINE; s++) slot_busy[e][s] = 1'b0;
+    end
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      in_flight[k]  = 0;
+      ref_alloc[k]  = 0;
+      ref_slot[k]   = 0;
+      ref_halted[k] = 1'b0;
+      ring_content[k].delete();
+      got_emitted[k] = 0;
+      got_window[k] = 0;
+      got_bus_error[k] = 0;
+      got_out_error[k] = 0;
+      ref_emitted[k] = 0;
+      ref_window[k] = 0;
+      ref_bus_error[k] = 0;
+      consume_all_req[k] = 0;
+    end
+    cfg = '0;
+    out_epoch = '0;
+
+    // The new settings take effect as reset ends and a record starts in the next cycle
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      base[k] = base[k] + 40'h10_0000;
+      set_stream(k, 1, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), 2);
+      out_epoch[k] = 2'd1;
+      ref_ring_epoch[k] = 1;
+      frame_tag[k] = frame_tag[k] + 1'b1;
+    end
+    for (int k = 0; k < NUM_ENGINES; k++) dispatch_one(k);
+    rst_n = 1'b1;
+    @(posedge clk);
+    #0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+    end
+    run_cycles(8000);
+    drain_all();
+    consume_all();
+    check_counts("after reset");
+  endtask
+
+  // With HALT set, a record that finds its ring full is dropped so that the writer drains
+  task automatic test_halt();
+    logic [ADDR_W-1:0] base = 40'h6_0000_0000;
+    int n = 13;
+    int t = 0;
+    switch_output(0, base, n, base, base + ADDR_W'(n * REC_BYTES), 1);
+    consume_on[0]  = 1'b0;
+    dispatch_pct   = 100;
+    dispatch_on[0] = 1'b1;
+    wait (credit.ring_fill[0] == n);
+    dispatch_on[0] = 1'b0;
+    run_cycles(20);
+
+    // One record more than the ring holds, as only a consumer index moved back can cause
+    @(negedge clk);
+    ring_full_expected[0] = 1;
+    overcommit[0] = 1'b1;
+    dispatch_one(0);
+    run_cycles(500);
+    if (in_flight[0] != 1 || idle) fail("record over a full ring was not held back");
+    @(negedge clk);
+    halt = 1'b1;
+    while (!idle) begin
+      @(posedge clk);
+      t++;
+      if (t > 200) fail("writer not idle under HALT");
+    end
+    if (in_flight[0] != 0 || got_ring_full[0] != 1) fail("record over a full ring not dropped");
+    @(negedge clk);
+    halt = 1'b0;
+    overcommit[0] = 1'b0;
+    consume_all();
+    check_counts("halt");
+  endtask
+
+  // Re-arm at the end of a frame, with the old frame's last records still unread
+  task automatic test_switch();
+    logic [ADDR_W-1:0] base = 40'h8_4000_0000;
+    int n = 600;
+    int target;
+    switch_output(2, base, n, base, base + ADDR_W'(n * REC_BYTES), 1);
+    consume_on[2] = 1'b0;
+
+    // 500 records, all consumed
+    dispatch_pct = 100;
+    target = 500;
+    dispatch_on[2] = 1'b1;
+    wait (next_id == target);
+    dispatch_on[2] = 1'b0;
+    wait (in_flight[2] == 0);
+    run_cycles(10);
+    consume_all();
+    if (cons_idx[2] != 500) fail($sformatf("consumer %0d after 500 records", cons_idx[2]));
+
+    // 40 more, unread, then the same ring is re-armed
+    dispatch_on[2] = 1'b1;
+    wait (next_id == target + 40);
+    dispatch_on[2] = 1'b0;
+    wait (in_flight[2] == 0);
+    run_cycles(10);
+    if (prod_idx[2] != 540) fail($sformatf("producer %0d after 540 records", prod_idx[2]));
+    switch_output(2, base, n, base, base + ADDR_W'(n * REC_BYTES), 1);
+    run_cycles(4);
+    if (prod_idx[2] != 540 || cons_idx[2] != 500 || credit.ring_fill[2] != 40) begin
+      fail($sformatf(
+           "same ring re-armed: producer %0d consumer %0d fill %0d",
+           prod_idx[2],
+           cons_idx[2],
+           credit.ring_fill[2]
+           ));
+    end
+
+    // New records follow at 540, and the 40 unread ones are intact
+    dispatch_on[2] = 1'b1;
+    wait (next_id == target + 60);
+    dispatch_on[2] = 1'b0;
+    wait (in_flight[2] == 0);
+    run_cycles(10);
+    consume_all();
+    if (cons_idx[2] != 560) fail($sformatf("consumer %0d after 560 records", cons_idx[2]));
+    check_counts("same ring");
+
+    // 40 unread again, then the ring moves. A consumer write of the old epoch lands in
+    // the cycle of the switch and another one after it: both must be ignored.
+    dispatch_on[2] = 1'b1;
+    wait (next_id == target + 100);
+    dispatch_on[2] = 1'b0;
+    wait (in_flight[2] == 0);
+    run_cycles(10);
+    begin
+      logic [EPOCH_W-1:0] old_epoch = ring_epoch[2];
+      int bank = 1 - int'(out_epoch[2][0]);
+      set_stream(2, bank, base + 40'h10_0000, 50, base, base + 40'h20_0000, 1);
+      @(negedge clk);
+      man_wr[2] = 1'b1;
+      man_idx[2] = 16'd570;
+      man_epoch[2] = old_epoch;
+      out_epoch[2] = out_epoch[2] + 1'b1;
+      @(negedge clk);
+      man_wr[2] = 1'b0;
+      ref_alloc[2] = 0;
+      ref_slot[2] = 0;
+      // The old ring's 40 unread records stay where they were
+      for (int i = 560; i < 600; i++) check_at(2, base, n, i);
+      if (ring_content[2].size() != 0) fail("old ring has records beyond its producer index");
+      ref_ring_epoch[2] = int'(out_epoch[2]);
+      ref_halted[2] = 1'b0;
+      run_cycles(3);
+      if (prod_idx[2] != 0 || cons_idx[2] != 0 || ring_epoch[2] != out_epoch[2]) begin
+        fail($sformatf(
+             "moved ring: producer %0d consumer %0d epoch %0d",
+             prod_idx[2],
+             cons_idx[2],
+             ring_epoch[2]
+             ));
+      end
+      @(negedge clk);
+      man_wr[2] = 1'b1;
+      man_idx[2] = 16'd600;
+      man_epoch[2] = old_epoch;
+      @(negedge clk);
+      man_wr[2] = 1'b0;
+      run_cycles(3);
+      if (cons_idx[2] != 0) fail("stale consumer write taken after the ring moved");
+    end
+    dispatch_on[2] = 1'b1;
+    wait (next_id == target + 110);
+    dispatch_on[2] = 1'b0;
+    wait (in_flight[2] == 0);
+    run_cycles(10);
+    if (credit.ring_fill[2] != 10)
+      fail($sformatf("fill %0d of the moved ring", credit.ring_fill[2]));
+    consume_all();
+    check_counts("moved ring");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("aw_stall=%d", aw_stall_pct)) aw_stall_pct = 30;
+    if (!$value$plusargs("w_stall=%d", w_stall_pct)) w_stall_pct = 30;
+    if (!$value$plusargs("b_latency=%d", b_latency_max)) b_latency_max = 300;
+    if (!$value$plusargs("beat_gap=%d", beat_gap_pct)) beat_gap_pct = 20;
+    if (!$value$plusargs("dispatch=%d", dispatch_pct)) dispatch_pct = 10;
+    consume_pct = 5;
+    cycle = 0;
+    halt = 1'b0;
+    cfg = '0;
+    out_epoch = '0;
+    man_wr = '0;
+    man_idx = '0;
+    man_epoch = '0;
+    next_id = 0;
+    split_bursts = 0;
+    w_beats = 0;
+    error_bursts = 0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      err_lo[k] = '1;
+      err_hi[k] = '1;
+      ref_ring_epoch[k] = 0;
+      frame_tag[k] = '0;
+      consume_all_req[k] = 0;
+      last_due[k] = 0;
+      ref_ring_full[k] = 0;
+      got_ring_full[k] = 0;
+      ring_full_expected[k] = 0;
+      overcommit[k] = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    if (awvalid || wvalid || bready) fail("AXI handshake signal high in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "random": test_random();
+      "switch": test_switch();
+      "reset":  test_reset();
+      "halt":   test_halt();
+      "small":  test_small();
+      default:  fail({"unknown test ", test_name});
+    endcase
+
+    wait_idle();
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (ring_content[k].size() != 0) fail($sformatf("stream %0d has unread records", k));
+    end
+    $display("records %0d, cycles %0d, W beats %0d, split bursts %0d, failed bursts %0d", next_id,
+             cycle, w_beats, split_bursts, error_bursts);
+    if (test_name == "random" && (split_bursts == 0 || error_bursts == 0)) begin
+      fail("no 4 KB split or no failed burst was produced");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

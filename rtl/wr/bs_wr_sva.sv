@@ -1,0 +1,235 @@
+// Checker of the record writer: AXI write manager rules, record buffer, pick and resolve.
+module bs_wr_sva
+  import bs_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int NUM_ENGINES = 3,
+    parameter int AXI_ADDR_W = 40,
+    parameter int AXI_ID_W = 2,
+    localparam int NUM_SLOTS = 1 << (ENGINE_W + SLOT_W)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  awvalid,
+    input logic                  awready,
+    input logic [  AXI_ID_W-1:0] awid,
+    input logic [AXI_ADDR_W-1:0] awaddr,
+    input logic [           7:0] awlen,
+    input logic [           2:0] awsize,
+    input logic [           1:0] awburst,
+    input logic                  wvalid,
+    input logic                  wready,
+    input logic [AXI_DATA_W-1:0] wdata,
+    input logic [AXI_STRB_W-1:0] wstrb,
+    input logic                  wlast,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [  AXI_ID_W-1:0] bid,
+
+    // The writer's arrays are padded to every engine, and the checker uses part of them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic        [MAX_ENGINES-1:0]                rec_valid,
+    input logic        [MAX_ENGINES-1:0][   BEAT_W-1:0] rec_beat,
+    input logic        [MAX_ENGINES-1:0][   SLOT_W-1:0] rec_slot,
+    input logic        [  NUM_SLOTS-1:0]                held,
+    input logic        [  NUM_SLOTS-1:0]                complete,
+    input logic        [  NUM_SLOTS-1:0]                slot_free,
+    input logic                                         pick_valid,
+    input logic        [  NUM_SLOTS-1:0]                pick_onehot,
+    input logic        [MAX_STREAMS-1:0][NUM_SLOTS-1:0] candidate,
+    input logic        [MAX_STREAMS-1:0]                in_issue,
+    input logic        [MAX_STREAMS-1:0]                b_empty,
+    input logic        [            3:0]                outstanding,
+    input logic        [NUM_STREAMS-1:0][  EPOCH_W-1:0] out_epoch,
+    input bs_resolve_t                                  resolve,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                         idle
+);
+
+  localparam int MAX_BURSTS = 8;
+  localparam int LEN_DEPTH = 16;
+
+  // AW stability and attributes
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst}
+  ));
+
+  a_aw_attr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awsize == 3'd4 && awburst == 2'b01 && awlen <= 8'(REC_BEATS - 1)
+                  && awaddr[3:0] == 4'h0);
+
+  a_aw_4kb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> 13'(awaddr[11:0]) + ((13'(awlen) + 13'd1) << 4) <= 13'h1000);
+
+  a_aw_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> outstanding < 4'(MAX_BURSTS));
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> 32'(awid) < NUM_STREAMS);
+
+  // W stability
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      {wdata, wlast}
+  ));
+
+  a_w_strb :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
+
+  // Quiet in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !bready);
+
+  // W beats per burst, in AW order, never ahead of the AW
+  logic [7:0] len_fifo   [LEN_DEPTH];
+  logic [4:0] len_wr;
+  logic [4:0] len_rd;
+  logic [7:0] beat_count;
+  logic       w_hs;
+  logic       aw_hs;
+
+  assign w_hs  = wvalid && wready;
+  assign aw_hs = awvalid && awready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      len_wr     <= '0;
+      len_rd     <= '0;
+      beat_count <= '0;
+    end else begin
+      if (aw_hs) begin
+        len_fifo[len_wr[3:0]] <= awlen;
+        len_wr <= len_wr + 1'b1;
+      end
+      if (w_hs) begin
+        if (wlast) begin
+          len_rd <= len_rd + 1'b1;
+          beat_count <= '0;
+        end else begin
+          beat_count <= beat_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> len_wr != len_rd);
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_hs |-> wlast == (beat_count == len_fifo[len_rd[3:0]]));
+
+  // B only for an outstanding burst of that ID
+  a_b_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && bready |-> 32'(bid) < NUM_STREAMS && !b_empty[bid[STREAM_W-1:0]]);
+
+  // Record beats arrive in order, into a free slot
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    logic [BEAT_W-1:0] next_beat;
+    logic [SLOT_W-1:0] cur_slot;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        next_beat <= '0;
+        cur_slot  <= '0;
+      end else if (rec_valid[e]) begin
+        next_beat <= (rec_beat[e] == BEAT_W'(REC_BEATS - 1)) ? '0 : rec_beat[e] + 1'b1;
+        cur_slot  <= rec_slot[e];
+      end
+    end
+
+    a_rec_order :
+    assert property (@(posedge clk) disable iff (!rst_n) rec_valid[e] |-> rec_beat[e] == next_beat);
+
+    a_rec_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[e] && rec_beat[e] != '0 |-> rec_slot[e] == cur_slot);
+
+    a_rec_free_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[e] && rec_beat[e] == '0 |-> !held[{
+      2'(e), rec_slot[e]
+    }]);
+  end
+
+  // Slot bookkeeping
+  a_complete_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (complete & ~held) == '0);
+
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_free & ~held) == '0);
+
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $onehot(
+      pick_onehot
+  ) && (pick_onehot & ~complete) == '0);
+
+  // Resolves belong to the output epoch, and no record is in the writer at a switch
+  a_resolve_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve.valid |-> 32'(resolve.stream) < NUM_STREAMS
+                        && resolve.epoch == out_epoch[resolve.stream]);
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
+    logic [EPOCH_W-1:0] prev_epoch;
+
+    always_ff @(posedge clk) begin
+      prev_epoch <= out_epoch[k];
+    end
+
+    a_switch_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_epoch[k] != prev_epoch |-> !in_issue[k] && b_empty[k] && candidate[k] == '0);
+  end
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> $past(
+      held == '0 && outstanding == '0
+  ));
+
+endmodule
+
+bind bs_wr bs_wr_sva #(
+    .NUM_STREAMS(NUM_STREAMS),
+    .NUM_ENGINES(NUM_ENGINES),
+    .AXI_ADDR_W (AXI_ADDR_W),
+    .AXI_ID_W   (AXI_ID_W)
+) u_bs_wr_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .awvalid    (awvalid),
+    .awready    (awready),
+    .awid       (awid),
+    .awaddr     (awaddr),
+    .awlen      (awlen),
+    .awsize     (awsize),
+    .awburst    (awburst),
+    .wvalid     (wvalid),
+    .wready     (wready),
+    .wdata      (wdata),
+    .wstrb      (wstrb),
+    .wlast      (wlast),
+    .bvalid     (bvalid),
+    .bready     (bready),
+    .bid        (bid),
+    .rec_valid  (rec_valid),
+    .rec_beat   (rec_beat),
+    .rec_slot   (rec_slot),
+    .held       (held),
+    .complete   (complete),
+    .slot_free  (slot_free),
+    .pick_valid (pick_valid),
+    .pick_onehot(pick_onehot),
+    .candidate  (candidate),
+    .in_issue   (in_issue),
+    .b_empty    (b_empty),
+    .outstanding(outstanding),
+    .out_epoch  (out_epoch),
+    .resolve    (resolve),
+    .idle       (idle)
+);
