@@ -1,0 +1,240 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``bs_top`` only through its ports, the way an SoC and its
+firmware would, and checks every record against the transaction-level model. It is a
+set of plain SystemVerilog classes in ``dv/top`` around one module, ``tb_top``, which
+instantiates the block with the parameters of the build. Expected values come from the
+model (``dv/tlm``) and from the rules of ``doc/interface.rst`` and ``doc/spec``, never
+from the RTL.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Function and checks
+   * - APB driver
+     - APB4 transfers with a shared lock, so that tests, the ring reader and the
+       interrupt handler can interleave. Register helpers carry the firmware names
+       (``bs_stream_config``, ``bs_stream_arm``, ``bs_ring_pop``, ``bs_stream_stats``).
+       Every transfer waits for ``pready`` and fails on an unknown response.
+   * - Cameras
+     - One per stream. A frame starts a line every ``LINE_PERIOD`` cycles, also across
+       frames, and never waits. ``tready`` must be high whenever ``rst_n`` is high and
+       low in reset. Faults can be injected: short line, long line, early ``tuser``,
+       early line start, extra lines.
+   * - AXI memory
+     - Accepts AW and W with random ``awready`` and ``wready``, answers B after a random
+       latency (in order per ID), and can answer chosen bursts with SLVERR. It checks
+       the fixed AW fields, 16-byte alignment, at most nine beats, no 4 KB crossing,
+       ``wlast`` and ``wstrb``, stable payload while waiting, at most 8 bursts
+       outstanding and quiet outputs in reset. Its reset stands for the interconnect's.
+   * - Scoreboard
+     - Maps every burst to a slot of its own stream's ring (the AXI ID is the stream)
+       and checks it against the stream's window. A slot becomes a record when all 144
+       bytes are written. Each record is checked for structure (scale code, flags,
+       upright angle, position inside the frame, frame number, refined scale within
+       half a step, descriptor length 32767, sum of magnitudes at least the magnitude
+       of the sum), for duplicates by (stream, frame, scale, x, y), and bit-exact
+       against the model's record of the same key. A slot may not be rewritten before
+       software has read it. Every record goes to ``<test>_records.txt`` and every frame
+       to ``<test>_manifest.txt`` in the build folder, in the format of
+       ``dv/model/compare.py``.
+   * - Ring reader
+     - Behaves like firmware: reads ``RING_PROD``, takes the records from the consumer
+       index up to it, writes ``RING_CONS`` with the ring epoch, and drains the old
+       ring up to ``RING_FINAL`` when the ring moves. Each record it takes must be
+       complete and acknowledged, and memory must hold exactly the written bytes.
+       Draining can be stopped per stream.
+   * - Interrupt handler
+     - Reacts to ``irq[k]``, reads and clears ``IRQ_STATUS`` and ``ERR_STATUS``, records
+       the error bits seen, and runs the accounting check at every frame done.
+   * - Accounting
+     - From one statistics snapshot: candidates equal admitted plus the three
+       rejections, and admitted minus emitted minus the six drop counts lies between 0
+       and the points the queues and engines can hold. At the end of a test the
+       difference is 0, ``STAT_EMITTED`` equals the acknowledged records, and
+       ``STAT_FRAMES`` the frames sent, and a stream that admitted points must have
+       emitted records and found candidates. Drops of a reason the test does not provoke
+       are errors, and a test that provokes a reason fails if it never happens. With the
+       model, the candidate count matches the model's, and without queue-full
+       rejections the admitted count and the drops match too.
+   * - Watchdog
+     - Every test stops with ``TEST FAILED`` after ``+max_cycles`` cycles (2,000,000 by
+       default), and the end-of-test drain has its own time-out.
+
+Builds
+------
+
+Each build has a file list in ``dv/top`` that includes the RTL list of the build, the
+checker list ``rtl/bs_sva.f`` and the testbench. The ``-G`` parameters of the RTL list
+set the parameters of ``tb_top``, which passes them on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File list
+     - Build
+   * - ``tb_default.f``
+     - Four streams, three engines
+   * - ``tb_one_engine.f``
+     - Four streams, one engine
+   * - ``tb_upright.f``
+     - ``ORIENT_EN`` = 0
+   * - ``tb_octave1.f``
+     - ``OCTAVE2_EN`` = 0
+   * - ``tb_layout.f``
+     - Two streams, one engine, 320 pixels, one detector lane
+
+Frames come from ``dv/model/gen_frames.py``, run at test time into the build folder, or
+are drawn by the testbench where a test needs features at known places (blobs near
+every border, oriented blobs, blobs in the last rows, dense texture).
+
+Features and tests
+------------------
+
+Every test runs on a fixed seed. The model check (``+tlm``) is on wherever the frames
+reach the block whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Feature
+     - Test
+     - Pass condition
+   * - Register reset values, writable bits, strobes, read-only and unmapped
+       addresses, W1C, reset of every register by a second reset
+     - ``top_reg_reset``, ``top_reg_reset_layout``
+     - Values as in the register map, ``pslverr`` where stated
+   * - Access in the first cycle after reset, ``pready`` low in reset
+     - ``top_first_cycle``
+     - APB read and write complete, ``tready`` high, a frame then runs normally
+   * - Shadow set against the active set
+     - ``top_shadow_active``
+     - A shadow write without ``ARM`` changes nothing, no ingress error
+   * - ``ARM`` in mid-frame takes effect at the next start of frame
+     - ``top_arm_sof``
+     - ``ARM`` pending and ``EPOCH`` unchanged until the next frame
+   * - One stream end to end
+     - ``top_smoke``
+     - Records match the model
+   * - Every stream through three engines and through one, widths 64 to 320, weights
+       1 to 4, one upright stream
+     - ``top_streams``, ``top_streams_one_engine``, ``top_streams_layout``,
+       ``top_streams_upright``, ``top_streams_octave1``
+     - Records in their own rings, match the model, exact accounting
+   * - Ring wrap, records split at 4 KB, ring threshold interrupt
+     - ``top_rings``
+     - Every ring wraps, no slot overwritten before it was read
+   * - Points whose windows cross the border, frame sizes that are not multiples of the
+       cell sizes
+     - ``top_border``
+     - Records match the model, no drop
+   * - Orientations at multiples of pi/4 with sub-pixel rows, all engines loaded
+     - ``top_diag``
+     - Records match the model, no ``ROW_LOST``
+   * - End of frame with points queued
+     - ``top_eof_queued``
+     - At frame done nothing is unresolved and the producer index counts every record
+   * - Width change while the last points of the old frame drain
+     - ``top_width_change``
+     - Old and new frames match the model, exact accounting
+   * - All engines busy on one stream as another stream's deadline nears
+     - ``top_busy_deadline``
+     - The light stream drops nothing
+   * - Threshold loop
+     - ``top_threshold_loop``
+     - ``THRESHOLD`` follows the rule of the admission section frame by frame
+   * - Reconfiguration at frame boundaries: same ring, moved ring, new size, weight,
+       threshold and upright mode
+     - ``top_reconfig``
+     - Records match the model under each epoch, old rings drained to ``RING_FINAL``
+   * - Ingress errors: short line, long line, early ``tuser``, extra lines, early line
+       start
+     - ``top_ingress_errors``
+     - Four ingress errors and one timing error on the stream, none on the other
+   * - Address window
+     - ``top_window``
+     - Exactly the records inside the window written, ``WINDOW`` drops and error bit
+   * - Error response
+     - ``top_bus_error``
+     - Stream halted with ``RING_STATUS[25]`` until re-armed, other streams untouched
+   * - Software stops reading a ring
+     - ``top_ring_full``
+     - Only that stream drops, as ``RING_FULL``, and recovers when read again
+   * - Drops of several reasons at once
+     - ``top_accounting``
+     - Ledger exact at every frame done and at the end
+   * - Reset in mid-frame with the interconnect reset alongside
+     - ``top_reset_mid_frame``
+     - The block runs normally after it
+   * - ``HALT``, ``IDLE``, reset of the block alone
+     - ``top_halt_reset``
+     - ``IDLE`` only with no burst outstanding, normal run after reset
+   * - Random settings, backpressure, B latency up to 300, ring sizes, re-arms at frame
+       boundaries, reset in mid-frame
+     - ``top_random_1`` to ``top_random_4``, ``top_random_reset``,
+       ``top_random_layout``
+     - All of the above checks
+   * - Accuracy and recall against the float model
+     - ``top_accuracy``
+     - ``dv/model/compare.py`` reports every target met
+   * - 640 cycles per descriptor per engine, B latency 300
+     - ``top_perf_engine``
+     - Record interval at most 640 cycles
+   * - 214 cycles per descriptor across the pool, four streams saturated, B latency 300
+     - ``top_perf_pool``
+     - Record interval at most 214 cycles
+   * - One stream at five times its share, the others at their shares
+     - ``top_share``
+     - No drop on the other streams, engine utilization at least 0.90
+
+The performance tests run every stream on dense texture with a B latency of exactly 300
+cycles and report the record interval as the best average over any run of 20 records per
+engine, which is the steady state once the queues are backlogged. They also print the
+average over the whole run and the engine utilization from ``ENG_BUSY`` and ``CYCLES``.
+
+Cover points
+------------
+
+Verilator reports no covergroup figures, so the tests count their cover points and
+fail or print them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where it is reached
+   * - Every scale index, every angle octant
+     - Histograms printed at the end of every test
+   * - Record split into two bursts at a 4 KB boundary
+     - ``top_rings`` (ring bases below a 4 KB boundary)
+   * - Ring wrap, ring full, consumer write of a stale epoch
+     - ``top_rings``, ``top_ring_full``, ``top_reg_reset``
+   * - Drop reasons ``DEADLINE``, ``RING_FULL``, ``WINDOW``, ``BUS_ERROR``, ``STALE``
+     - ``top_accounting``, ``top_window``, ``top_bus_error``, random runs
+   * - Eight bursts outstanding
+     - Largest count printed at the end of every test
+   * - Ring moved by a re-arm, ring kept by a re-arm
+     - ``top_reconfig``
+
+Assumptions
+-----------
+
+Where the specification leaves a point open, the testbench assumes the following.
+
+- The ring is full at a fill level of N, with indices modulo 2N as in the register
+  section, although the record output section of the interface says modulo 65536.
+- Reading ``STAT_CLEAR`` is not specified, so it is never read.
+- The writable bits of ``WIN_BASE_LO`` and ``WIN_LIMIT_LO`` are not specified, so only
+  values with bits 3:0 clear are checked.
+- The AXI write latency of the performance targets is taken as the cycles from a
+  burst's last W beat to its B response.
+- The capacity rule of the detector and the deadline check both hold when the line
+  period keeps the detector at about half load and frames are separated by 16 line
+  periods, which is how every test programs them.

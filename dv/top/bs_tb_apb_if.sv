@@ -1,0 +1,15 @@
+// Testbench side of the APB4 port
+interface bs_tb_apb_if (
+    input logic clk
+);
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+endinterface

@@ -1,0 +1,84 @@
+// Expected records from the transaction-level model, one model per stream
+
+class bs_tb_model;
+  bs_tb_build_t build;
+  bs_tb_scoreboard scoreboard;
+  bit enabled;
+  bit tracking[4];
+`ifdef BS_TB_TLM
+  bs_tlm_pkg::bs_tlm models[4];
+`endif
+
+  function new(bs_tb_build_t build, bs_tb_scoreboard scoreboard, bit enabled);
+    this.build = build;
+    this.scoreboard = scoreboard;
+    this.enabled = enabled;
+`ifndef BS_TB_TLM
+    if (enabled) bs_tb_log::fatal("+tlm given, but the model is not in this build");
+`endif
+    reset();
+  endfunction
+
+  // Frame numbers and thresholds restart with the block
+  function void reset();
+    foreach (tracking[k]) tracking[k] = enabled;
+`ifdef BS_TB_TLM
+    foreach (models[k]) begin
+      models[k] = new(k);
+      models[k].det_lanes = build.det_lanes;
+      models[k].orient_en = build.orient_en;
+      models[k].octave2_en = build.octave2_en;
+    end
+`endif
+  endfunction
+
+  function void set_cfg(int stream, bs_tb_stream_cfg cfg);
+`ifdef BS_TB_TLM
+    bs_tlm_pkg::bs_tlm_cfg setting = new();
+    setting.width   = cfg.width;
+    setting.height  = cfg.height;
+    setting.upright = cfg.upright;
+    setting.min_pts = cfg.min_pts;
+    setting.max_pts = cfg.max_pts;
+    setting.grid_x  = cfg.grid_x;
+    setting.grid_y  = cfg.grid_y;
+    setting.th_gain = cfg.th_gain;
+    setting.th_init = longint'(cfg.th_init);
+    setting.th_min  = longint'(cfg.th_min);
+    setting.th_max  = longint'(cfg.th_max);
+    if (enabled) models[stream].set_cfg(setting);
+`endif
+  endfunction
+
+  // A frame that must reach the block whole; a faulty one ends the tracking of its stream
+  function void run(int stream, bs_tb_camera_job job);
+`ifdef BS_TB_TLM
+    bs_tlm_pkg::bs_tlm_point points[$];
+    if (!enabled || !tracking[stream]) return;
+    if (job.short_line_row >= 0 || job.long_line_row >= 0 || job.early_tuser_row >= 0 ||
+        job.early_line_row >= 0) begin
+      tracking[stream] = 1'b0;
+      return;
+    end
+    models[stream].run_frame(job.frame.pix, job.frame.width, job.frame.height, points);
+    foreach (points[i]) begin
+      bs_tb_expect point = new();
+      point.stream = stream;
+      point.frame_num = points[i].frame_num;
+      point.scale = points[i].scale;
+      point.x = points[i].x;
+      point.y = points[i].y;
+      point.capped = points[i].capped;
+      foreach (point.rec[b]) point.rec[b] = points[i].rec[b];
+      scoreboard.add_expected(point);
+    end
+    bs_tb_log::info($sformatf(
+                    "model: stream %0d frame %0d gives %0d candidates, threshold next %0d",
+                    stream,
+                    models[stream].frame_count - 1,
+                    points.size(),
+                    models[stream].threshold()
+                    ));
+`endif
+  endfunction
+endclass

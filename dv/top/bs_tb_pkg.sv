@@ -1,0 +1,18 @@
+// Class-based testbench of bs_top
+package bs_tb_pkg;
+
+  import "DPI-C" function string bs_tb_getenv(input string name);
+
+  `include "bs_tb_defs.svh"
+  `include "bs_tb_cfg.svh"
+  `include "bs_tb_frame.svh"
+  `include "bs_tb_camera.svh"
+  `include "bs_tb_axi_mem.svh"
+  `include "bs_tb_scoreboard.svh"
+  `include "bs_tb_apb.svh"
+  `include "bs_tb_model.svh"
+  `include "bs_tb_monitors.svh"
+  `include "bs_tb_env.svh"
+  `include "bs_tb_tests.svh"
+
+endpackage

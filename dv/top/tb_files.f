@@ -1,0 +1,10 @@
++incdir+dv/top
+dv/top/bs_tb_sys_if.sv
+dv/top/bs_tb_apb_if.sv
+dv/top/bs_tb_axi_if.sv
+dv/top/bs_tb_axis_if.sv
++define+BS_TB_TLM
+dv/tlm/bs_tlm_pkg.sv
+dv/top/bs_tb_pkg.sv
+dv/top/tb_top.sv
+dv/top/bs_tb_dpi.cpp
