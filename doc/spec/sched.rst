@@ -1,0 +1,242 @@
+Dispatch (bs_sched)
+===================
+
+``bs_sched`` hands queued points to the engines. Every cycle it looks at the four queue
+heads of every stream, drops the heads that can no longer finish before their store rows
+retire, and gives one eligible head to a free engine, choosing the stream by weighted
+virtual time and the head within the stream by earliest deadline. It also owns the
+claim table, the record slots of every engine, the ring space of every stream and the
+ledger that decides when a frame is done and when a stream's output may move to a new
+configuration epoch.
+
+A point dispatched to an engine is never stalled afterwards, so everything that could
+make it late is checked before dispatch.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``SCHED_EVAL_LAT``
+     - 7
+     - Cycles a head must be valid and unpopped before its flags are used
+   * - ``SCHED_MARGIN``
+     - 16
+     - Cycles added to the service time for the path from the watermarks to dispatch
+   * - ``T_ORI``
+     - 1576
+     - Worst-case time to the last read of an oriented point:
+       ``ENG_ORI_CYCLES_MAX + 2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN``
+   * - ``T_UPRIGHT``
+     - 1256
+     - The same for an upright point: ``2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN``
+   * - ``IDLE_HOLD``
+     - 8
+     - Cycles without a window-ready head before a stream counts as idle
+   * - ``VT_W``
+     - 24
+     - Width of the virtual times, compared modulo 2\ :sup:`24`
+
+Sequence numbers are compared modulo 2\ :sup:`16`: ``a >= b`` means that ``a - b``,
+read as a 16-bit signed number, is not negative.
+
+Head flags
+----------
+
+A head of stream ``k`` and scale ``s`` with frame tag ``f`` and epoch ``p`` is upright when
+``ORIENT_EN`` is 0 or ``cfg[k][p[0]].upright`` is set. Its flags are computed in a
+seven-stage pipeline from the head, the stream's watermarks ``wm[k]`` and the
+configuration, and are used only once the head has been valid and unpopped for
+``SCHED_EVAL_LAT`` cycles.
+
+**Ready.** The Haar window is ready when ``haar_any[s]`` is set and
+``haar_newest[s] >= desc_bot``, or when ``closed[s][f]`` is set and
+``haar_newest[s] >= last_seq[s][f]``. The SII window is ready by the same rule with
+``sii_any``, ``sii_newest`` and ``ori_bot``. An upright head needs only the Haar window,
+an oriented head needs both.
+
+**Deadline.** The binding deadline is the Haar ring, whose slot for the point's top row
+``r = desc_top`` is retired no earlier than the start of writing row
+``r + HAAR_ROWS``. With the newest complete Haar row ``N = haar_newest[s]``, at least
+``R - N`` rows must still complete before then, where ``R = r + HAAR_ROWS - 1``. Rows
+complete at least ``P = s0 * min(cfg[k][0].line_period, cfg[k][1].line_period)``
+cycles apart, except for ``FAST_ROWS`` rows at a frame boundary, and the newest one
+completed ``haar_age[s]`` cycles ago. The time left is therefore at least
+
+``T = rows * P - min(haar_age[s], P)``
+
+with ``rows = R - N - FAST_ROWS * b``, where ``b`` counts the frame boundaries whose fast
+rows may still fall before ``R``. Let ``E`` be the end of the point's frame:
+``last_seq[s][f]`` if the frame is closed, else ``fbase[s][f] + nrows`` with
+``nrows = ceil(height / s0)`` of the point's epoch, computed as in the admission section.
+Let ``L`` be the shortest frame in sequence numbers, ``min(nrows of bank 0, nrows of bank
+1) + 2``, and ``D = R - E + FAST_ROWS - 1``. If ``D`` is negative, ``b`` is 0. Otherwise ``b``
+is 1 if ``E + FAST_ROWS - 1 - N`` is not negative (the point's own frame end is still
+ahead), plus one for each of ``m`` = 1, 2, 3 with ``D >= m * L`` (the ends of later frames,
+which lie at least ``m * L`` rows further on). ``rows`` is limited to 0 .. 255 before the
+product, which can only shorten ``T``. When ``haar_any[s]`` is clear the head is taken to
+have time enough, and ``T`` is shown as all ones.
+
+The head is dead when ``T < T_ORI`` (oriented) or ``T < T_UPRIGHT`` (upright). Because
+``T`` never grows while the head waits, a dead head can never pass later.
+
+For example at ``s0`` = 2 with a line period of 1280 cycles (``P`` = 2560), a head with
+``desc_top`` = 100 and newest row 140 has ``R`` = 149 and 9 rows left. Half a row period
+after row 140 completed, ``T`` = 9 * 2560 - 1280 = 21760 cycles, well above ``T_ORI``.
+
+The count assumes that no frame of the stream is shorter than ``L`` and that at most
+three later frame ends fit within ``HAAR_ROWS`` rows, which holds for frames of at least 64
+lines. Later ends are counted even when they have passed, so ``T`` can be short by
+``FAST_ROWS`` rows per later frame, which only drops a head earlier.
+
+**Stale.** Once a start-of-frame token with frame tag ``n`` has reached ``bs_adm``
+(``q.sof``), a head with ``(n - f) mod 4 >= 2`` is stale.
+
+**Epoch.** A head may be dispatched only when ``p`` equals ``out_epoch[k]``.
+
+Drops
+-----
+
+Every cycle, each stream drops at most one head whose flags are valid and that is stale
+or dead, taking the lowest such scale. The head is popped in that cycle and ``resolve[k]``
+pulses in the next cycle with its frame tag, epoch and reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Reason
+   * - stale
+     - ``STALE``
+   * - dead, and the stream has no ring space
+     - ``RING_FULL``
+   * - dead, and the stream has ring space
+     - ``DEADLINE``
+
+A head chosen for dispatch in the same cycle is dispatched, not dropped. Because drops
+happen in every cycle, halted or not, a dead head never blocks the heads behind it.
+
+Dispatch
+--------
+
+An engine must keep ``ready`` high, once it has raised it, until it is dispatched to,
+because the dispatch pulse leaves one cycle after the decision that saw ``ready``. An
+engine ``e`` is open when ``disp[e].ready`` is high, fewer than two points are in
+flight on it, one of its four record slots is free, it was not dispatched to in the
+previous cycle and ``halt`` is low. A point is in flight on an engine from its dispatch
+until its ``haar_done``.
+
+A head of stream ``k`` is eligible for engine ``e`` when its flags are valid, it is
+ready, not dead, not stale, of epoch ``out_epoch[k]``, and
+
+- ``(k, s)`` is unclaimed or claimed by ``e``,
+- the stream has ring space: ``ring_records - ring_fill[k] - inflight[k] > 0``, with
+  ``ring_records`` from ``cfg[k][out_epoch[k][0]]`` and ``inflight[k]`` the points of
+  stream ``k`` dispatched and not yet resolved.
+
+The decision takes two stages. A pointer steps through the engines, one per cycle. In
+the first stage, for the engine under the pointer, each stream picks among its eligible
+heads the one with the smallest ``T`` (lowest scale on a tie). In the second stage, if
+that engine is still open, the stream with the smallest virtual time among those with a
+pick wins, ties going round robin from the stream after the last winner. The point is
+sent to the engine with ``disp[e].valid`` in the next cycle, together with the lowest
+free record slot and the upright flag, and the head is popped. No decision is made in
+the cycle after a dispatch, so every decision sees the claims, slots and virtual times
+of the previous one.
+
+Claims and slots
+----------------
+
+A dispatch of ``(k, s)`` to engine ``e`` sets the claim of ``(k, s)`` to ``e`` and adds one
+to its count. ``disp[e].haar_done`` for ``(haar_stream, haar_scale)`` subtracts one, and
+the claim is released when the count reaches 0. The claim table drives ``claim`` to
+``bs_sri``, and a new claim shows there in the same cycle as the dispatch pulse. Since an engine holds at most two points, it holds at most two claims.
+
+Each engine has four record slots. The lowest free slot is reserved at dispatch. A slot
+is freed by ``credit.release_valid[e]`` with ``release_slot[e]`` or by
+``disp[e].abort_valid`` with ``abort_slot``, and both may come in one cycle.
+
+Ring space counts points in flight as if they were already in the ring. ``bs_wr`` must
+raise ``ring_fill[k]`` no later than the cycle in which ``wr_resolve`` reports the
+record as emitted, or one point too many may be dispatched.
+
+Fair share
+----------
+
+Each stream has a virtual time ``vt[k]`` and the scheduler a system time ``V``, all
+``VT_W`` bits and reset to 0. Dispatching a point of stream ``k`` adds
+``inc(w) = floor(65536 / w)`` to ``vt[k]`` and raises ``V`` to the old ``vt[k]`` if that is
+higher, so ``V`` never falls. ``w`` is ``weight`` of ``cfg[k][out_epoch[k][0]]`` with 0 read
+as 1. Oriented and upright points cost the same, because an engine finishes one point per
+descriptor-stage time in either mode. The increments come from a constant table indexed
+by the weight.
+
+A stream is backlogged while it has a head that is ready, not dead, not stale and of its
+output epoch, whether or not a claim, a busy engine, a record slot or its ring holds it
+back. After ``IDLE_HOLD`` cycles without such a head the stream is idle, and while it is
+idle ``vt[k]`` is raised to ``V`` every cycle if it is below. A backlogged stream keeps its
+virtual time, so a stream held back by claims keeps the service it is owed and wins the
+next decision it is eligible for. The credit it can bank this way is limited to
+``CREDIT_POINTS`` = 4 of its own points: ``vt[k]`` is raised to
+``V - 4 * inc(w)`` whenever it is below, using ``V`` of the previous cycle.
+
+This rule matters when a stream's points share one scale. Take four backlogged streams
+of equal weight and three engines, where stream A has only scale 2 points. Once A's
+point runs on engine 1, its claim keeps A off engines 2 and 3 while B, C and D are
+dispatched there and their virtual times grow. If A were raised to ``V`` whenever it
+became eligible again, it would lose that lead each time and get about one dispatch in
+seven. With the rule above it keeps its lower virtual time and gets one in four, which
+its one engine can supply. The unit test ``sched_claim_share`` runs this case.
+
+Wait is bounded. Call a decision contested for stream ``k`` when ``k`` has a pick in the
+first stage and loses in the second. Stream ``j`` can win such a decision only while
+``vt[j] <= vt[k]``, and since ``vt[k] <= V + inc(w_k)`` and ``vt[j] >= V - 4 * inc(w_j)``,
+``k`` loses at most ``inc(w_k) / inc(w_j) + 5`` contested decisions to each other stream
+before it wins one. Claim exclusivity limits one stream to one engine per scale, so a
+stream alone can use at most ``1 / f`` engines, where ``f`` is the largest fraction of its
+points at one scale.
+
+Ledger
+------
+
+The ledger counts, per stream and frame tag and per stream and epoch, the points
+admitted (``q.admit``) and not yet resolved. A point is resolved by a drop of this unit,
+by ``eng_resolve[e]`` (``ROW_LOST``) or by ``wr_resolve`` (``EMITTED``, ``WINDOW``,
+``BUS_ERROR``), each of which carries the point's stream, frame tag and epoch.
+
+``frame_done[k]`` pulses for one cycle once ``q.eof`` has arrived for a frame and that
+frame's count is 0. When several frames of one stream become done together, they pulse
+in successive cycles.
+
+``out_epoch[k]`` starts at 0. After ``q.sof`` with epoch ``p`` it moves to ``p`` in the cycle
+after the counts of every other epoch of the stream are all 0. Until then, heads of
+epoch ``p`` are not dispatched.
+
+``idle`` is high when no dispatched point is unresolved and no dispatch is pending in
+the decision stages.
+
+Checked properties
+------------------
+
+The bound checker of the unit and the formal harnesses state these properties, which a
+model of the unit must also satisfy:
+
+- No two engines hold points of one stream and scale at the same time, counting a point
+  from its dispatch to its ``haar_done``.
+- Every pop of a valid head is, in the next cycle, exactly one dispatch or exactly one
+  drop on ``resolve``, and there is no dispatch or drop without a pop.
+- A head that is dead or stale is popped within ``NUM_SCALES`` cycles of its flags
+  becoming valid.
+- No dispatch while ``halt`` is high, to an engine that is not open, into a busy record
+  slot, or of a stream and scale claimed by another engine.
+- With equal weights, a stream loses at most 6 contested decisions in a row.
+
+Reset
+-----
+
+Reset clears the claims, the slots, the in-flight counts, the ledger, the virtual times
+and the pointers. No dispatch, pop or resolution is given while ``rst_n`` is low.

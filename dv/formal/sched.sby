@@ -1,0 +1,52 @@
+# bmc: bounded proof from reset, 40 cycles deep, of every property including the
+# bounded wait. induction: unbounded proof by k-induction (depth 6) of claim exclusivity
+# and pop accounting. cover: reachability of a dispatch, a drop and a lost contest.
+[tasks]
+bmc
+cover
+induction
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+cover: mode cover
+induction: mode prove
+induction: depth 6
+cover: depth 30
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+induction: smtbmc yices
+
+[script]
+~induction: read_slang -DFORMAL --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_div.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv
+induction: read_slang -DFORMAL -DCLAIM_ONLY --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_div.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv
+prep -top fv_sched
+# The deadline arithmetic of each head and the grid derivation are cut to free values:
+# the properties hold for every value of the head flags, caps and window rows, and the
+# arithmetic itself is checked against the reference in simulation.
+cutpoint fv_sched/w:*u_eval.ready fv_sched/w:*u_eval.dead fv_sched/w:*u_eval.time_left
+
+[files]
+rtl/pkg/bs_pkg.sv
+rtl/if/bs_cand_if.sv
+rtl/if/bs_th_if.sv
+rtl/if/bs_wm_if.sv
+rtl/if/bs_q_if.sv
+rtl/if/bs_claim_if.sv
+rtl/if/bs_disp_if.sv
+rtl/if/bs_credit_if.sv
+rtl/ram/bs_ram_1r1w.sv
+rtl/adm/bs_adm_pkg.sv
+rtl/adm/bs_adm_div.sv
+rtl/adm/bs_adm_grid.sv
+rtl/adm/bs_adm_queue.sv
+rtl/adm/bs_adm.sv
+rtl/sched/bs_sched_pkg.sv
+rtl/sched/bs_sched_eval.sv
+rtl/sched/bs_sched_ledger.sv
+rtl/sched/bs_sched.sv
+rtl/adm/bs_adm_queue_sva.sv
+rtl/sched/bs_sched_sva.sv
+dv/formal/fv_sched.sv

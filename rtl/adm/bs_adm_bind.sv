@@ -1,0 +1,30 @@
+// Checker bindings of bs_adm and its queues.
+bind bs_adm bs_adm_sva u_adm_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cand_take (cand_take),
+    .grid_busy (grid_busy),
+    .evt       (evt),
+    .head_valid(q.head_valid),
+    .heads     (heads),
+    .step_valid(step_valid),
+    .init_load (sof_take && new_epoch),
+    .th_value  (th_value),
+    .th_max    (ctx_cfg.th_max),
+    .th_floor  (th_floor)
+);
+
+bind bs_adm_queue bs_adm_queue_sva #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_queue_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .wr_en     (wr_en),
+    .wr_scale  (wr_scale),
+    .full      (full),
+    .pop       (pop),
+    .head_valid(head_valid),
+    .head      (head),
+    .stored    (stored),
+    .occupancy (occupancy)
+);

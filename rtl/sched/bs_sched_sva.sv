@@ -1,0 +1,185 @@
+// Checker of bs_sched: claim exclusivity, pop accounting, prompt drops, slot and engine
+// limits, and bounded wait. The immediate assertions use explicit history so that the
+// formal harness can prove them; the concurrent forms run in simulation.
+module bs_sched_sva
+  import bs_pkg::*;
+  import bs_sched_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int NUM_ENGINES = 3,
+    parameter int WAIT_LOSSES = 0,
+    localparam int STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
+    localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1,
+    localparam int NUM_TAGS = 1 << FTAG_W,
+    localparam int NUM_EPOCHS = 1 << EPOCH_W
+) (
+    input logic                                                                 clk,
+    input logic                                                                 rst_n,
+    input logic                                                                 halt,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               head_valid,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               pop,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               live,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               droppable,
+    input bs_resolve_t [ NUM_STREAMS-1:0]                                       drop_next,
+    input logic                                                                 dispatch,
+    input logic        [STREAM_IDX_W-1:0]                                       win_stream,
+    input logic        [     SCALE_W-1:0]                                       win_scale,
+    input logic        [ENGINE_IDX_W-1:0]                                       d1_engine,
+    input logic        [      SLOT_W-1:0]                                       win_slot,
+    input logic        [ NUM_STREAMS-1:0]                                       d2_cand,
+    input logic        [ NUM_ENGINES-1:0][CREDITS_PER_ENGINE-1:0]               slot_busy,
+    input logic        [ NUM_ENGINES-1:0][                   1:0]               eng_points,
+    input logic        [ NUM_ENGINES-1:0]                                       eng_ready,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               claim_valid,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0][ENGINE_W-1:0] claim_owner,
+    input logic        [ NUM_ENGINES-1:0]                                       disp_valid,
+    input logic        [    STREAM_W-1:0]                                       disp_stream,
+    input logic        [     SCALE_W-1:0]                                       disp_scale,
+    input logic        [ NUM_ENGINES-1:0]                                       haar_done,
+    input logic        [ NUM_ENGINES-1:0][          STREAM_W-1:0]               haar_stream,
+    input logic        [ NUM_ENGINES-1:0][           SCALE_W-1:0]               haar_scale,
+    input logic        [ NUM_STREAMS-1:0]                                       backlog,
+    input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count,
+    input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count
+);
+
+  localparam int HOLD_W = 2;
+  localparam int LOSS_W = 10;
+
+  // Points each engine holds per stream and scale, from dispatch to haar_done
+  logic [NUM_ENGINES-1:0][NUM_STREAMS-1:0][NUM_SCALES-1:0][HOLD_W-1:0] held;
+  logic [NUM_STREAMS-1:0][NUM_SCALES-1:0][2:0] drop_wait;
+  logic [NUM_STREAMS-1:0][LOSS_W-1:0] losses;
+  logic [NUM_ENGINES-1:0] disp_valid_q;
+  logic [NUM_ENGINES-1:0] eng_ready_q;
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+      drop_wait <= '0;
+      losses <= '0;
+      past_valid <= 1'b0;
+      disp_valid_q <= '0;
+      eng_ready_q <= '0;
+    end else begin
+      past_valid   <= 1'b1;
+      disp_valid_q <= disp_valid;
+      eng_ready_q  <= eng_ready;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          drop_wait[k][s] <= (droppable[k][s] && !pop[k][s]) ? drop_wait[k][s] + 1'b1 : '0;
+        end
+        if (dispatch && (win_stream == STREAM_IDX_W'(k))) begin
+          losses[k] <= '0;
+        end else if (dispatch && d2_cand[k]) begin
+          losses[k] <= losses[k] + 1'b1;
+        end else if (!backlog[k]) begin
+          losses[k] <= '0;
+        end
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          for (int s = 0; s < NUM_SCALES; s++) begin
+            held[e][k][s] <= held[e][k][s] +
+                HOLD_W'(disp_valid[e] && (disp_stream == STREAM_W'(k)) &&
+                        (disp_scale == SCALE_W'(s))) -
+                HOLD_W'(haar_done[e] && (haar_stream[e] == STREAM_W'(k)) &&
+                        (haar_scale[e] == SCALE_W'(s)));
+          end
+        end
+      end
+    end
+  end
+
+  // Holders per stream and scale
+  logic [NUM_STREAMS-1:0][NUM_SCALES-1:0][2:0] holder_count;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        holder_count[k][s] = '0;
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          holder_count[k][s] = holder_count[k][s] + 3'(held[e][k][s] != '0);
+        end
+      end
+    end
+  end
+
+  // Immediate checks
+  always_comb begin
+    if (rst_n) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          assert (holder_count[k][s] <= 3'd1);
+          assert ((holder_count[k][s] == '0) || claim_valid[k][s]);
+          assert (drop_wait[k][s] < 3'(NUM_SCALES));
+          assert (!pop[k][s] || head_valid[k][s]);
+        end
+        assert ($countones(
+            pop[k]
+        ) == (int'(dispatch && (win_stream == STREAM_IDX_W'(k))) + int'(drop_next[k].valid)));
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          assert (frame_count[k][t] < LEDGER_W'(1 << (LEDGER_W - 1)));
+        end
+        for (int p = 0; p < NUM_EPOCHS; p++) begin
+          assert (epoch_count[k][p] < LEDGER_W'(1 << (LEDGER_W - 1)));
+        end
+        if (WAIT_LOSSES > 0) begin
+          assert (losses[k] <= LOSS_W'(WAIT_LOSSES));
+        end
+      end
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        assert (eng_points[e] <= 2'd2);
+        assert (!disp_valid[e] || ($countones(disp_valid) == 1));
+      end
+      if (dispatch) begin
+        assert (live[win_stream][win_scale]);
+        assert (!halt);
+        assert (!slot_busy[d1_engine][win_slot]);
+        assert (!claim_valid[win_stream][win_scale] ||
+            (claim_owner[win_stream][win_scale] == ENGINE_W'(d1_engine)));
+        assert (eng_points[d1_engine] < 2'd2);
+      end
+    end
+  end
+
+  // An engine's ready, once high, stays high until it is dispatched to
+  always_ff @(posedge clk) begin
+    if (rst_n && past_valid) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        assert (!eng_ready_q[e] || disp_valid_q[e] || eng_ready[e]);
+      end
+    end
+  end
+
+`ifndef FORMAL
+  // Concurrent forms
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    a_disp_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) disp_valid[e] |=> !disp_valid[e]);
+    a_ready_at_disp :
+    assert property (@(posedge clk) disable iff (!rst_n) disp_valid[e] |-> eng_ready[e]);
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
+    for (genvar s = 0; s < NUM_SCALES; s++) begin : g_scale
+      a_head_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[k][s] && !pop[k][s] |=> head_valid[k][s]);
+      a_drop_prompt :
+      assert property (@(posedge clk) disable iff (!rst_n) droppable[k][s] |-> ##[0:3] pop[k][s]);
+      a_claim_exclusive :
+      assert property (@(posedge clk) disable iff (!rst_n) holder_count[k][s] <= 1);
+    end
+    a_pop_accounted :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        pop[k]
+    ) == (int'(dispatch && (win_stream == STREAM_IDX_W'(k))) + int'(drop_next[k].valid)));
+  end
+
+  a_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) halt |-> !dispatch);
+`endif
+
+endmodule
