@@ -64,16 +64,26 @@ that the scheduler waits for.
 Rotation
 --------
 
-Each response carries ``hx = rsp_data[15:0]`` and ``hy = rsp_data[31:16]``, signed. The
-pair is turned into the point's frame and rounded to five fraction bits:
+Each response carries ``hx = rsp_data[23:0]`` and ``hy = rsp_data[47:24]``, signed 24-bit
+Haar values with 8 fraction bits (see the descriptor lane of ``bs_sri``). The pair is
+turned into the point's frame and kept with 8 fraction bits. Each product is first
+floored to 14 fraction bits, and the sum is rounded half up:
 
-``rx = sat_22((hx * C + hy * S + 256) >>> 9)``
+``rx = sat_25((((hx * C) >>> 8) + ((hy * S) >>> 8) + 32) >>> 6)``
 
-``ry = sat_22((hy * C - hx * S + 256) >>> 9)``
+``ry = sat_25((((hy * C) >>> 8) - ((hx * S) >>> 8) + 32) >>> 6)``
 
-At angle 0 this gives ``rx = 32 * hx`` and ``ry = 32 * hy``. The five fraction bits keep
-the rounding well below that of the interpolated Haar values even in low-contrast
-windows, where a coarser rotation costs several LSB of the normalized descriptor.
+At angle 0 this gives ``rx = hx`` and ``ry = hy``, which is 256 times the Haar value.
+Saturation only acts on responses beyond 65536 in magnitude, which a 16-bit store
+response cannot reach after a rotation. For example ``hx = -384`` (-1.5) and ``hy = 84``
+(0.328125) at ``C = S = 11585`` give ``(hx * C) >>> 8 = -17378`` and
+``(hy * S) >>> 8 = 3801``, so ``rx = floor((-17378 + 3801 + 32) / 64) = -212`` and
+``ry = floor((3801 + 17378 + 32) / 64) = 331``.
+
+Flooring the products first keeps the adder at 33 bits and costs at most 2**-14 of a
+Haar unit. We keep 8 fraction bits in ``rx`` and ``ry`` because the descriptor is
+normalized to unit length. In a low-contrast window, where the Haar values are a few
+units, a rounding step of 1/32 already moves normalized components by more than 2 LSB.
 
 Subregions and weights
 ----------------------
@@ -161,7 +171,7 @@ Sums
 
 A sample adds into each subregion that contains it the contributions
 
-``cx = (w * rx + 2048) >>> 12``, ``cy = (w * ry + 2048) >>> 12``
+``cx = (w * rx + 2**14) >>> 15``, ``cy = (w * ry + 2**14) >>> 15``
 
 and each subregion keeps four signed 32-bit sums, indexed by ``k``: 0 sum of ``cx``,
 1 sum of ``cy``, 2 sum of ``abs(cx)``, 3 sum of ``abs(cy)``. The sums cannot overflow: a
@@ -190,8 +200,8 @@ Output to bs_norm
 ``beat`` 0 to 15. Beat ``b`` holds subregion ``i = b / 4``, ``j = b mod 4``, with sum
 ``k`` in ``sums[k]``, so descriptor component ``n`` is in beat ``n / 4``, lane
 ``n mod 4``. Every beat also carries the point, its slot, the upright flag and the angle
-used (0 for an upright point). There is no backpressure. Beat 0 comes 9 cycles after the
-response of the point's last read.
+used (0 for an upright point). There is no backpressure. Beat 0 comes 10 cycles after
+the response of the point's last read.
 
 Timing
 ------
@@ -218,6 +228,20 @@ Reset
 Reset returns the unit to idle and drops every point in it without any pulse. ``ready``
 is low while ``rst_n`` is low, and responses that arrive during or after reset for reads
 made before it are ignored (``bs_sri`` makes none).
+
+Accuracy
+--------
+
+The unit testbench compares every record with a floating-point descriptor taken at the
+same sample positions, with the exact angle, Gaussians and vector length. In the test
+``desc_lane`` the Haar values come from integer store grids through the lane
+interpolation of ``bs_sri``, and the floating-point model interpolates the same grids
+exactly, so the figure covers the lane and the descriptor together. Half of its 24
+points have grid values up to 2000 in magnitude and half up to 12, which at ``s0`` = 2 is
+a gradient of less than one grey level per pixel. 99.87% of the 1536 components are
+within 2 LSB,
+and the largest error is 2.18 LSB. The tests with random lane values (``desc_basic``,
+``desc_low_contrast`` and the others) are at 100% within 2 LSB.
 
 Engine wrapper
 --------------

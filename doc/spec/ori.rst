@@ -112,19 +112,19 @@ The weight of sample ``(i, j)`` depends on ``r2 = i*i + j*j`` only:
      - 10
      - 14724
      - 25
-     - 4804
+     - 4435
    * - 1
      - 30249
      - 13
      - 11582
      - 26
-     - 4435
+     - 4094
    * - 2
      - 27923
      - 16
      - 9111
      - 29
-     - 3488
+     - 3220
    * - 4
      - 23794
      - 17

@@ -91,18 +91,28 @@ of the orientation unit needs at most 33 bits.
 Descriptor lane interpolation
 -----------------------------
 
-Each Haar word holds HaarX in bits 15:0 and HaarY in bits 31:16, both signed 16 bit. Each
-component is interpolated on its own, with the weights above, and rounded half up:
+Each Haar word from the store holds HaarX in bits 15:0 and HaarY in bits 31:16, both
+signed 16 bit integers. Each component is interpolated on its own, with the weights
+above, and the result keeps ``HAARI_FRAC_W = HAARI_W - HAAR_W`` = 8 fraction bits
+(``HAARI_W`` = 24 bits signed). The rounding is half up at that position:
 
 ``t_r = (256-fu) H_r0 + fu H_r1``, exact
 
-``H = floor(((256-fv) t_0 + fv t_1 + 2**15) / 2**16)``
+``H = floor(((256-fv) t_0 + fv t_1 + 2**7) / 2**8)``
 
-The result lies between the smallest and the largest of the four inputs, so it always
-fits in 16 bits signed. The response carries HaarX in ``rsp_data[15:0]`` and HaarY in
-``rsp_data[31:16]``. For example ``fu = 128``, ``fv = 0`` and inputs -3 and 0 give
-``t_0 = -384``, ``H = floor((-384 * 256 + 32768) / 65536) = -1`` (the exact -1.5 rounds
-up).
+``H`` is 256 times the interpolated Haar value. It lies between 256 times the smallest
+and 256 times the largest of the four inputs, so it always fits in 24 bits signed
+(-8388608 to 8388352). The response carries HaarX in ``rsp_data[23:0]`` and HaarY in
+``rsp_data[47:24]``. For example ``fu = 128``, ``fv = 0`` and inputs -3 and 0 give
+``t_0 = -384`` and ``H = floor((-384 * 256 + 128) / 256) = -384``, which is -1.5
+exactly. With ``fu = 85``, ``fv = 3`` and inputs 0 and 1 in the top row and 0 in the
+bottom row, ``t_0 = 85``, ``t_1 = 0`` and ``H = floor((253 * 85 + 128) / 256) = 84``
+(0.328125 for the exact 0.328140).
+
+We keep the fraction bits because rounding every sample to an integer would be the
+largest error of the descriptor. In low-contrast windows the Haar values are a few
+units, and an error of up to half a unit per sample moves many normalized components by
+more than 2 LSB.
 
 Response
 --------

@@ -21,11 +21,13 @@ module bs_desc_acc
     output logic                                         busy
 );
   localparam int SLOTS = 4;
-  localparam int PROD_W = 2 * TRIG_W;
-  localparam int ROT_SUM_W = PROD_W + 1;
+  localparam int PROD_W = HAARI_W + TRIG_W;
+  localparam int KEPT_W = PROD_W - DESC_ROT_DROP;
+  localparam int ROT_SUM_W = KEPT_W + 1;
   localparam int WPROD_W = 2 * DESC_AXIS_W_W;
   localparam int CPROD_W = DESC_ROT_W + DESC_WEIGHT_W;
   localparam int MUL_LAT = 2;
+  localparam int ROT_LAT = 2;
   localparam logic [DESC_POS_W-1:0] POS_LAST = DESC_POS_W'(DESC_GRID - 1);
 
   // Per-slot sample bookkeeping: slot s = {row parity, column parity}
@@ -44,45 +46,50 @@ module bs_desc_acc
   desc_axis_t                                       s0_row_axis;
   desc_axis_t                                       s0_col_axis;
 
-  // Stage 1: rotation and weight products
-  logic                                             s1_valid;
-  logic                                             s1_last;
-  logic signed [    PROD_W-1:0]                     s1_xc;
-  logic signed [    PROD_W-1:0]                     s1_ys;
-  logic signed [    PROD_W-1:0]                     s1_yc;
-  logic signed [    PROD_W-1:0]                     s1_xs;
+  // Stages 1 and 2: rotation products, weight products and rounded weights
+  logic        [   ROT_LAT-1:0]                     rot_valid;
+  logic        [   ROT_LAT-1:0]                     rot_last;
+  // The low DESC_ROT_DROP bits of each rotation product are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    PROD_W-1:0]                     rot_xc;
+  logic        [    PROD_W-1:0]                     rot_ys;
+  logic        [    PROD_W-1:0]                     rot_yc;
+  logic        [    PROD_W-1:0]                     rot_xs;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [     SLOTS-1:0][       WPROD_W-1:0] s1_wprod;
   slot_meta_t  [     SLOTS-1:0]                     s1_meta;
-
-  // Stage 2: rotated pair, rounded weights
-  logic                                             s2_valid;
-  logic                                             s2_last;
-  logic signed [ ROT_SUM_W-1:0]                     s2_px;
-  logic signed [ ROT_SUM_W-1:0]                     s2_py;
   logic        [     SLOTS-1:0][ DESC_WEIGHT_W-1:0] s2_weight;
   slot_meta_t  [     SLOTS-1:0]                     s2_meta;
 
-  // Stage 3: saturated pair
+  // Stage 3: rotated pair
   logic                                             s3_valid;
   logic                                             s3_last;
-  logic signed [DESC_ROT_W-1:0]                     s3_rx;
-  logic signed [DESC_ROT_W-1:0]                     s3_ry;
+  logic signed [ ROT_SUM_W-1:0]                     s3_px;
+  logic signed [ ROT_SUM_W-1:0]                     s3_py;
   logic        [     SLOTS-1:0][ DESC_WEIGHT_W-1:0] s3_weight;
   slot_meta_t  [     SLOTS-1:0]                     s3_meta;
 
-  // Stages 4 and 5: weighted products
+  // Stage 4: saturated pair
+  logic                                             s4_valid;
+  logic                                             s4_last;
+  logic signed [DESC_ROT_W-1:0]                     s4_rx;
+  logic signed [DESC_ROT_W-1:0]                     s4_ry;
+  logic        [     SLOTS-1:0][ DESC_WEIGHT_W-1:0] s4_weight;
+  slot_meta_t  [     SLOTS-1:0]                     s4_meta;
+
+  // Stages 5 and 6: weighted products
   logic        [   MUL_LAT-1:0]                     mul_valid;
   logic        [   MUL_LAT-1:0]                     mul_last;
   slot_meta_t  [   MUL_LAT-1:0][         SLOTS-1:0] mul_meta;
   logic        [     SLOTS-1:0][       CPROD_W-1:0] prod_x;
   logic        [     SLOTS-1:0][       CPROD_W-1:0] prod_y;
 
-  // Stage 6: rounded contributions
-  logic                                             s6_valid;
-  logic                                             s6_last;
-  logic signed [     SLOTS-1:0][DESC_CONTRIB_W-1:0] s6_cx;
-  logic signed [     SLOTS-1:0][DESC_CONTRIB_W-1:0] s6_cy;
-  slot_meta_t  [     SLOTS-1:0]                     s6_meta;
+  // Stage 7: rounded contributions
+  logic                                             s7_valid;
+  logic                                             s7_last;
+  logic signed [     SLOTS-1:0][DESC_CONTRIB_W-1:0] s7_cx;
+  logic signed [     SLOTS-1:0][DESC_CONTRIB_W-1:0] s7_cy;
+  slot_meta_t  [     SLOTS-1:0]                     s7_meta;
 
   // Sums: slot, region within the slot {row high, column high}, component
   logic signed [DESC_SUM_W-1:0]                     sums        [SLOTS][4][4];
@@ -101,18 +108,18 @@ module bs_desc_acc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s0_valid  <= 1'b0;
-      s1_valid  <= 1'b0;
-      s2_valid  <= 1'b0;
+      rot_valid <= '0;
       s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
       mul_valid <= '0;
-      s6_valid  <= 1'b0;
+      s7_valid  <= 1'b0;
     end else begin
       s0_valid  <= in_valid;
-      s1_valid  <= s0_valid;
-      s2_valid  <= s1_valid;
-      s3_valid  <= s2_valid;
-      mul_valid <= {mul_valid[MUL_LAT-2:0], s3_valid};
-      s6_valid  <= mul_valid[MUL_LAT-1];
+      rot_valid <= {rot_valid[ROT_LAT-2:0], s0_valid};
+      s3_valid  <= rot_valid[ROT_LAT-1];
+      s4_valid  <= s3_valid;
+      mul_valid <= {mul_valid[MUL_LAT-2:0], s4_valid};
+      s7_valid  <= mul_valid[MUL_LAT-1];
     end
   end
 
@@ -125,13 +132,62 @@ module bs_desc_acc
     s0_col_axis <= desc_axis(in_col);
   end
 
-  // Stage 1
+  // Stages 1 and 2. The Haar values carry fraction bits, so each rotation product is
+  // wider than 16x16 and takes two stages.
+  bs_desc_mul #(
+      .A_W     (TRIG_W),
+      .A_SIGNED(1'b1),
+      .B_W     (HAARI_W),
+      .B_SIGNED(1'b1),
+      .P_W     (PROD_W)
+  ) u_mul_xc (
+      .clk(clk),
+      .a  (in_cos),
+      .b  (s0_hx),
+      .p  (rot_xc)
+  );
+
+  bs_desc_mul #(
+      .A_W     (TRIG_W),
+      .A_SIGNED(1'b1),
+      .B_W     (HAARI_W),
+      .B_SIGNED(1'b1),
+      .P_W     (PROD_W)
+  ) u_mul_ys (
+      .clk(clk),
+      .a  (in_sin),
+      .b  (s0_hy),
+      .p  (rot_ys)
+  );
+
+  bs_desc_mul #(
+      .A_W     (TRIG_W),
+      .A_SIGNED(1'b1),
+      .B_W     (HAARI_W),
+      .B_SIGNED(1'b1),
+      .P_W     (PROD_W)
+  ) u_mul_yc (
+      .clk(clk),
+      .a  (in_cos),
+      .b  (s0_hy),
+      .p  (rot_yc)
+  );
+
+  bs_desc_mul #(
+      .A_W     (TRIG_W),
+      .A_SIGNED(1'b1),
+      .B_W     (HAARI_W),
+      .B_SIGNED(1'b1),
+      .P_W     (PROD_W)
+  ) u_mul_xs (
+      .clk(clk),
+      .a  (in_sin),
+      .b  (s0_hx),
+      .p  (rot_xs)
+  );
+
   always_ff @(posedge clk) begin
-    s1_last <= s0_last;
-    s1_xc   <= PROD_W'(s0_hx) * PROD_W'(in_cos);
-    s1_ys   <= PROD_W'(s0_hy) * PROD_W'(in_sin);
-    s1_yc   <= PROD_W'(s0_hy) * PROD_W'(in_cos);
-    s1_xs   <= PROD_W'(s0_hx) * PROD_W'(in_sin);
+    rot_last <= {rot_last[ROT_LAT-2:0], s0_last};
     for (int s = 0; s < SLOTS; s++) begin
       logic [DESC_AXIS_W_W-1:0] row_weight;
       logic [DESC_AXIS_W_W-1:0] col_weight;
@@ -147,69 +203,83 @@ module bs_desc_acc
     end
   end
 
-  // Stage 2
   always_ff @(posedge clk) begin
-    s2_last <= s1_last;
-    s2_px   <= ROT_SUM_W'(s1_xc) + ROT_SUM_W'(s1_ys) + ROT_SUM_W'(1 <<< (DESC_ROT_SHIFT - 1));
-    s2_py   <= ROT_SUM_W'(s1_yc) - ROT_SUM_W'(s1_xs) + ROT_SUM_W'(1 <<< (DESC_ROT_SHIFT - 1));
     for (int s = 0; s < SLOTS; s++) begin
       s2_weight[s] <= DESC_WEIGHT_W'((s1_wprod[s] + WPROD_W'(128)) >> 8);
     end
     s2_meta <= s1_meta;
   end
 
-  // Stage 3
+  // Stage 3. Each product drops its low DESC_ROT_DROP bits (floor) before the sum, which
+  // keeps the adder at 33 bits.
   always_ff @(posedge clk) begin
-    s3_last <= s2_last;
-    s3_rx <= rot_round(s2_px);
-    s3_ry <= rot_round(s2_py);
+    s3_last <= rot_last[ROT_LAT-1];
+    s3_px <= ROT_SUM_W'($signed(
+        rot_xc[PROD_W-1:DESC_ROT_DROP]
+    )) + ROT_SUM_W'($signed(
+        rot_ys[PROD_W-1:DESC_ROT_DROP]
+    )) + ROT_SUM_W'(1 <<< (DESC_ROT_SHIFT - 1));
+    s3_py <= ROT_SUM_W'($signed(
+        rot_yc[PROD_W-1:DESC_ROT_DROP]
+    )) - ROT_SUM_W'($signed(
+        rot_xs[PROD_W-1:DESC_ROT_DROP]
+    )) + ROT_SUM_W'(1 <<< (DESC_ROT_SHIFT - 1));
     s3_weight <= s2_weight;
     s3_meta <= s2_meta;
   end
 
-  // Stages 4 and 5
+  // Stage 4
+  always_ff @(posedge clk) begin
+    s4_last <= s3_last;
+    s4_rx <= rot_round(s3_px);
+    s4_ry <= rot_round(s3_py);
+    s4_weight <= s3_weight;
+    s4_meta <= s3_meta;
+  end
+
+  // Stages 5 and 6
   for (genvar s = 0; s < SLOTS; s++) begin : g_mul
     bs_desc_mul #(
-        .A_W     (DESC_ROT_W),
-        .A_SIGNED(1'b1),
-        .B_W     (DESC_WEIGHT_W),
-        .B_SIGNED(1'b0),
+        .A_W     (DESC_WEIGHT_W),
+        .A_SIGNED(1'b0),
+        .B_W     (DESC_ROT_W),
+        .B_SIGNED(1'b1),
         .P_W     (CPROD_W)
     ) u_mul_x (
         .clk(clk),
-        .a  (s3_rx),
-        .b  (s3_weight[s]),
+        .a  (s4_weight[s]),
+        .b  (s4_rx),
         .p  (prod_x[s])
     );
 
     bs_desc_mul #(
-        .A_W     (DESC_ROT_W),
-        .A_SIGNED(1'b1),
-        .B_W     (DESC_WEIGHT_W),
-        .B_SIGNED(1'b0),
+        .A_W     (DESC_WEIGHT_W),
+        .A_SIGNED(1'b0),
+        .B_W     (DESC_ROT_W),
+        .B_SIGNED(1'b1),
         .P_W     (CPROD_W)
     ) u_mul_y (
         .clk(clk),
-        .a  (s3_ry),
-        .b  (s3_weight[s]),
+        .a  (s4_weight[s]),
+        .b  (s4_ry),
         .p  (prod_y[s])
     );
   end
 
   always_ff @(posedge clk) begin
-    mul_last <= {mul_last[MUL_LAT-2:0], s3_last};
-    mul_meta <= {mul_meta[MUL_LAT-2:0], s3_meta};
+    mul_last <= {mul_last[MUL_LAT-2:0], s4_last};
+    mul_meta <= {mul_meta[MUL_LAT-2:0], s4_meta};
   end
 
-  // Stage 6
+  // Stage 7
   always_ff @(posedge clk) begin
-    s6_last <= mul_last[MUL_LAT-1];
-    s6_meta <= mul_meta[MUL_LAT-1];
+    s7_last <= mul_last[MUL_LAT-1];
+    s7_meta <= mul_meta[MUL_LAT-1];
     for (int s = 0; s < SLOTS; s++) begin
-      s6_cx[s] <= DESC_CONTRIB_W'(($signed(
+      s7_cx[s] <= DESC_CONTRIB_W'(($signed(
           prod_x[s]
       ) + CPROD_W'(1 <<< (DESC_CONTRIB_SHIFT - 1))) >>> DESC_CONTRIB_SHIFT);
-      s6_cy[s] <= DESC_CONTRIB_W'(($signed(
+      s7_cy[s] <= DESC_CONTRIB_W'(($signed(
           prod_y[s]
       ) + CPROD_W'(1 <<< (DESC_CONTRIB_SHIFT - 1))) >>> DESC_CONTRIB_SHIFT);
     end
@@ -219,20 +289,20 @@ module bs_desc_acc
   // no clearing cycle and the previous point's sums stay readable until overwritten.
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (s6_valid && s6_meta[s].active) begin
+      if (s7_valid && s7_meta[s].active) begin
         logic        [           1:0] region;
         logic                         neg_x;
         logic                         neg_y;
         logic signed [DESC_SUM_W-1:0] cx;
         logic signed [DESC_SUM_W-1:0] cy;
         logic signed [DESC_SUM_W-1:0] base   [4];
-        region = {s6_meta[s].row_high, s6_meta[s].col_high};
-        cx = DESC_SUM_W'($signed(s6_cx[s]));
-        cy = DESC_SUM_W'($signed(s6_cy[s]));
+        region = {s7_meta[s].row_high, s7_meta[s].col_high};
+        cx = DESC_SUM_W'($signed(s7_cx[s]));
+        cy = DESC_SUM_W'($signed(s7_cy[s]));
         neg_x = cx[DESC_SUM_W-1];
         neg_y = cy[DESC_SUM_W-1];
         for (int k = 0; k < 4; k++) begin
-          base[k] = s6_meta[s].first ? '0 : sums[s][region][k];
+          base[k] = s7_meta[s].first ? '0 : sums[s][region][k];
         end
         sums[s][region][0] <= base[0] + cx;
         sums[s][region][1] <= base[1] + cy;
@@ -251,6 +321,6 @@ module bs_desc_acc
     for (int k = 0; k < 4; k++) read_sums[k] = sums[slot][region][k];
   end
 
-  assign last_add = s6_valid && s6_last;
-  assign busy = s0_valid || s1_valid || s2_valid || s3_valid || (|mul_valid) || s6_valid;
+  assign last_add = s7_valid && s7_last;
+  assign busy = s0_valid || (|rot_valid) || s3_valid || s4_valid || (|mul_valid) || s7_valid;
 endmodule

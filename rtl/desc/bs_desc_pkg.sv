@@ -14,9 +14,12 @@ package bs_desc_pkg;
   // Rotated Haar pair, weights and contributions
   localparam int DESC_AXIS_W_W = 12;
   localparam int DESC_WEIGHT_W = 16;
-  localparam int DESC_ROT_W = 22;
-  localparam int DESC_ROT_SHIFT = 9;
-  localparam int DESC_CONTRIB_SHIFT = 12;
+  localparam int DESC_HAAR_FRAC_W = HAARI_W - HAAR_W;
+  localparam int DESC_ROT_FRAC_W = 8;
+  localparam int DESC_ROT_DROP = 8;
+  localparam int DESC_ROT_W = 25;
+  localparam int DESC_ROT_SHIFT = DESC_HAAR_FRAC_W + TRIG_W - 2 - DESC_ROT_DROP - DESC_ROT_FRAC_W;
+  localparam int DESC_CONTRIB_SHIFT = 15;
   localparam int DESC_CONTRIB_W = 26;
 
   // Cycles from accepting a point to its first read

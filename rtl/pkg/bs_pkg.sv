@@ -32,7 +32,7 @@ package bs_pkg;
   // Interpolated lane data
   // SII lane: sum of weight * integral modulo 2**SII_IW, weights in units of 2**-(2*FRAC_W).
   localparam int SII_IW = 36;
-  localparam int HAARI_W = 20;
+  localparam int HAARI_W = 24;
 
   // Store geometry
   localparam int SII_ROWS = 42;

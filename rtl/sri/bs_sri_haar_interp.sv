@@ -1,4 +1,5 @@
-// Bilinear interpolation of HaarX and HaarY, rounded half up, in two stages.
+// Bilinear interpolation of HaarX and HaarY in two stages, rounded half up to
+// HAARI_FRAC_W fraction bits.
 module bs_sri_haar_interp
   import bs_pkg::*;
   import bs_sri_pkg::*;
@@ -13,7 +14,8 @@ module bs_sri_haar_interp
   // Row sums carry 8 fraction bits, column sums 16
   localparam int ROW_W = HAAR_W + FRAC_W + 1;
   localparam int COL_W = ROW_W + FRAC_W + 1;
-  localparam logic signed [COL_W-1:0] HALF = COL_W'(1 << (2 * FRAC_W - 1));
+  localparam int OUT_SHIFT = 2 * FRAC_W - HAARI_FRAC_W;
+  localparam logic signed [COL_W-1:0] HALF = COL_W'(1 << (OUT_SHIFT - 1));
 
   logic signed [ ROW_W-1:0] left_weight;
   logic signed [ ROW_W-1:0] right_weight;
@@ -53,7 +55,7 @@ module bs_sri_haar_interp
     assign col_sum = top_weight * COL_W'(top_q) + bottom_weight * COL_W'(bottom_q) + HALF;
 
     always_ff @(posedge clk) begin
-      value[c*HAARI_W+:HAARI_W] <= HAARI_W'(col_sum >>> (2 * FRAC_W));
+      value[c*HAARI_W+:HAARI_W] <= HAARI_W'(col_sum >>> OUT_SHIFT);
     end
   end
 

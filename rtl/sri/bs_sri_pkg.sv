@@ -11,4 +11,7 @@ package bs_sri_pkg;
   // Bilinear weight, 256 - f or f
   localparam int BLEND_W = FRAC_W + 1;
 
+  // Fraction bits the Haar lane keeps, on top of the stored integer responses
+  localparam int HAARI_FRAC_W = HAARI_W - HAAR_W;
+
 endpackage

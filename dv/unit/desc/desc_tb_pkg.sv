@@ -6,6 +6,12 @@ package desc_tb_pkg;
   localparam int GRID = 24;
   localparam int READS = GRID * GRID;
 
+  // Fraction bits of the Haar lane, and the lane value of 1.0
+  localparam int LANE_FRAC_W = HAARI_W - HAAR_W;
+  localparam int LANE_ONE = 1 << LANE_FRAC_W;
+  localparam longint LANE_MAX = (longint'(1) <<< (HAARI_W - 1)) - LANE_ONE;
+  localparam longint LANE_MIN = -(longint'(1) <<< (HAARI_W - 1));
+
   // Haar fields the store model answers with
   typedef enum int {
     FIELD_RANDOM,
@@ -13,7 +19,9 @@ package desc_tb_pkg;
     FIELD_EXTREME,
     FIELD_ZERO,
     FIELD_TINY,
-    FIELD_LOW
+    FIELD_LOW,
+    FIELD_GRID,
+    FIELD_GRID_LOW
   } field_e;
 
   // One point offered to the descriptor unit
@@ -54,33 +62,84 @@ package desc_tb_pkg;
     return value;
   endfunction
 
-  // Haar pair at a read position: HaarX in bits 15:0, HaarY in bits 31:16
-  function automatic logic [31:0] haar_value(field_e field, int seed, logic signed [SCOORD_W-1:0] u,
-                                             logic signed [SCOORD_W-1:0] v);
+  // Integer Haar pair of a store grid point, for the fields that go through the lane
+  // interpolation
+  function automatic void grid_haar(field_e field, int seed, int col, int row, output longint hx,
+                                    output longint hy);
     int unsigned h;
-    int hx;
-    int hy;
+    h = mix(32'(col) * 32'h9e3779b1 ^ mix(32'(row) * 32'h85ebca6b + 32'(seed)));
+    if (field == FIELD_GRID_LOW) begin
+      hx = longint'(h % 25) - 12;
+      hy = longint'((h >> 12) % 25) - 12;
+    end else begin
+      hx = longint'(h % 4001) - 2000;
+      hy = longint'((h >> 12) % 4001) - 2000;
+    end
+  endfunction
+
+  // Lane interpolation of a grid field as bs_sri does it, and the exact value
+  function automatic void grid_interp(field_e field, int seed, logic signed [SCOORD_W-1:0] u,
+                                      logic signed [SCOORD_W-1:0] v, output longint lane[2],
+                                      output real exact[2]);
+    int col;
+    int row;
+    longint fu;
+    longint fv;
+    longint w[2][2];
+    longint acc[2];
+    col = int'(u) >>> FRAC_W;
+    row = int'(v) >>> FRAC_W;
+    fu = longint'(int'(u) & 255);
+    fv = longint'(int'(v) & 255);
+    w[0][0] = (256 - fu) * (256 - fv);
+    w[0][1] = fu * (256 - fv);
+    w[1][0] = (256 - fu) * fv;
+    w[1][1] = fu * fv;
+    acc[0] = 0;
+    acc[1] = 0;
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        longint hx;
+        longint hy;
+        grid_haar(field, seed, col + k, row + r, hx, hy);
+        acc[0] += w[r][k] * hx;
+        acc[1] += w[r][k] * hy;
+      end
+    end
+    for (int c = 0; c < 2; c++) begin
+      lane[c]  = (acc[c] + (longint'(1) <<< (15 - LANE_FRAC_W))) >>> (16 - LANE_FRAC_W);
+      exact[c] = real'(acc[c]) / 65536.0;
+    end
+  endfunction
+
+  // Lane answer at a read position: HaarX in the low HAARI_W bits, HaarY above, both with
+  // LANE_FRAC_W fraction bits
+  function automatic logic [2*HAARI_W-1:0] haar_value(
+      field_e field, int seed, logic signed [SCOORD_W-1:0] u, logic signed [SCOORD_W-1:0] v);
+    int unsigned h;
+    longint hx;
+    longint hy;
     h = mix(32'(u) * 32'h9e3779b1 ^ mix(32'(v) + 32'(seed)));
     case (field)
       FIELD_RANDOM: begin
-        hx = int'(h % 4001) - 2000;
-        hy = int'((h >> 12) % 4001) - 2000;
+        hx = longint'(h % (4000 * LANE_ONE + 1)) - 2000 * LANE_ONE;
+        hy = longint'((h >> 12) % (4000 * LANE_ONE + 1)) - 2000 * LANE_ONE;
       end
       FIELD_SMOOTH: begin
-        hx = ((int'(u) * 3 + int'(v) * 5) >>> 4) % 3000;
-        hy = ((int'(v) * 7 - int'(u) * 2) >>> 4) % 3000;
+        hx = ((longint'(u) * 3 + longint'(v) * 5) * LANE_ONE >>> 4) % (3000 * LANE_ONE);
+        hy = ((longint'(v) * 7 - longint'(u) * 2) * LANE_ONE >>> 4) % (3000 * LANE_ONE);
       end
       FIELD_EXTREME: begin
         case (h % 4)
-          0: hx = 32767;
-          1: hx = -32768;
+          0: hx = LANE_MAX;
+          1: hx = LANE_MIN;
           2: hx = 0;
-          default: hx = int'((h >> 4) % 65536) - 32768;
+          default: hx = longint'((h >> 4) % (LANE_MAX - LANE_MIN + 1)) + LANE_MIN;
         endcase
         case ((h >> 2) % 4)
-          0: hy = -32768;
-          1: hy = 32767;
-          2: hy = int'((h >> 8) % 65536) - 32768;
+          0: hy = LANE_MIN;
+          1: hy = LANE_MAX;
+          2: hy = longint'((h >> 8) % (LANE_MAX - LANE_MIN + 1)) + LANE_MIN;
           default: hy = 0;
         endcase
       end
@@ -89,15 +148,40 @@ package desc_tb_pkg;
         hy = 0;
       end
       FIELD_LOW: begin
-        hx = int'(h % 61) - 30;
-        hy = int'((h >> 12) % 61) - 30;
+        hx = longint'(h % (60 * LANE_ONE + 1)) - 30 * LANE_ONE;
+        hy = longint'((h >> 12) % (60 * LANE_ONE + 1)) - 30 * LANE_ONE;
+      end
+      FIELD_GRID, FIELD_GRID_LOW: begin
+        longint lane[2];
+        real exact[2];
+        grid_interp(field, seed, u, v, lane, exact);
+        hx = lane[0];
+        hy = lane[1];
       end
       default: begin
-        hx = int'(h % 3) - 1;
-        hy = int'((h >> 8) % 3) - 1;
+        hx = longint'(h % 3) - 1;
+        hy = longint'((h >> 8) % 3) - 1;
       end
     endcase
-    return {16'(hy), 16'(hx)};
+    return {HAARI_W'(hy), HAARI_W'(hx)};
+  endfunction
+
+  // Haar pair the floating-point model sees: the exact interpolation for grid fields,
+  // otherwise the lane value itself
+  function automatic void haar_real(field_e field, int seed, logic signed [SCOORD_W-1:0] u,
+                                    logic signed [SCOORD_W-1:0] v, output real hx, output real hy);
+    if (field == FIELD_GRID || field == FIELD_GRID_LOW) begin
+      longint lane[2];
+      real exact[2];
+      grid_interp(field, seed, u, v, lane, exact);
+      hx = exact[0];
+      hy = exact[1];
+    end else begin
+      logic [2*HAARI_W-1:0] data;
+      data = haar_value(field, seed, u, v);
+      hx   = real'($signed(data[HAARI_W-1:0])) / real'(LANE_ONE);
+      hy   = real'($signed(data[2*HAARI_W-1:HAARI_W])) / real'(LANE_ONE);
+    end
   endfunction
 
   function automatic longint sat(longint value, int bits);
@@ -212,7 +296,7 @@ package desc_tb_pkg;
       for (int col = 0; col < GRID; col++) begin
         longint au;
         longint av;
-        logic [31:0] data;
+        logic [2*HAARI_W-1:0] data;
         longint hx;
         longint hy;
         longint rx;
@@ -224,10 +308,10 @@ package desc_tb_pkg;
         x.req_u[idx] = SCOORD_W'(au >>> 7);
         x.req_v[idx] = SCOORD_W'(av >>> 7);
         data = haar_value(p.field, p.field_seed, x.req_u[idx], x.req_v[idx]);
-        hx = longint'($signed(data[15:0]));
-        hy = longint'($signed(data[31:16]));
-        rx = sat((hx * c + hy * s + 256) >>> 9, 22);
-        ry = sat((hy * c - hx * s + 256) >>> 9, 22);
+        hx = longint'($signed(data[HAARI_W-1:0]));
+        hy = longint'($signed(data[2*HAARI_W-1:HAARI_W]));
+        rx = sat((((hx * c) >>> 8) + ((hy * s) >>> 8) + 32) >>> 6, 25);
+        ry = sat((((hy * c) >>> 8) - ((hx * s) >>> 8) + 32) >>> 6, 25);
         for (int i = 0; i < 4; i++) begin
           for (int j = 0; j < 4; j++) begin
             if (r >= 5 * i && r <= 5 * i + 8 && col >= 5 * j && col <= 5 * j + 8) begin
@@ -235,8 +319,8 @@ package desc_tb_pkg;
               longint cx;
               longint cy;
               w  = (axis_weight(i, r - 5 * i - 4) * axis_weight(j, col - 5 * j - 4) + 128) >>> 8;
-              cx = (w * rx + 2048) >>> 12;
-              cy = (w * ry + 2048) >>> 12;
+              cx = (w * rx + (longint'(1) <<< 14)) >>> 15;
+              cy = (w * ry + (longint'(1) <<< 14)) >>> 15;
               x.sums[16*i+4*j+0] += cx;
               x.sums[16*i+4*j+1] += cy;
               x.sums[16*i+4*j+2] += (cx < 0) ? -cx : cx;
@@ -252,8 +336,8 @@ package desc_tb_pkg;
     return x;
   endfunction
 
-  // Floating-point descriptor of the same Haar samples, with the exact angle, Gaussians
-  // and length, for the accuracy figure
+  // Floating-point descriptor at the same sample positions, with the exact Haar values, angle,
+  // Gaussians and length, for the accuracy figure
   function automatic void float_descriptor(desc_point p, desc_expect x, output real out[64]);
     real theta;
     real c;
@@ -266,16 +350,13 @@ package desc_tb_pkg;
     foreach (sums[i]) sums[i] = 0.0;
     for (int r = 0; r < GRID; r++) begin
       for (int col = 0; col < GRID; col++) begin
-        logic [31:0] data;
         real hx;
         real hy;
         real rx;
         real ry;
-        data = haar_value(p.field, p.field_seed, x.req_u[GRID*r+col], x.req_v[GRID*r+col]);
-        hx   = real'($signed(data[15:0]));
-        hy   = real'($signed(data[31:16]));
-        rx   = hx * c + hy * s;
-        ry   = hy * c - hx * s;
+        haar_real(p.field, p.field_seed, x.req_u[GRID*r+col], x.req_v[GRID*r+col], hx, hy);
+        rx = hx * c + hy * s;
+        ry = hy * c - hx * s;
         for (int i = 0; i < 4; i++) begin
           for (int j = 0; j < 4; j++) begin
             if (r >= 5 * i && r <= 5 * i + 8 && col >= 5 * j && col <= 5 * j + 8) begin

@@ -9,6 +9,8 @@ module tb_desc #(
   import desc_tb_pkg::*;
 
   localparam int INTERVAL_TARGET = 640;
+  // Last response to the first beat towards bs_norm
+  localparam int VEC_DELAY = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -150,7 +152,7 @@ module tb_desc #(
 
   typedef struct {
     int due;
-    logic [31:0] data;
+    logic [2*HAARI_W-1:0] data;
     logic ok;
     logic last;
   } rsp_t;
@@ -270,6 +272,26 @@ module tb_desc #(
                                  0, 3
                              ),
                              FIELD_LOW
+                             ));
+        end
+      end
+      "lane": begin
+        // Integer Haar grids interpolated as the lane does, against the exact interpolation
+        for (int i = 0; i < 24; i++) begin
+          stimulus.push_back(make_point(
+                             id++,
+                             1'b0,
+                             ANGLE_W'($urandom),
+                             rand_coord(
+                                 1280
+                             ),
+                             rand_coord(
+                                 800
+                             ),
+                             $urandom_range(
+                                 0, 3
+                             ),
+                             (i % 2) ? FIELD_GRID_LOW : FIELD_GRID
                              ));
         end
       end
@@ -582,7 +604,7 @@ module tb_desc #(
       if (vec_x_q.size() == 0) fail("vector with no point");
       x = vec_x_q[0];
       if (vec_if.beat !== 4'(vec_beat)) fail("vector beat out of order");
-      if (vec_beat == 0 && cycle - last_rsp_cycle != 9)
+      if (vec_beat == 0 && cycle - last_rsp_cycle != VEC_DELAY)
         fail($sformatf("vector starts %0d cycles after the last response", cycle - last_rsp_cycle));
       for (int k = 0; k < 4; k++) begin
         if (vec_if.sums[k] !== DESC_SUM_W'(x.sums[4*vec_beat+k]))
@@ -648,6 +670,14 @@ module tb_desc #(
           if (err <= 1.0) float_within1++;
           if (err <= 2.0) float_within2++;
           if (err > float_max) float_max = err;
+          if ($test$plusargs("debug") && err > 2.0)
+            $display(
+                "point %0d field %s component %0d error %0.2f LSB",
+                p.id,
+                p.field.name(),
+                8 * (rec_beat - 1) + i,
+                err
+            );
         end
       end
       rec_beat++;
@@ -705,6 +735,8 @@ module tb_desc #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     max_cycles = 200000;
+    // The reference rotation is written for a lane with 8 fraction bits
+    if (LANE_FRAC_W != 8) fail("Haar lane fraction width differs from the model");
     errors = 0;
     cycle = 0;
     next_point = 0;

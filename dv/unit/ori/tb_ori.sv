@@ -139,10 +139,10 @@ module tb_ori;
   // Lane monitors: each answer exactly SRI_LAT cycles after its request, with the
   // reference value
   typedef struct {
-    longint      due;
-    logic [35:0] value;
-    logic        ok;
-    logic        last;
+    longint                      due;
+    logic [SII_IW+2*HAARI_W-1:0] value;
+    logic                        ok;
+    logic                        last;
   } expect_t;
 
   expect_t ori_expect [ENGINES] [$];
@@ -165,7 +165,7 @@ module tb_ori;
           sc = int'(ori_lane_if[e].req_scale);
           row = v >>> 8;
           item.due = cycle + SRI_LAT;
-          item.value = sii_interp(st, sc, u, v);
+          item.value = (SII_IW + 2 * HAARI_W)'(sii_interp(st, sc, u, v));
           item.ok = (row <= -2) || (u >>> 8) <= -2 ||
               ((row != lost_row[st][sc]) && (row + 1 != lost_row[st][sc]));
           item.last = ori_lane_if[e].req_last;
@@ -194,7 +194,7 @@ module tb_ori;
             if (item.ok != ori_lane_if[e].rsp_ok)
               fail($sformatf("engine %0d SII ok %0b", e, ori_lane_if[e].rsp_ok));
             if (item.last != ori_lane_if[e].rsp_last) fail($sformatf("engine %0d SII last", e));
-            if (item.ok && item.value != ori_lane_if[e].rsp_data) begin
+            if (item.ok && item.value[SII_IW-1:0] != ori_lane_if[e].rsp_data) begin
               if ($test$plusargs("debug")) $display("req due %0d", item.due);
               fail($sformatf(
                    "engine %0d SII value %h, expected %h", e, ori_lane_if[e].rsp_data, item.value));
@@ -204,7 +204,7 @@ module tb_ori;
         if (desc_lane_if[e].req_valid) begin
           expect_t item;
           item.due = cycle + SRI_LAT;
-          item.value = 36'(haar_interp(
+          item.value = (SII_IW + 2 * HAARI_W)'(haar_interp(
             int'(desc_lane_if[e].req_stream),
             int'(desc_lane_if[e].req_scale),
             int'(desc_lane_if[e].req_u),
@@ -224,12 +224,12 @@ module tb_ori;
             if (item.due != cycle)
               fail($sformatf("engine %0d Haar answer at %0d, due %0d", e, cycle, item.due));
             if (!desc_lane_if[e].rsp_ok) fail($sformatf("engine %0d Haar not ok", e));
-            if (item.value[31:0] != desc_lane_if[e].rsp_data) begin
+            if (item.value[2*HAARI_W-1:0] != desc_lane_if[e].rsp_data) begin
               fail($sformatf(
                    "engine %0d Haar value %h, expected %h",
                    e,
                    desc_lane_if[e].rsp_data,
-                   item.value[31:0]
+                   item.value[2*HAARI_W-1:0]
                    ));
             end
           end

@@ -54,13 +54,15 @@ package tb_ori_pkg;
     return value >>> 8;
   endfunction
 
-  // Reference interpolation of the descriptor lane, from the four weights
-  function automatic logic [31:0] haar_interp(int stream, int scale, int u, int v);
+  // Reference interpolation of the descriptor lane, from the four weights, rounded half up
+  // to HAARI_W - HAAR_W fraction bits
+  function automatic logic [2*HAARI_W-1:0] haar_interp(int stream, int scale, int u, int v);
     int col = u >>> 8;
     int row = v >>> 8;
     longint fu = longint'(u & 255);
     longint fv = longint'(v & 255);
-    logic [31:0] result;
+    int shift = 16 - (HAARI_W - HAAR_W);
+    logic [2*HAARI_W-1:0] result;
     for (int c = 0; c < 2; c++) begin
       longint acc = 0;
       longint w[2][2];
@@ -76,8 +78,8 @@ package tb_ori_pkg;
           acc += w[r][k] * h;
         end
       end
-      acc = (acc + 32768) >>> 16;
-      result[c*16+:16] = 16'(acc);
+      acc = (acc + (longint'(1) <<< (shift - 1))) >>> shift;
+      result[c*HAARI_W+:HAARI_W] = HAARI_W'(acc);
     end
     return result;
   endfunction
