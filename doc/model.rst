@@ -91,9 +91,12 @@ the register value divided by 65536.
 
 We judge the descriptor at the record's position because the position target already
 allows 0.1 pixel, and a shift of 0.02 pixel alone moves components by tens of LSB.
-``compare.py`` also prints, as a diagnostic, the share of angles within one degree of the
-float model and the descriptor figure at the record's own angle, which separates
-orientation errors from descriptor arithmetic.
+``compare.py`` also prints two diagnostics. The first is the share of angles within one
+degree of the float model and the descriptor figure at the record's own angle, which
+separates orientation errors from descriptor arithmetic. The second is the descriptor
+figure at the record's angle with the position floored to the engine's scaled grid step
+of 1/256 cell and every sample position rounded to that step, which separates the
+rounding of positions from the rest of the arithmetic.
 
 Recall follows the evaluation of "SRI-SURF: A Better SURF Powered by Scaled-RAM
 Interpolator on FPGA", section V.B: recall is correct matches over correspondences, and
@@ -103,8 +106,9 @@ frame. Every reference point is matched to its nearest neighbour in descriptor d
 and a match is correct when that neighbour lies within 2.5 pixels of the mapped position.
 Sweeping the accepted distance gives the recall against precision curve. We pool all pairs
 of a run, read the best recall at precision 0.5, 0.6, 0.7, 0.8 and 0.9 on both curves, and
-compare them level by level, counting a difference in either direction. The float model's points for recall are its own maxima
-above T, so the caps must be off in such runs.
+compare them level by level, counting a difference in either direction. The float
+model's points for recall are its own maxima above T, so the caps must be off in such
+runs.
 
 Transaction-level model
 -----------------------
@@ -156,10 +160,13 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
    * - ``tlm_examples``
      - Worked examples of the specification: scaled coordinates, the package's
        ``bs_to_scaled`` against the model over all scales, the first descriptor sample,
-       Haar rounding, CORDIC at pi/4 and for a zero vector, normalization, grid cells, the
-       Haar margin column and the threshold loop with its clamps
+       the Haar lane's eight fraction bits and their rounding, the rotation of a Haar pair,
+       CORDIC at pi/4 and for a zero vector, normalization, grid cells, the Haar margin
+       column and the threshold loop with its clamps
    * - ``tlm_ori_example``
-     - The orientation section's example of a winner of (1000, 1000)
+     - The orientation section's output examples, (1000000, 1000000), (1000, 1000) and
+       (0, -5000000), and its bounds on ``cos_a`` and ``sin_a`` over 200,000 directions at
+       magnitudes from 2\ :sup:`10` to 2\ :sup:`25`
    * - ``tlm_caps``
      - Six texture frames with a 4 x 3 grid and ``max_pts`` = 30, replayed in candidate
        order: cell numbers, cell and frame cap decisions, the threshold of every
@@ -168,8 +175,9 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
        ``tlm_float_wide``
      - ``compare.py`` on a generated pair, rotated or scaled, with the model's records
 
-Results of the last run (``BS_BUILD=build/verm python3 dv/scripts/run_tests.py --list
-dv/tlm/tests.txt --jobs 2``):
+Results of the last run (``BS_BUILD=build/tlm2 python3 dv/scripts/run_tests.py --list
+dv/tlm/tests.txt --jobs 2``). ``tlm_examples``, ``tlm_ori_example`` and ``tlm_caps``
+pass, and the four float tests fail on the descriptor target:
 
 .. list-table::
    :header-rows: 1
@@ -178,41 +186,54 @@ dv/tlm/tests.txt --jobs 2``):
      - Position within 0.1 px
      - Components within 2 LSB
      - At the record's angle
+     - At the record's angle and grid positions
      - Recall gap, largest
    * - ``tlm_float_blobs`` (160x120, 30 degrees)
      - 1.000
-     - 0.538
-     - 0.683
+     - 0.847
+     - 0.849
+     - 0.979
      - 0.000
    * - ``tlm_float_texture`` (128x96, scale 1.2)
      - 1.000
-     - 0.401
-     - 0.550
-     - 0.040
+     - 0.853
+     - 0.867
+     - 0.949
+     - 0.080
    * - ``tlm_float_upright`` (96x64)
      - 1.000
-     - 0.701
-     - 0.701
+     - 0.972
+     - 0.972
+     - 1.000
      - 0.000
    * - ``tlm_float_wide`` (320x240, 45 degrees, scale 1.1, noise)
      - 0.999
-     - 0.456
-     - 0.624
-     - 0.010
+     - 0.864
+     - 0.889
+     - 0.973
+     - 0.009
 
-The position target is met everywhere and the recall target everywhere but in
-``tlm_float_texture``, whose 25 correspondences are too few for a 0.03 margin. The
-descriptor target is not met: the arithmetic that the specification fixes loses more than
-2 LSB even at the record's own angle. The descriptor lane of ``bs_sri`` rounds every
-interpolated Haar response to an integer, which at the small responses of a 2-cell box is
-a large relative error. ``tlm_ori_example`` fails because the stated iteration gives angle
-8189, cosine 11589 and sine 11582 for (1000, 1000): the shifted terms of so small a vector
-lose their low bits.
+The position target is met everywhere. The recall target is met everywhere but in
+``tlm_float_texture``, where the model finds one correct match more than the float model
+at precision 0.7, and with 25 correspondences one match is worth 0.04.
+
+The descriptor target is not met. With eight fraction bits in the interpolated Haar
+values the share within 2 LSB is 0.85 to 0.97, against 0.40 to 0.70 when every value was
+rounded to an integer, and four fraction bits gave almost the same as eight. What is
+left comes mostly from positions. The engine floors the point's scaled position to 1/256
+cell and rounds every sample position to 1/256 cell, and even that small a step moves
+components of a low-contrast window by several LSB. Evaluated at the same rounded
+positions and the record's angle, the float model agrees to 0.949 to 1.000.
 
 Assumptions
 -----------
 
-Where the specification left a question open, the model assumes the following.
+The specification now answers most questions that were open in this model. A frame uses
+the Gaussian weights of the orientation table, which agree with its formula. The grid
+cells use ``width`` and ``height`` of the frame's own bank (admission section), and the
+model has no ``enable`` because both banks are zero after reset, so that no stream is
+enabled before its first arm is taken (register section). The testbench arms every
+stream before its first frame. One assumption remains:
 
 .. list-table::
    :header-rows: 1
@@ -220,20 +241,7 @@ Where the specification left a question open, the model assumes the following.
    * - Section
      - Question
      - Assumption
-   * - Orientation, Gaussian weights
-     - The table gives 4804, 4435 and 3488 for r2 = 25, 26 and 29, the formula
-       4435, 4094 and 3220
-     - The table, which the section calls the values used
-   * - Orientation, output
-     - The example (1000, 1000) does not give 8192 within one LSB
-     - The iteration as written
    * - Front end, ``OCTAVE2_EN`` = 0
-     - Whether octave 2 maxima are still emitted
+     - The front-end section does not say whether octave 2 maxima are still emitted.
+       The parameter table of the interface description leaves the second octave out.
      - None are emitted
-   * - Registers and admission, first frame
-     - The model has no ``enable``
-     - Every stream is armed before its first frame, because an unarmed stream is
-       disabled and sends nothing
-   * - Admission, grid
-     - Which width and height the cells use
-     - Those of the configuration, while the frame's pixels give everything else

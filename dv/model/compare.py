@@ -25,6 +25,8 @@ DESC_TARGET = 0.99
 CORR_TOL = 2.5
 PRECISION_LEVELS = (0.5, 0.6, 0.7, 0.8, 0.9)
 RECALL_TOL = 0.03
+# Scaled-grid position step of the engine (FRAC_W = 8), for a diagnostic only
+GRID_STEP = 1 / 256
 
 
 class Record:
@@ -86,7 +88,7 @@ def by_scale(points):
 def accuracy(records, frames, float_threshold):
     """Match every record to the float model's point of its frame and scale."""
     pos_err, desc_err, unmatched = [], [], 0
-    angle_err, own_err = [], []
+    angle_err, own_err, grid_err = [], [], []
     missed = above = 0
     float_points = {}
     for key, path in frames.items():
@@ -118,16 +120,21 @@ def accuracy(records, frames, float_threshold):
             angle_err.append(abs(turn))
             # Diagnostic: the same descriptor at the record's own angle
             store = stores[r.scale]
-            own = surf_float.descriptor(store, surf_float.to_grid(r.x, store.cell),
-                                        surf_float.to_grid(r.y, store.cell), 0.0 if r.upright else r.angle)
+            u, v = surf_float.to_grid(r.x, store.cell), surf_float.to_grid(r.y, store.cell)
+            angle = 0.0 if r.upright else r.angle
+            own = surf_float.descriptor(store, u, v, angle)
             own_err.extend(np.abs(np.rint(own * surf_float.DESC_LSB).astype(int) - r.desc))
+            # Diagnostic: and at the engine's rounded grid positions
+            grid = surf_float.descriptor(store, u, v, angle, GRID_STEP)
+            grid_err.extend(np.abs(np.rint(grid * surf_float.DESC_LSB).astype(int) - r.desc))
         kept = [p for p in points if p.response > float_threshold]
         found = by_scale([Described(r) for r in recs])
         missed += sum(1 for p in kept if nearest(found, p.scale, p.x, p.y)[0] is None)
         above += len(kept)
         float_points[key] = surf_float.describe(img, kept, upright)
     print(f"float points above the threshold {above}, without a record {missed}")
-    return np.array(pos_err), np.array(desc_err), unmatched, float_points, np.array(angle_err), np.array(own_err)
+    return (np.array(pos_err), np.array(desc_err), unmatched, float_points, np.array(angle_err),
+            np.array(own_err), np.array(grid_err))
 
 
 def scores(points_a, points_b, homography):
@@ -178,7 +185,8 @@ def main():
 
     records = read_records(args.records)
     frames = read_manifest(args.manifest)
-    pos_err, desc_err, unmatched, float_points, angle_err, own_err = accuracy(records, frames, args.threshold)
+    pos_err, desc_err, unmatched, float_points, angle_err, own_err, grid_err = accuracy(
+        records, frames, args.threshold)
     ok = True
     print(f"records {len(records)}, matched {len(pos_err)}, unmatched {unmatched}")
     if len(pos_err) == 0:
@@ -193,6 +201,8 @@ def main():
     print(f"diagnostic: angle within 1 degree {float(np.mean(angle_err <= math.radians(1))):.4f}, "
           f"largest {math.degrees(float(angle_err.max())):.2f} degrees; components within {DESC_TOL} LSB "
           f"at the record's own angle {float(np.mean(own_err <= DESC_TOL)):.4f}, largest {int(own_err.max())}")
+    print(f"diagnostic: components within {DESC_TOL} LSB at the record's angle and the engine's grid positions "
+          f"{float(np.mean(grid_err <= DESC_TOL)):.4f}, largest {int(grid_err.max())}")
 
     # Recall on warped pairs, pooled over every pair in the manifest
     names = {Path(path).name: key for key, path in frames.items()}

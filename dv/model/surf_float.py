@@ -225,14 +225,23 @@ def orientation(store, u, v):
     return math.atan2(best[1], best[0]) % (2 * math.pi)
 
 
-def descriptor(store, u, v, angle):
-    """64 floats, unit length, in the record's order."""
+def descriptor(store, u, v, angle, grid_step=0.0):
+    """64 floats, unit length, in the record's order.
+
+    A nonzero grid_step floors u, v to that step and rounds every sample position to it,
+    which compare.py uses to tell position rounding apart from the other arithmetic.
+    """
     co, si = math.cos(angle), math.sin(angle)
     k = np.arange(DESC_SAMPLES) - (DESC_SAMPLES - 1) / 2
     a, b = np.meshgrid(k, k)  # a along the point's x axis (columns), b along its y axis (rows)
+    if grid_step:
+        u, v = math.floor(u / grid_step) * grid_step, math.floor(v / grid_step) * grid_step
     # The point's x axis is (cos, sin) and its y axis (-sin, cos) in (u, v)
     pu = u + a * co - b * si
     pv = v + a * si + b * co
+    if grid_step:
+        pu = np.floor(pu / grid_step + 0.5) * grid_step
+        pv = np.floor(pv / grid_step + 0.5) * grid_step
     hx, hy = store.haar_interp(pu, pv)
     dx = hx * co + hy * si
     dy = hy * co - hx * si

@@ -130,9 +130,9 @@ package bs_tlm_pkg;
       17: return 8410;
       18: return 7764;
       20: return 6616;
-      25: return 4804;
-      26: return 4435;
-      29: return 3488;
+      25: return 4435;
+      26: return 4094;
+      29: return 3220;
       32: return 2533;
       34: return 2159;
       default: return 0;
@@ -206,12 +206,24 @@ package bs_tlm_pkg;
     return z & ((longint'(1) << 20) - 1);
   endfunction
 
-  // Bilinear Haar interpolation of the descriptor lane, rounded half up
+  // Bilinear Haar interpolation of the descriptor lane: HAARI_FRAC_W fraction bits, rounded
+  // half up
+  localparam int HAARI_FRAC_W = 8;
+
   function automatic longint interp_haar(longint h00, longint h01, longint h10, longint h11,
                                          longint fu, longint fv);
     longint t0 = (256 - fu) * h00 + fu * h01;
     longint t1 = (256 - fu) * h10 + fu * h11;
-    return ((256 - fv) * t0 + fv * t1 + (longint'(1) << 15)) >>> 16;
+    return ((256 - fv) * t0 + fv * t1 + (longint'(1) << (15 - HAARI_FRAC_W))) >>>
+        (16 - HAARI_FRAC_W);
+  endfunction
+
+  // Haar pair in 1/256 turned into the point's frame, eight fraction bits. Each product
+  // is floored on its own before the rounded sum.
+  function automatic void rotate_haar(longint hx, longint hy, longint cc, longint ss,
+                                      output longint rx, output longint ry);
+    rx = sat((((hx * cc) >>> 8) + ((hy * ss) >>> 8) + 32) >>> 6, 25);
+    ry = sat((((hy * cc) >>> 8) - ((hx * ss) >>> 8) + 32) >>> 6, 25);
   endfunction
 
   class bs_tlm;
@@ -478,7 +490,7 @@ package bs_tlm_pkg;
       return (256 - fv) * t0 + fv * t1;
     endfunction
 
-    // Descriptor lane: interpolated Haar pair, rounded half up
+    // Descriptor lane: interpolated Haar pair in 1/256, rounded half up
     function void haar_lane(int sc, longint pu, longint pv, output longint hx, output longint hy);
       longint col = pu >>> 8;
       longint row = pv >>> 8;
@@ -572,8 +584,7 @@ package bs_tlm_pkg;
           longint av = 128 * v0 + 64 + (2 * c - 23) * ss + (2 * r - 23) * cc;
           longint hx, hy, rx, ry;
           haar_lane(p.scale, wrap(au >>> 7, 20), wrap(av >>> 7, 20), hx, hy);
-          rx = sat((hx * cc + hy * ss + 256) >>> 9, 22);
-          ry = sat((hy * cc - hx * ss + 256) >>> 9, 22);
+          rotate_haar(hx, hy, cc, ss, rx, ry);
           for (int i = 0; i < 4; i++) begin
             int t = r - 5 * i - 4;
             if (t < -4 || t > 4) continue;
@@ -582,8 +593,8 @@ package bs_tlm_pkg;
               longint w, cx, cy;
               if (s < -4 || s > 4) continue;
               w  = (longint'(DESC_W[i][t+4]) * DESC_W[j][s+4] + 128) >> 8;
-              cx = (w * rx + 2048) >>> 12;
-              cy = (w * ry + 2048) >>> 12;
+              cx = (w * rx + (longint'(1) << 14)) >>> 15;
+              cy = (w * ry + (longint'(1) << 14)) >>> 15;
               p.sums[16*i+4*j+0] += cx;
               p.sums[16*i+4*j+1] += cy;
               p.sums[16*i+4*j+2] += labs(cx);

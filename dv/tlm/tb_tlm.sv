@@ -77,10 +77,29 @@ module tb_tlm;
     // First descriptor sample at angle 0: 37.75 cells
     check("descriptor sample (0,0)", (128 * longint'(12608) + 64 - 23 * 16384) >>> 7, 9664);
 
-    // Haar lane rounding: -1.5 rounds up to -1
-    check("Haar interpolation", interp_haar(-3, 0, 0, 0, 128, 0), -1);
-    check("Haar interpolation exact", interp_haar(100, 200, 300, 400, 0, 0), 100);
-    check("Haar interpolation centre", interp_haar(100, 200, 300, 400, 128, 128), 250);
+    // Haar lane: eight fraction bits, rounded half up
+    check("Haar fraction bits", HAARI_FRAC_W, bs_pkg::HAARI_W - bs_pkg::HAAR_W);
+    check("Haar interpolation of -1.5", interp_haar(-3, 0, 0, 0, 128, 0), -384);
+    check("Haar interpolation of 0.328140", interp_haar(0, 1, 0, 0, 85, 3), 84);
+    check("Haar interpolation exact", interp_haar(100, 200, 300, 400, 0, 0), 25600);
+    check("Haar interpolation centre", interp_haar(100, 200, 300, 400, 128, 128), 64000);
+    check("Haar interpolation low end", interp_haar(-32768, -32768, -32768, -32768, 77, 201),
+          -8388608);
+    check("Haar interpolation high end", interp_haar(32767, 32767, 32767, 32767, 255, 255),
+          8388352);
+
+    // Rotation of a Haar pair
+    begin
+      longint rx, ry;
+      rotate_haar(-384, 84, 11585, 11585, rx, ry);
+      check("rotated x of (-1.5, 0.328125) at pi/4", rx, -212);
+      check("rotated y of (-1.5, 0.328125) at pi/4", ry, 331);
+      rotate_haar(-384, 84, 16384, 0, rx, ry);
+      check("rotated x at angle 0", rx, -384);
+      check("rotated y at angle 0", ry, 84);
+      rotate_haar(-8388608, -8388608, 11585, 11585, rx, ry);
+      check("rotated x of the most negative pair", rx, -11863040);
+    end
 
     // Orientation output at pi/4 for a winner large enough for every CORDIC step
     z = cordic(1000000, 1000000, cx, cy);
@@ -249,16 +268,42 @@ module tb_tlm;
     end
   endtask
 
-  // Orientation example, a winner of (1000, 1000)
+  // Orientation output examples and the bounds on cos_a and sin_a
   task automatic run_ori_example();
     longint cx, cy, z;
+    longint largest_sum = 0;
+    real shortest = 1.0e9, longest = 0.0;
+    longint unsigned state = 64'd1;
+
     z = cordic(1000, 1000, cx, cy);
-    check("angle of (1000, 1000) within one LSB of 8192", labs((((z + 8) >>> 4) & 65535) - 8192
-          ) <= 1, 1);
-    check("cos of (1000, 1000) within one LSB of 11585", labs(((cx + 8) >>> 4) - 11585) <= 1, 1);
-    check("sin of (1000, 1000) within one LSB of 11585", labs(((cy + 8) >>> 4) - 11585) <= 1, 1);
-    $display("angle %0d, cos %0d, sin %0d", ((z + 8) >>> 4) & 65535, (cx + 8) >>> 4,
-             (cy + 8) >>> 4);
+    check("angle of (1000, 1000)", ((z + 8) >>> 4) & 65535, 8189);
+    check("cos of (1000, 1000)", (cx + 8) >>> 4, 11589);
+    check("sin of (1000, 1000)", (cy + 8) >>> 4, 11582);
+    z = cordic(0, -5000000, cx, cy);
+    check("angle of (0, -5000000)", ((z + 8) >>> 4) & 65535, 49152);
+    check("cos of (0, -5000000)", (cx + 8) >>> 4, 0);
+    check("sin of (0, -5000000)", (cy + 8) >>> 4, -16384);
+
+    // Random directions at magnitudes from 2**10 to 2**25
+    for (int n = 0; n < 200000; n++) begin
+      real turn, radius, len;
+      longint c, s;
+      state = state * 64'd6364136223846793005 + 64'd1442695040888963407;
+      turn = real'(state >> 40) / 16777216.0 * 6.283185307179586;
+      radius = 2.0 ** (10.0 + 15.0 * real'((state >> 16) & 64'hffffff) / 16777216.0);
+      z = cordic(longint'($rtoi(radius * $cos(turn))), longint'($rtoi(radius * $sin(turn))), cx,
+                 cy);
+      c = (cx + 8) >>> 4;
+      s = (cy + 8) >>> 4;
+      if (labs(c) + labs(s) > largest_sum) largest_sum = labs(c) + labs(s);
+      len = $sqrt(real'(c * c + s * s));
+      if (len < shortest) shortest = len;
+      if (len > longest) longest = len;
+    end
+    $display("abs(cos) + abs(sin) at most %0d, length %f to %f", largest_sum, shortest, longest);
+    check("abs(cos) + abs(sin) within 23171", largest_sum <= 23171, 1);
+    check("length at least 16382", shortest >= 16382.0, 1);
+    check("length at most 16386", longest <= 16386.0, 1);
   endtask
 
   // Generated pair against the floating-point model
