@@ -63,11 +63,16 @@ an oriented head needs both.
 ``r = desc_top`` is retired no earlier than the start of writing row
 ``r + HAAR_ROWS``. With the newest complete Haar row ``N = haar_newest[s]``, at least
 ``R - N`` rows must still complete before then, where ``R = r + HAAR_ROWS - 1``. Rows
-complete at least ``P = s0 * min(cfg[k][0].line_period, cfg[k][1].line_period)``
+complete at least ``P = s0 * min(line_period of bank 0, line_period of bank 1)``
 cycles apart, except for ``FAST_ROWS`` rows at a frame boundary, and the newest one
 completed ``haar_age[s]`` cycles ago. The time left is therefore at least
 
 ``T = rows * P - min(haar_age[s], P)``
+
+A bank whose ``enable`` is clear while the other bank's is set has never carried this
+stream's frames since its last arm (after reset both banks are zero), so it takes the
+other bank's ``line_period`` and ``height`` here. Without that, the first arm after reset
+would leave bank 0 at zero and every point would be dropped.
 
 with ``rows = R - N - FAST_ROWS * b``, where ``b`` counts the frame boundaries whose fast
 rows may still fall before ``R``. Let ``E`` be the end of the point's frame:

@@ -99,6 +99,7 @@ module bs_sched_eval
   bs_cfg_t point_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LINE_PERIOD_W-1:0] line_period;
+  bs_cfg_t [1:0] bank_cfg;
   logic haar_ready;
   logic sii_ready;
 
@@ -126,8 +127,13 @@ module bs_sched_eval
   endfunction
 
   assign point_cfg = cfg[head.epoch[0]];
-  assign line_period = (cfg[0].line_period < cfg[1].line_period) ?
-      cfg[0].line_period : cfg[1].line_period;
+  // A bank that has never been armed holds zeros, which would make the row period and the
+  // frame length zero. Such a bank stands in for nothing, so the other bank's values are
+  // taken in its place.
+  assign bank_cfg[0] = (cfg[0].enable || !cfg[1].enable) ? cfg[0] : cfg[1];
+  assign bank_cfg[1] = (cfg[1].enable || !cfg[0].enable) ? cfg[1] : cfg[0];
+  assign line_period = (bank_cfg[0].line_period < bank_cfg[1].line_period) ?
+      bank_cfg[0].line_period : bank_cfg[1].line_period;
   assign haar_ready = (wm.haar_any[SCALE] && seq_ge(
       wm.haar_newest[SCALE], head.desc_bot
   )) || (wm.closed[SCALE][head.frame] && seq_ge(
@@ -162,8 +168,8 @@ module bs_sched_eval
     a1_closed <= wm.closed[SCALE][head.frame];
     a1_last <= wm.last_seq[SCALE][head.frame];
     a1_fbase <= wm.fbase[SCALE][head.frame];
-    a1_nrows[0] <= scaled_rows(cfg[0].height);
-    a1_nrows[1] <= scaled_rows(cfg[1].height);
+    a1_nrows[0] <= scaled_rows(bank_cfg[0].height);
+    a1_nrows[1] <= scaled_rows(bank_cfg[1].height);
     a1_period <= PERIOD_W'(line_period) * PERIOD_W'(S0);
     a1_age <= wm.haar_age[SCALE];
   end
