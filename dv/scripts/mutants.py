@@ -123,18 +123,23 @@ def run_mutant(row, jobs):
     lines[index] = lines[index].replace(row["old"], row["new"])
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, BS_BUILD=str(work / "build"))
-    command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", str(jobs)]
     if row["test"]:
-        command += ["--filter", f"^{row['test']}$"]
+        candidates = [row["test"]]
     else:
-        command += ["--list", UNIT_TESTS[row["unit"]]]
-    result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True)
+        candidates = [line.split()[0] for line in (ROOT / UNIT_TESTS[row["unit"]]).read_text().splitlines()
+                      if line.strip() and not line.startswith("#")]
+    outcome = ("survived", row["test"])
+    for test in candidates:
+        command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", str(jobs), "--filter", f"^{test}$"]
+        result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True)
+        if "build failed" in result.stdout:
+            outcome = ("unbuilt", "")
+            break
+        if "0 passed, 1 failed" in result.stdout and "time-out" not in result.stdout:
+            outcome = ("killed", test)
+            break
     shutil.rmtree(work, ignore_errors=True)
-    if "build failed" in result.stdout:
-        return "unbuilt", ""
-    caught = [line.split()[1].rstrip(":") for line in result.stdout.splitlines()
-              if line.startswith("FAIL ") and "time-out" not in line]
-    return ("killed", caught[0]) if caught else ("survived", row["test"])
+    return outcome
 
 
 def run(args):
