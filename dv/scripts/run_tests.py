@@ -15,6 +15,11 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-O2", "--Mdir",
 ]
+COVERAGE_FLAGS = [
+    "--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL", "dv/coverage/coverage.vlt",
+    "dv/coverage/cov_fatal.cpp", "-f", "dv/coverage/cover_points.f",
+]
+COVERAGE = False
 
 
 def read_tests(path):
@@ -49,9 +54,9 @@ def read_known_failures(path):
 
 
 def build(flist, top, jobs):
-    mdir = BUILD / (Path(flist).stem + "_" + Path(flist).parent.name)
-    cmd = ["verilator"] + VERILATOR_FLAGS + [str(mdir), "--top-module", top, "-f", flist,
-                                              "-j", str(jobs), "-o", "sim"]
+    mdir = BUILD / (Path(flist).stem + "_" + Path(flist).parent.name + ("_cov" if COVERAGE else ""))
+    cmd = ["verilator"] + VERILATOR_FLAGS + [str(mdir), "--top-module", top]
+    cmd += (COVERAGE_FLAGS if COVERAGE else []) + ["-f", flist, "-j", str(jobs), "-o", "sim"]
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     log = mdir.parent / (mdir.name + ".build.log")
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -59,12 +64,33 @@ def build(flist, top, jobs):
     return (mdir / "sim") if result.returncode == 0 else None, log
 
 
+def run_command(test, timeout):
+    """A test given as a shell command passes when the command exits 0."""
+    log = BUILD / (test["name"] + ".log")
+    command = " ".join([test["top"]] + test["args"])
+    env = dict(os.environ, BS_BUILD=str(BUILD))
+    try:
+        result = subprocess.run(["bash", "-c", command], cwd=ROOT, capture_output=True, text=True,
+                                timeout=timeout, env=env)
+        output = result.stdout + result.stderr
+        ok, reason = result.returncode == 0, f"exit {result.returncode}, see {log}"
+    except subprocess.TimeoutExpired:
+        output, ok, reason = "", False, f"wall-clock time-out after {timeout} s"
+    log.write_text(output)
+    return ok, "" if ok else reason
+
+
 def run_one(test, binary, build_log, timeout):
     log = BUILD / (test["name"] + ".log")
+    if test["flist"] == "cmd":
+        return run_command(test, timeout)
     if binary is None:
         return False, f"build failed, see {build_log}"
     try:
-        result = subprocess.run([str(binary)] + test["args"], cwd=ROOT, capture_output=True,
+        args = test["args"]
+        if COVERAGE:
+            args = args + ["+verilator+coverage+file+" + str(BUILD / "coverage" / (test["name"] + ".dat"))]
+        result = subprocess.run([str(binary)] + args, cwd=ROOT, capture_output=True,
                                 text=True, timeout=timeout)
         output = result.stdout + result.stderr
         ok = result.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
@@ -82,22 +108,29 @@ def main():
     parser.add_argument("--filter", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one .dat per test in $BS_BUILD/coverage")
     args = parser.parse_args()
+    global COVERAGE
+    COVERAGE = args.coverage
 
     tests = [t for t in read_tests(ROOT / args.list) if re.search(args.filter, t["name"])]
     known = read_known_failures(ROOT / "doc" / "known_issues.rst")
     BUILD.mkdir(parents=True, exist_ok=True)
+    if COVERAGE:
+        (BUILD / "coverage").mkdir(exist_ok=True)
     if not tests:
         print("no tests selected")
         print("0 passed, 1 failed")
         return 1
 
-    keys = sorted({(t["flist"], t["top"]) for t in tests})
+    keys = sorted({(t["flist"], t["top"]) for t in tests if t["flist"] != "cmd"})
     workers = max(1, args.jobs // 2)
     with ThreadPoolExecutor(max_workers=workers) as pool:
         built = dict(zip(keys, pool.map(lambda key: build(key[0], key[1], 2), keys)))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda t: run_one(t, *built[(t["flist"], t["top"])], args.timeout), tests))
+        results = list(pool.map(lambda t: run_one(t, *built.get((t["flist"], t["top"]), (None, None)),
+                                                  args.timeout), tests))
 
     passed, failed, known_failed = [], [], []
     for test, (ok, reason) in zip(tests, results):
