@@ -26,14 +26,14 @@ pass yet is listed in the known issues.
        and below. The SII ring keeps a clamp column and clamp row, Haar responses are
        stored with one margin column and row on each side, and the producer flushes the
        last Haar row at end of frame before the frame's end is published.
-     - ``msr_border``, ``top_border``
+     - ``msr_border``, ``ori_border``, ``top_border``
    * - R2
      - At s0 = 3 and an angle of pi/4 a point at scaled row 132.8 reads rows 116 to
        150, 35 rows, so a 34-row window loses a row in legal traffic.
      - Serious
      - Window rows are computed per point from its exact position (see S2), the sample
        step is one cell, and the Haar ring keeps 50 rows.
-     - ``msr_diag_rows``, ``top_diag``
+     - ``msr_deadline``, ``top_diag``
    * - R3
      - Four synchronized cameras at a 1,400-cycle line period offer 3.7 pixels per clock
        to a two-lane detector and overwrite its lag rows within eight lines.
@@ -41,14 +41,14 @@ pass yet is listed in the known issues.
      - Ingress contract: a per-stream minimum line period, and the sum of width over
        line period within the detector's capacity. Early lines are accepted and
        counted as timing errors. The same period bounds the deadline check.
-     - ``fe_contract_limit``, ``fe_contract_violation``
+     - ``fe_four_streams``, ``fe_contract_violation``
    * - R4
      - The integral recurrence reads the row above from the single-port line buffer
        while the detector reads the same row.
      - Serious
      - Column sums live in a private two-port RAM in ``bs_iig``. The line buffer is
        written by ``bs_iig`` and read only by ``bs_det``.
-     - ``fe_integral_exact``
+     - ``fe_blobs_single``
    * - R5
      - A width change armed for the next frame is applied at ingress while the detector
        still works on the old frame's last rows, so old candidates use the new width.
@@ -56,7 +56,7 @@ pass yet is listed in the known issues.
      - Start and end of frame tokens carry the configuration epoch in order through
        ``bs_iig``, ``bs_det``, ``bs_nms`` and ``bs_adm``. Each unit switches when the
        token passes.
-     - ``fe_width_change``, ``top_width_change``
+     - ``fe_back_to_back``, ``top_width_change``
    * - R6
      - A short line ends a frame at row 480 while a point's window reaches row 252 of
        the scaled grid. The next frame's first rows match the tags and are sampled into
@@ -64,33 +64,33 @@ pass yet is listed in the known issues.
      - Serious
      - Row tags carry the frame, end of frame publishes the actual last row, and
        samples past it are clamped.
-     - ``msr_truncated``
+     - ``msr_trunc``
    * - R7
      - A reset of the block alone in mid-burst leaves the interconnect expecting the
        rest of the burst, and the next record's beats complete it.
      - Serious
      - A reset with bursts outstanding must reset the interconnect too. For a reset of
        the block alone, software sets ``HALT`` and waits for ``IDLE``.
-     - ``top_reset_mid_frame``, ``top_halt_reset``
+     - ``wr_reset``, ``top_reset_mid_frame``, ``top_halt_reset``
    * - R8
      - With two record credits per engine, point n + 2 waits for point n's record to
        leave, and a write latency over about 170 cycles pushes the interval past 640.
      - Serious
      - Four credits per engine. A slot is freed at its record's last W beat.
-     - ``top_perf_engine``
+     - ``engine_ori_interval``, ``top_perf_engine``
    * - R9
      - The threshold loop steered on candidates before the caps settles with most grid
        cells empty.
      - Serious
      - The loop steers on admitted points.
-     - ``sched_threshold_loop``
+     - ``sched_caps``, ``top_threshold_loop``
    * - R10
      - A 23-bit scaled integral allows only 3 fraction bits of interpolation, far from
        the accuracy targets.
      - Serious
      - The store keeps the full 28-bit integral and the SII lane interpolates exactly
        with 8 fraction bits per axis, modulo 2^36.
-     - ``top_accuracy``
+     - ``desc_lane``, ``tlm_float_wide``, ``top_accuracy``
    * - R11
      - One stream alone can use at most 1.85 engines, because one store has one reader.
      - Serious
@@ -102,12 +102,12 @@ pass yet is listed in the known issues.
      - Serious
      - Arrays over 4,096 bits are RAM wrappers organized wide enough to reach that
        size. ``make pnr`` goes unit by unit if the reduced build is over 40,000 cells.
-     - ``make synth``
+     - ``make pnr``, ``make synth``
    * - R13
      - Dividing the determinant once by L^2 favours L = 21 over L = 15.
      - Minor
      - Each of Dxx, Dyy and Dxy is normalized by L^2.
-     - ``fe_candidates``
+     - ``fe_blobs_single``
    * - R14
      - A consumer index write meant for the old ring lands on the new one.
      - Minor
@@ -118,7 +118,7 @@ pass yet is listed in the known issues.
      - Minor
      - An end-to-end ledger check in simulation: admitted equals emitted plus dropped
        by reason plus in flight.
-     - ``top_accounting``
+     - ``sched_basic``, ``top_accounting``
    * - R16
      - At W = 64 and s0 = 2 the deadline slack is mostly used by the service time.
      - Minor
@@ -140,7 +140,7 @@ pass yet is listed in the known issues.
      - Serious
      - Window rows are floor((v - 16.27)) to floor((v + 16.27)) + 1, used for readiness,
        deadlines and the model.
-     - ``msr_diag_rows``
+     - ``msr_deadline``, ``desc_angles``
    * - S3
      - A backlogged stream blocked by a store claim has its virtual time raised when it
        becomes eligible again and gets one dispatch in seven instead of one in four.
@@ -154,10 +154,10 @@ pass yet is listed in the known issues.
      - Serious
      - See the front-end specification: rows are scheduled by the time left before
        their window is overwritten.
-     - ``fe_narrow_stream``
+     - ``fe_narrow_blocking``
    * - S5
      - The end-of-frame Haar flush retires a row about 1,080 cycles after a dispatch
        that counted a full row period.
      - Serious
      - The deadline check gives up to three rows per frame boundary no time.
-     - ``msr_flush_retire``, ``sched_deadline``
+     - ``msr_deadline_eof``, ``sched_deadline``
