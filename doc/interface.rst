@@ -141,8 +141,8 @@ stream's window ``[WIN_BASE, WIN_LIMIT)`` is not written and is dropped as
 ``WINDOW``. An error response stops the stream's output until the stream is armed
 again, and the stream's later records are dropped as ``BUS_ERROR``.
 
-The ring is full when the producer index minus the consumer index, modulo 65536,
-equals ``RING_SIZE``. A stream whose ring is full keeps its points queued until they
+The ring is full when its fill level, the producer index minus the consumer index as
+described with ``RING_PROD``, equals ``RING_SIZE``. A stream whose ring is full keeps its points queued until they
 can no longer meet their deadline, and then drops them as ``RING_FULL``. Other streams
 are not affected.
 
@@ -181,7 +181,8 @@ Build parameters
      - 0 builds upright-only engines without orientation units
    * - ``OCTAVE2_EN``
      - 1
-     - 0 leaves out the second octave and the stores of scales 4 and 5
+     - 0 leaves out the second octave: only scale indices 0 and 1 are detected, and
+       the stores of cell sizes 4 and 5 are not built
    * - ``DET_LANES``
      - 2
      - Detector output columns per clock, 1 or 2
