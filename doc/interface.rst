@@ -465,7 +465,7 @@ Every record is 144 bytes, nine 128-bit beats, little endian. Beat 0 is the head
      - [0] sign of the Laplacian, [1] upright
    * - 6 to 7
      - angle
-     - unsigned, units of 2 pi / 65536, counter-clockwise from the x axis
+     - unsigned, units of 2 pi / 65536, from +x turning towards +y (down the rows)
    * - 8 to 11
      - response
      - Hessian response
