@@ -3,22 +3,95 @@ Known issues
 
 Every failing test, missed target and feature not yet built is listed here with its
 reason. The test runner reads the first table and reports those tests as known
-failures, which do not fail CI.
+failures, which do not fail CI. Everything else in this file is a limit or weakness
+that is known and not yet removed.
 
 Failing tests
 -------------
 
 .. list-table::
    :header-rows: 1
+   :widths: 25 75
 
    * - Test
      - Reason
+   * - ``tlm_float_blobs``
+     - Descriptor components of the bit-exact model are 0.847 within 2 LSB of the float
+       model, against 0.99. The point's position is floored to 1/256 cell before both
+       the orientation lattice and the descriptor grid are sampled, and that shift alone
+       moves components by several LSB. About 10 fraction bits are needed (see below).
+   * - ``tlm_float_texture``
+     - Same descriptor miss (0.853). Its recall gap is 0.08 at precision 0.7, on only 25
+       correspondences, where one match is worth 0.04.
+   * - ``tlm_float_upright``
+     - Same descriptor miss (0.972).
+   * - ``tlm_float_wide``
+     - Same descriptor miss (0.864).
 
 Missed targets and missing features
 -----------------------------------
 
 .. list-table::
    :header-rows: 1
+   :widths: 25 75
 
    * - Item
      - Reason
+   * - Descriptor accuracy, 99% of components within 2 LSB of the float model
+     - Best figure 0.847 to 0.972 over the four generated sets (``tlm_float_*``). The
+       Haar lane now carries 8 fraction bits, which was the first limit. The remaining
+       error comes from ``FRAC_W`` = 8: evaluated at the engine's rounded positions the
+       float model agrees on 100% of components. A model sweep puts 10 fraction bits at
+       0.992 to 1.000, which needs the exact SII lane widened from 36 to 40 bits.
+   * - Position accuracy, 99% of matched points within 0.1 pixel
+     - Met by the model (0.999 to 1.000, ``tlm_float_*``). The block matches the model
+       bit-exactly on every record compared at the top level.
+   * - CI time
+     - The requirements aim at ten minutes for lint, test and elab. Five top-level
+       builds take about six minutes each with two compile jobs, so the run is longer.
+   * - Formal depth
+     - Claim exclusivity and pop accounting are proved unbounded by k-induction on
+       ``bs_sched`` alone. On ``bs_adm`` with ``bs_sched`` every property, and bounded
+       wait on ``bs_sched``, are bounded proofs to 40 cycles. Bounded wait is asserted
+       in formal with equal weights only, and its simulation assertion is off because
+       the tests use varied weights.
+
+Limits and weaknesses
+---------------------
+
+Front end:
+
+- A stream that breaks its own line period can have rows overwritten while the
+  detector reads them. Only that stream's responses are affected, and it shows as
+  timing errors rather than detector overruns.
+- A stream's line period must be at least the detector row time of its previous frame,
+  because up to 15 tail rows of that frame finish under the new period. Frames must be
+  at least 32 lines high.
+- When a long last line and an early ``tuser`` fall in the same cycle, one ingress
+  error is counted instead of two.
+- The suppression row RAMs are addressed by stream and beat padded to a power of two,
+  about 1.3 Mb more than needed in the default build.
+- No test raises the detector's hold, which only very dense rows of maxima can cause.
+
+Store and dispatch:
+
+- The last Haar row of a cut frame is not flushed and reads as zero. Lines after the
+  last complete sampled line of a cut frame are not stored.
+- The deadline check counts the point's own frame end and at most three later frame
+  ends within one ring of rows, which holds for frames of at least 64 lines.
+- Each stream keeps its grid cell counters in 4,096 flops.
+- Candidates must not arrive within 40 cycles of a start of frame, while the grid is
+  worked out. This is asserted, not handled.
+
+Engines and writer:
+
+- Some stages go past the one-add-per-stage rule and have not been timed: the 52-bit
+  running-maximum compare and the 53-bit sum of squares in ``bs_ori``, the column stage
+  of the Haar interpolator (two 9x25 products and a three-input add), and the rounding
+  increment of the 41-bit contribution in ``bs_desc_acc``.
+- A ring holds at most 32,768 records, because indices count modulo 2N in 16 bits. The
+  ring epoch is 2 bits, so a consumer write held back across four ring changes would
+  be taken.
+- With 300 cycles of write response latency the writer manages about one record per 25
+  cycles, limited by 8 outstanding bursts. The pool needs one per 214.
+- One engine is about 58,000 generic gates, large for the reduced layout build.
