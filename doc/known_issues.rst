@@ -15,6 +15,12 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_diag``
+     - Records arrive for points that the model rejects by a grid-cell cap (stream 0,
+       frame 0, scale 1). Admission and the model disagree on a cell cap; not yet
+       settled against the admission specification.
+   * - ``top_accounting``
+     - The test fills a ring and expects ``RING_FULL`` drops, and none are counted.
    * - ``tlm_float_blobs``
      - Descriptor components of the bit-exact model are 0.847 within 2 LSB of the float
        model, against 0.99. The point's position is floored to 1/256 cell before both

@@ -70,6 +70,30 @@ and ends with a line `N passed, N failed`. The targets can be run alone:
 | `make pnr` | OpenROAD flow on the layout build |
 | `make synth` | Synthesis of the full-size build |
 
+## Features
+
+- Four AXI4-Stream camera ports, 8-bit pixels, never throttled; ingress checks of line
+  length, frame height and line period, counted per stream.
+- Integral images with word-length reduction for the detector's line buffer and the full
+  28-bit integral for the stores.
+- One shared detector with Hessian responses at L = 9, 15, 21, 27 (every pixel) and 15,
+  27, 39, 51 (every second pixel), rows scheduled by the time left before their window is
+  overwritten; one or two output columns per clock.
+- 3x3x3 maxima at the four middle scales with a fixed-point sub-pixel fit.
+- Per-stream admission with grid-cell and frame caps and a threshold loop on the admitted
+  count, four deadline-ordered queues per stream.
+- Multi-scaled stores per stream and scale: scaled integral ring of 42 rows and Haar ring
+  of 50 rows in four parity banks, tag-checked reads, border clamp and margins.
+- Weighted fair dispatch over exclusive store claims with a per-point deadline check;
+  points that cannot finish are dropped with a reason.
+- Engines with orientation (109 Gaussian-weighted Haar samples, sliding pi/3 sector,
+  CORDIC) and a rotated 24x24 descriptor with 4x4 overlapping subregions, normalized to
+  int16; upright mode per stream.
+- 128-bit AXI4 writer into per-stream rings with address windows, 4 KB splitting, up to 8
+  bursts outstanding, ring switch at reconfiguration without losing records.
+- APB4 registers with shadow sets armed at a start of frame, statistics per stream and
+  per engine, three interrupt causes per stream, and `sw/bs_regs.h`.
+
 ## Status
 
-See `doc/known_issues.rst` for failing tests, missed targets and features not yet built.
+Failing tests, missed targets and known limits are listed in `doc/known_issues.rst`.
