@@ -16,11 +16,28 @@ Failing tests
    * - Test
      - Reason
    * - ``top_diag``
-     - Records arrive for points that the model rejects by a grid-cell cap (stream 0,
-       frame 0, scale 1). Admission and the model disagree on a cell cap; not yet
-       settled against the admission specification.
+     - Testbench fault: the frame overfills a scale queue, so admission rejects seven
+       points as queue full, as its specification allows, and the freed cap room goes
+       to later candidates. The model has no queue and flags those later points as
+       capped.
    * - ``top_accounting``
-     - The test fills a ring and expects ``RING_FULL`` drops, and none are counted.
+     - Testbench fault: the ring is drained again before the frames are sent, so it
+       never fills and no ``RING_FULL`` drop occurs. ``top_ring_full`` covers the case.
+   * - ``top_random_1``
+     - Testbench fault: the random thresholds start above the responses of the
+       generated frames, so no candidates appear. Block and model agree on zero.
+   * - ``top_random_2``
+     - Same as ``top_random_1``.
+   * - ``top_random_reset``
+     - Same as ``top_random_1``.
+   * - ``top_accuracy``
+     - Descriptor components 0.8325 within 2 LSB of the float model against 0.99; see
+       the descriptor accuracy entry below. Positions are 1.000 within 0.1 pixel and the
+       recall gaps within 0.03. Records are bit-exact with the model.
+   * - ``top_share``
+     - Pool utilization 0.795 against 0.90 with one stream at five times its share.
+       ``top_perf_pool`` reports 0.774 although it meets 193.5 cycles per record, so
+       either the busy count or dispatch gaps are at fault; not yet traced.
    * - ``tlm_float_blobs``
      - Descriptor components of the bit-exact model are 0.847 within 2 LSB of the float
        model, against 0.99. The point's position is floored to 1/256 cell before both
