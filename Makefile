@@ -62,3 +62,8 @@ synth:
 pnr-synth:
 	$(ORFS) BS_TOP=bs_top BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" synth
 	syn/synth_report.sh build/pnr/$(PNR_NAME) $(PNR_NAME)
+
+# Line and branch coverage of every test list, with the test plan's cover points
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/scripts/coverage.py --jobs 4

@@ -1,0 +1,2 @@
+dv/coverage/bs_cov_ring.sv
+dv/coverage/bs_cov_wr.sv
