@@ -72,6 +72,14 @@ Missed targets and missing features
    * - CI time
      - The requirements aim at ten minutes for lint, test and elab. Five top-level
        builds take about six minutes each with two compile jobs, so the run is longer.
+   * - Coverage in CI
+     - ``make coverage`` runs every list with coverage and reports 99.5% of lines and
+       97.6% of branches over the passing tests. Verilator counts no continuous
+       assignment as a line, and 24 branches that leave a function through ``return``
+       are not measured. It fails on the test plan's cover points: every scale index,
+       every angle octant, eight bursts outstanding and the ``DEADLINE``, ``RING_FULL``,
+       ``WINDOW``, ``BUS_ERROR`` and ``STALE`` drops are not reached by passing tests.
+       Its run of about 45 minutes is not yet part of CI.
    * - Formal depth
      - Claim exclusivity and pop accounting are proved unbounded by k-induction on
        ``bs_sched`` alone. On ``bs_adm`` with ``bs_sched`` every property, and bounded
