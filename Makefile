@@ -47,8 +47,9 @@ LAYOUT_PARAMS := NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1
 PNR_TOP       ?= bs_top
 PNR_PARAMS    ?= $(LAYOUT_PARAMS)
 PNR_NAME      ?= bs_layout
+PNR_JOBS      ?= 2
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk BS_ROOT=$(CURDIR) \
-       WORK_HOME=$(CURDIR)/build/pnr/$(PNR_NAME) NUM_CORES=$(JOBS)
+       WORK_HOME=$(CURDIR)/build/pnr/$(PNR_NAME) NUM_CORES=$(PNR_JOBS)
 
 .PHONY: pnr synth
 pnr:

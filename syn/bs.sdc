@@ -3,17 +3,28 @@ set clk_period 2353
 set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 
+# The flops on the far side of every port sit on the same balanced SoC clock tree as
+# ours, so ports are timed against a virtual clock whose source latency is the insertion
+# delay we expect of that tree (a unit's own tree measured 130 to 270 ps). Timed from the
+# ideal edge instead, every input-to-register path would need a hold fix as long as our
+# whole tree. The same figure stands in for our own tree until clock tree synthesis
+# replaces it with the propagated latency.
+set tree_latency 200
+
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name clk_io -period $clk_period
+set_clock_latency $tree_latency [get_clocks clk]
+set_clock_latency -source $tree_latency [get_clocks clk_io]
+set_clock_uncertainty 50 [get_clocks {clk clk_io}]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk_io -max $io_max $data_inputs
+set_input_delay -clock clk_io -min $io_min $data_inputs
+set_output_delay -clock clk_io -max $io_max [all_outputs]
+set_output_delay -clock clk_io -min $io_min [all_outputs]
 
 # The reset comes from the SoC's reset synchronizer and fans out unbuffered until the
 # clock tree and repair steps buffer it, so it gets its own, looser budget.
-set_input_delay -clock clk -max [expr {$clk_period * 0.1}] [get_ports rst_n]
-set_input_delay -clock clk -min $io_min [get_ports rst_n]
+set_input_delay -clock clk_io -max [expr {$clk_period * 0.1}] [get_ports rst_n]
+set_input_delay -clock clk_io -min $io_min [get_ports rst_n]
 set_max_delay $clk_period -from [get_ports rst_n]

@@ -31,3 +31,8 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
 export TNS_END_PERCENT  = 100
+
+# Yosys lists constant tables as read-only memories next to the RAM arrays, and the
+# largest table (bs_norm, 512 x 16) is 8,192 bits. The 4,096-bit rule for RAM arrays is
+# checked by syn/synth_report.sh and syn/pnr_check.py, which skip arrays without a write port.
+export SYNTH_MEMORY_MAX_BITS = 8192

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
 """Check a finished layout run against the sign-off rules and print its figures."""
 import json
-import re
 import sys
 from pathlib import Path
 
 work, name = Path(sys.argv[1]), sys.argv[2]
+logs = work / "logs" / "asap7" / name / "base"
 metrics = {}
-for path in sorted((work / "logs" / "asap7" / name / "base").glob("*.json")):
+for path in sorted(logs.glob("*.json")):
     try:
         metrics.update(json.loads(path.read_text()))
     except ValueError:
@@ -15,21 +15,60 @@ for path in sorted((work / "logs" / "asap7" / name / "base").glob("*.json")):
         sys.exit(1)
 
 
-def pick(pattern):
-    keys = [k for k in metrics if re.fullmatch(pattern, k)]
-    if not keys:
-        print(f"missing metric {pattern}")
-        sys.exit(1)
-    return metrics[sorted(keys)[-1]]
+def big_rams(mem_json):
+    """Inferred arrays with a write port over 4,096 bits, which must be RAM wrappers."""
+    found = []
+    for module, body in json.loads(mem_json.read_text())["modules"].items():
+        for cell in body.get("cells", {}).values():
+            if cell["type"] == "$mem_v2" and int(cell["parameters"]["WR_PORTS"], 2) > 0:
+                bits = int(cell["parameters"]["WIDTH"], 2) * int(cell["parameters"]["SIZE"], 2)
+                if bits > 4096:
+                    found.append(f"{module}: {bits} bits")
+    return found
 
+
+def metric(key):
+    if key not in metrics:
+        print(f"missing metric {key} in {logs}")
+        sys.exit(1)
+    return metrics[key]
+
+
+def log_text(stage):
+    path = logs / f"{stage}.log"
+    if not path.exists():
+        print(f"missing log {path}")
+        sys.exit(1)
+    return path.read_text(errors="replace")
+
+
+# OpenSTA's worst slack is taken over every corner loaded, so the final report must
+# show both corners.
+final_log = log_text("6_report")
+corners = [c for c in ("WC", "BC") if f"read_liberty -corner {c} " in final_log]
+
+# The detailed router step stops with an error on any unrouted net, so a clean route
+# log followed by a final report means every net is routed.
+route_log = log_text("5_2_route")
+unrouted = int("unrouted nets" in route_log or "[ERROR" in route_log)
+
+mem_json = work / "results" / "asap7" / name / "base" / "mem.json"
+if not mem_json.exists():
+    print(f"missing {mem_json}")
+    sys.exit(1)
+for ram in big_rams(mem_json):
+    print(f"RAM array outside the wrappers, {ram}")
 
 checks = [
-    ("setup worst slack, all corners (ps)", pick(r"finish__timing__setup__ws"), lambda v: v >= 0),
-    ("hold worst slack, all corners (ps)", pick(r"finish__timing__hold__ws"), lambda v: v >= 0),
-    ("router DRC violations", pick(r"detailedroute__route__drc_errors"), lambda v: v == 0),
-    ("unrouted nets", pick(r"detailedroute__route__net__unrouted|finish__route__net__unrouted"), lambda v: v == 0),
-    ("standard cells", pick(r"finish__design__instance__count__stdcell"), lambda v: True),
-    ("macros", pick(r"finish__design__instance__count__macros"), lambda v: True),
+    ("RAM arrays over 4,096 bits in flops", len(big_rams(mem_json)), lambda v: v == 0),
+    ("setup worst slack, WC and BC (ps)", metric("finish__timing__setup__ws"), lambda v: v >= 0),
+    ("hold worst slack, WC and BC (ps)", metric("finish__timing__hold__ws"), lambda v: v >= 0),
+    ("corners in final timing", " ".join(corners) or "none", lambda v: v == "WC BC"),
+    ("router DRC violations", metric("detailedroute__route__drc_errors"), lambda v: v == 0),
+    ("unrouted nets reported", unrouted, lambda v: v == 0),
+    ("standard cells", metric("finish__design__instance__count__stdcell"), lambda v: True),
+    ("macros", metric("finish__design__instance__count__macros"), lambda v: True),
+    ("core utilization", metric("finish__design__instance__utilization"), lambda v: True),
 ]
 ok = True
 for label, value, rule in checks:

@@ -1,0 +1,283 @@
+Implementation
+==============
+
+The design is laid out with the stock OpenROAD flow scripts (ORFS 26Q2) on the ASAP7
+PDK, with Yosys 0.69 and its slang frontend for synthesis. One configuration
+(``syn/config.mk``) and one set of constraints (``syn/bs.sdc``) serve every run, whether
+the top is ``bs_top`` or a single unit. Arrays over 4,096 bits are built from the PDK's
+fakeram macros by the RAM wrappers when ``BS_ASAP7_MACROS`` is defined, which the
+configuration does. Everything below was measured at the slow corner (WC) unless a
+table says otherwise.
+
+Constraints
+-----------
+
+There is one clock, ``clk``, at 2,353 ps (425 MHz) with 50 ps of uncertainty. Every
+data port has a maximum delay of 30% of the period (706 ps) and a minimum delay of
+20 ps. Ports are timed against a virtual clock, ``clk_io``, whose source latency of
+200 ps stands for the insertion delay of the SoC tree that clocks the flops on the far
+side of each port. Without it, an input that goes straight into a flop or a macro would
+need a hold fix as long as our own tree, because the port would be launched from the
+ideal edge while the capturing flop sees the propagated clock. The same 200 ps is used
+as the ideal latency of ``clk`` until clock tree synthesis, so that the port budgets
+are the same before and after. The record writer's tree measured 130 to 270 ps.
+
+The reset input has a 235 ps input delay and a ``set_max_delay`` of one period,
+because it reaches the flops unbuffered until placement repairs it. This is the only
+timing exception.
+
+Constant tables are inferred by Yosys as read-only memories and counted with the RAM
+arrays by the ORFS memory check. The largest table (the normalization table in
+``bs_norm``, 512 x 16) is 8,192 bits, so ``SYNTH_MEMORY_MAX_BITS`` is 8,192. The
+4,096-bit rule for arrays with a write port is checked instead by
+``syn/synth_report.sh`` and ``syn/pnr_check.py``, which read the memory list that
+synthesis writes.
+
+Running the flow
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - What it does
+   * - ``make pnr``
+     - Full flow on ``PNR_TOP`` (default ``bs_top``) with ``PNR_PARAMS`` (default the
+       layout build), results in ``build/pnr/<PNR_NAME>``, then ``syn/pnr_check.py``
+   * - ``make synth``
+     - ORFS synthesis of the full-size ``bs_top``, then ``syn/synth_report.sh``
+   * - ``syn/unit.sh <module> [target]``
+     - ORFS up to ``target`` (default ``floorplan``) on one unit with the layout-build
+       parameters that unit declares, results in ``build/pnr/<module>``
+   * - ``syn/synth_report.sh <work> <name> [top]``
+     - Standard cells and macros per unit instance, worst setup slack and the path
+       behind it, and any RAM array over 4,096 bits left in flops
+   * - ``syn/pnr_check.py <work> <name>``
+     - Sign-off checks on a finished run (see below)
+
+The layout build (2 streams, 1 engine, 320-pixel rows, 1 detector lane) is well over
+40,000 cells, so ``make pnr`` is run unit by unit from the same configuration and
+constraints. Each unit gets the layout-build values of the parameters it declares:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ``PNR_TOP``
+     - ``PNR_PARAMS``
+   * - ``bs_regs``
+     - ``NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1``
+   * - ``bs_det``, ``bs_nms``
+     - ``NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1``
+   * - ``bs_iig``, ``bs_msr``, ``bs_adm``
+     - ``MAX_WIDTH 320``
+   * - ``bs_sched``, ``bs_sri``, ``bs_wr``
+     - ``NUM_STREAMS 2 NUM_ENGINES 1``
+   * - ``bs_engine``
+     - none
+
+For example, the record writer is laid out with::
+
+   make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr JOBS=2
+
+A unit's interface ports are elaborated by slang (``--allow-toplevel-iface-ports``)
+with the interface's default parameters, because a top-level interface port cannot be
+given parameters. This changes a few widths from the ones ``bs_top`` uses: the Haar
+store read port is 28 bits wide instead of 32 (``bs_msr``, ``bs_sri``), the descriptor
+lane is 36 bits instead of 32 (``bs_sri``, ``bs_engine``), and the detector response
+interface has 2 lanes instead of 1 (``bs_det``, ``bs_nms``). The cell counts of those
+units are therefore off by the logic behind those few bits.
+
+Sign-off checks
+---------------
+
+``syn/pnr_check.py`` reads the metrics that ORFS writes in
+``logs/asap7/<name>/base/*.json`` and fails unless all of these hold:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Check
+     - Source
+   * - Setup worst slack >= 0
+     - ``finish__timing__setup__ws``, the worst over every corner loaded
+   * - Hold worst slack >= 0
+     - ``finish__timing__hold__ws``, likewise
+   * - Both WC and BC loaded in the final timing
+     - ``read_liberty -corner`` lines of ``6_report.log``
+   * - No router DRC violation
+     - ``detailedroute__route__drc_errors``
+   * - Every net routed
+     - ``5_2_route.log``: ORFS stops the route step on an unrouted net
+   * - No RAM array over 4,096 bits in flops
+     - ``results/.../mem.json``
+
+Results per unit
+----------------
+
+Each unit was synthesized on its own and timed after floorplan with
+``syn/unit.sh <module>`` followed by ``syn/synth_report.sh build/pnr/<module> <module>
+<module>``. Standard cells are counted after synthesis, before tie cells, tap cells
+and buffers are added. The slack is the worst setup slack at WC after the floorplan
+step has resized cells. Nets are not yet buffered at that point, so a path through a
+net with a large fanout is far slower than it will be after placement, and the table
+gives the largest fanout on the worst path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 11 8 10 45 14
+
+   * - Unit
+     - Std cells
+     - Macros
+     - WNS (ps)
+     - Worst path
+     - Cells, fanout
+   * - ``bs_regs``
+     - 24,336
+     - 0
+     - 672.8
+     - ``out_epoch[2]`` (port) to ``arm_pending[1]`` (port)
+     - 6, 10
+   * - ``bs_iig``
+     - 15,374
+     - 345
+     - -1,113.8
+     - ``row_acc[1]`` to the write data of a line buffer macro (``u_lb/g_slot[0].u_row``)
+     - 13, 171
+   * - ``bs_msr``
+     - 162,433
+     - 321
+     - 500.5
+     - ``g_scale[0].g_on.u_scale/u_sii/u_rd/s1_top_slot[3]`` to an SII bank macro
+     - 22, 14
+   * - ``bs_adm``
+     - 44,499
+     - 3
+     - 563.1
+     - ``cand.cand[60]`` (port) to ``s1_prod_hi[31]``
+     - 21, 10
+   * - ``bs_det``
+     - 154,247
+     - 0
+     - 606.2
+     - ``lb[1].line_seq[3]`` (port) to ``u_sched/s1_n[11]``
+     - 24, 7
+   * - ``bs_nms``
+     - none
+     - none
+     - none
+     - synthesis crashed (see below)
+     - none
+   * - ``bs_sched``
+     - 37,314
+     - 0
+     - 4.4
+     - ``q[1].head[500]`` (port) to ``q[1].pop[3]`` (port)
+     - 21, 10
+   * - ``bs_sri``
+     - 28,116
+     - 0
+     - 617.9
+     - ``g_engine[0].u_ori_lane/data_fu[0]`` to ``g_engine[0].u_ori_lane/g_sii.u_interp/row_q[71]``
+     - 32, 9
+   * - ``bs_engine``
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_wr``
+     - 13,353
+     - 2
+     - 689.0
+     - ``out_epoch[2]`` (port) to ``g_ring[1].u_ring/cons_idx[5]``
+     - 22, 10
+
+``bs_engine`` holds ``bs_ori``, ``bs_desc`` and ``bs_norm``. Counts for the blocks
+inside a unit (the ``bs_det`` filters, the ``bs_msr`` scales, the ``bs_sched``
+evaluators) are printed by ``syn/synth_report.sh``. Per stream, ``bs_iig``, ``bs_msr``
+and ``bs_adm`` appear twice in the layout build, so the units above add up to more
+than 700,000 standard cells and 1,340 macros for the layout build, before ``bs_nms``
+and ``bs_engine`` are counted.
+
+Layout
+------
+
+The record writer (``bs_wr``) was taken through the whole flow with the command given
+above. Clock tree synthesis and hold repair passed with 298 hold buffers, and global
+routing finished without overflow (11.6% of the routing resources used). Detailed
+routing had not finished when these results were written, so the sign-off checks have
+not been run on it and ``make pnr`` has no passing unit yet.
+
+A first attempt of the same run stopped in clock tree synthesis (``RSZ-0060``, the
+hold repair reached its buffer limit) while the ports were timed from the ideal clock
+edge. Inputs that go straight into the record RAM then missed hold by 254 ps, the
+macro clock's insertion delay plus the macro's 50 ps hold time. That is why the ports
+are now timed against ``clk_io``.
+
+No other unit and not the whole layout build has been through placement and routing.
+At more than 700,000 cells, the layout build is far past the size that routes in an hour
+on these machines, so it can only be laid out unit by unit. ``make synth`` (the
+full-size build) has not been run either. A first synthesis of the whole layout build
+stopped with a crash in Yosys, described below for ``bs_nms``.
+
+Problems found
+--------------
+
+These are the problems in the RTL that the runs above show, worst first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Unit
+     - Where
+     - Problem
+   * - ``bs_iig``
+     - ``rtl/iig/bs_iig_lb.sv``, 57 line buffer slots
+     - Each slot is its own 160 x 38 RAM, built from six ``fakeram7_64x28``
+       macros, so one stream has 342 macros (684 in the layout build). The write
+       data of the slots is one net per bit with a fanout of 171, and the path from
+       ``row_acc`` to the macros misses by 1,114 ps before buffering. Its logic alone
+       takes 597 ps, so buffering will recover most of it, but 684 macros cannot be
+       placed well. Fewer, wider RAMs (several slots per word) are needed.
+   * - ``bs_msr``
+     - ``rtl/msr`` ring banks, 4 scales
+     - 162,000 standard cells and 321 macros per stream. The SII and Haar ring banks
+       use 6 to 16 ``fakeregfile_128x64`` each (28 banks).
+   * - ``bs_nms``
+     - whole unit
+     - Yosys 0.69 crashes in ``opt_clean`` during the coarse synthesis of this unit, by
+       stack overflow with the default 8 MB stack and by running out of memory
+       (19 GB) with no stack limit. The same crash stops synthesis of the whole
+       layout build, so ``bs_nms`` has no figures yet. The construct that triggers it
+       has not been found.
+   * - ``bs_adm``
+     - ``rtl/adm/bs_adm.sv``, ``cell_count``
+     - The 256 x 16 grid of cell counts is 4,096 flops with a full read multiplexer
+       and a one-cycle clear, about 34,000 of the unit's 44,500 cells per stream. A
+       RAM wrapper with a per-entry epoch tag would replace the clear.
+   * - ``bs_sched``
+     - ``rtl/sched/bs_sched.sv``, queue head to pop
+     - ``q[k].pop`` depends combinationally on ``q[k].head``, a path that crosses
+       the unit from input to output with 4 ps to spare under the 30% port budgets.
+       A register on ``pop`` or on the head compare would remove it.
+   * - ``bs_sched``, ``bs_norm``
+     - ``rtl/sched/bs_sched_pkg.sv`` (256 x 17), ``rtl/norm/bs_norm_tab_pkg.sv``
+       (512 x 16)
+     - Constant tables over 4,096 bits, inferred as read-only memories. They are
+       legal, but they stopped the ORFS memory check until its limit was raised.
+
+Not run
+-------
+
+The following parts of sign-off have not been run: a unit through detailed routing
+and ``syn/pnr_check.py`` on a finished layout, placement and routing of every unit
+except ``bs_wr``, ``make synth`` on the full-size build, synthesis of ``bs_nms`` and
+``bs_engine``, and the simulation of a synthesized netlist with the macro models in
+``syn/models``. The metric names in ``syn/pnr_check.py`` are the ones OpenROAD 26Q2
+writes, read from the floorplan and placement metrics of the runs above and from the
+flow scripts for the route and final stages.

@@ -1,0 +1,22 @@
+#!/usr/bin/env bash
+# Synthesize one unit of the layout build on its own and time it after floorplan.
+# Usage: syn/unit.sh <module> [orfs-target]   (run from the repository, or set BS_ROOT)
+set -euo pipefail
+top=$1
+target=${2:-floorplan}
+root=${BS_ROOT:-$PWD}
+flow=${FLOW_HOME:-/opt/orfs/flow}
+work=${BS_WORK:-$root/build/pnr}/$top
+
+# Layout-build parameters, only those each unit declares
+case $top in
+  bs_regs) params="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1" ;;
+  bs_det | bs_nms) params="NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1" ;;
+  bs_iig | bs_msr | bs_adm) params="MAX_WIDTH 320" ;;
+  bs_sched | bs_sri | bs_wr) params="NUM_STREAMS 2 NUM_ENGINES 1" ;;
+  *) params="" ;;
+esac
+
+make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" BS_ROOT="$root" WORK_HOME="$work" \
+  NUM_CORES="${NUM_CORES:-2}" BS_TOP="$top" BS_NICKNAME="$top" BS_PARAMS="$params" \
+  SYNTH_MEMORY_MAX_BITS="${SYNTH_MEMORY_MAX_BITS:-4096}" "$target"
