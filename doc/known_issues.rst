@@ -72,6 +72,21 @@ Missed targets and missing features
    * - CI time
      - The requirements aim at ten minutes for lint, test and elab. Five top-level
        builds take about six minutes each with two compile jobs, so the run is longer.
+   * - Layout, ``make pnr``
+     - The reduced layout build is over 700,000 cells and 1,340 macros, so layout goes
+       unit by unit. No unit has finished layout with the sign-off checks yet. ``bs_wr``
+       passed clock tree synthesis and global routing without overflow. Yosys 0.69
+       crashes in ``opt_clean`` on ``bs_nms``.
+   * - Timing at 425 MHz
+     - After floorplan at the slow corner (``syn/unit.sh``), ``bs_iig`` misses by
+       1,114 ps: its line buffer is 57 RAMs of six small macros each, and the write data
+       fans out to 171 pins. Eight other units meet with 4 to 690 ps to spare.
+       ``bs_engine`` and ``bs_nms`` have no figure. ``make synth`` of the full-size build
+       was not run.
+   * - Area
+     - ``bs_adm`` keeps its grid cell counters in 4,096 flops with a full read mux, about
+       34,000 of its 44,500 cells. ``bs_msr`` is 162,000 cells and 321 macros per stream
+       in the layout build.
    * - Coverage in CI
      - ``make coverage`` runs every list with coverage and reports 99.5% of lines and
        97.6% of branches over the passing tests. Verilator counts no continuous

@@ -67,7 +67,7 @@ and ends with a line `N passed, N failed`. The targets can be run alone:
 | `make elab` | Yosys reads every build and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | Unit and top-level tests listed in `dv/tests.txt` |
 | `make formal` | SymbiYosys proofs listed in `dv/formal/proofs.txt` |
-| `make pnr` | OpenROAD flow on the layout build |
+| `make pnr` | OpenROAD flow, unit by unit: the layout build is over 40,000 cells (`PNR_TOP`, `PNR_PARAMS`) |
 | `make synth` | Synthesis of the full-size build |
 
 ## Features
