@@ -18,7 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS_FILE = ROOT / "dv" / "mutants" / "units.txt"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 UNIT_TESTS = {
     "iig": "dv/unit/fe/tests.txt", "det": "dv/unit/fe/tests.txt", "nms": "dv/unit/fe/tests.txt",
     "msr": "dv/unit/msr/tests.txt", "adm": "dv/unit/sched/tests.txt", "sched": "dv/unit/sched/tests.txt",
@@ -102,7 +102,7 @@ def draw(args):
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for unit, file, number, kind, text, new in picked["control"] + picked["data"]:
         rows.append({"id": next_id, "unit": unit, "file": file, "line": number, "kind": kind,
-                     "old": text.strip(), "new": new.strip(), "test": ""})
+                     "old": text.strip(), "new": new.strip(), "test": "", "note": ""})
         next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
@@ -145,7 +145,10 @@ def run_mutant(row, jobs):
 def run(args):
     units = set(UNITS_FILE.read_text().split()) if UNITS_FILE.exists() else set()
     table = read_table()
-    rows = [r for r in table if r["unit"] in units and (r["test"] or args.discover)]
+    waived = [r for r in table if r.get("note", "").startswith("waived")]
+    for row in waived:
+        print(f"mutant {row['id']} {row['unit']} waived: {row['note']}")
+    rows = [r for r in table if r["unit"] in units and (r["test"] or args.discover) and r not in waived]
     killed = survived = 0
     with ThreadPoolExecutor(max_workers=args.parallel) as pool:
         outcomes = list(pool.map(lambda r: run_mutant(r, args.jobs), rows))
