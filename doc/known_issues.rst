@@ -38,6 +38,14 @@ Failing tests
      - Pool utilization 0.795 against 0.90 with one stream at five times its share.
        ``top_perf_pool`` reports 0.774 although it meets 193.5 cycles per record, so
        either the busy count or dispatch gaps are at fault; not yet traced.
+   * - ``mutants``
+     - Three of the 30 drawn faults survive every test of their unit. Fault 4 sets a
+       suppression pipeline valid in reset, fault 6 lets the line buffer's pair register
+       load on an idle cycle at an even column, and fault 23 shortens the quiet gap the
+       suppression FIFO keeps after an end of frame. No test has idle cycles inside a
+       line at the front end, checks the first cycles after a reset of ``bs_nms``, or
+       times the threshold update against the next frame's first candidates. Fault 28 is
+       waived as equivalent (table note).
    * - ``tlm_float_blobs``
      - Descriptor components of the bit-exact model are 0.847 within 2 LSB of the float
        model, against 0.99. The point's position is floored to 1/256 cell before both
