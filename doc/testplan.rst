@@ -40,7 +40,11 @@ Testbench
        upright angle, position inside the frame, frame number, refined scale within
        half a step, descriptor length 32767, sum of magnitudes at least the magnitude
        of the sum), for duplicates by (stream, frame, scale, x, y), and bit-exact
-       against the model's record of the same key. A slot may not be rewritten before
+       against the model's record of the same key. A record of a point the model
+       rejects by a cap is an error only on a stream whose ``STAT_REJ_QUEUE`` is 0,
+       because the model has no scale queue and a queue-full rejection leaves cap room
+       for a later candidate. Such records are judged when that count is read, at the
+       end of a test or before a reset. A slot may not be rewritten before
        software has read it. Every record goes to ``<test>_records.txt`` and every frame
        to ``<test>_manifest.txt`` in the build folder, in the format of
        ``dv/model/compare.py``.
@@ -180,7 +184,10 @@ reach the block whole.
        boundaries, reset in mid-frame
      - ``top_random_1`` to ``top_random_4``, ``top_random_reset``,
        ``top_random_layout``
-     - All of the above checks
+     - All of the above checks. The random settings keep ``TH_MIN`` between 0x4000 and
+       0x40000, ``TH_INIT`` between 0x10000 and 0x80000 and ``TH_MAX`` below 2^24, so
+       that the starting threshold lies well below the usual responses of the
+       generated frames and every stream carries traffic.
    * - Accuracy and recall against the float model
      - ``top_accuracy``
      - ``dv/model/compare.py`` reports every target met

@@ -41,7 +41,10 @@ class bs_tb_stream_cfg;
     grid_x inside {[1 : 16]};
     grid_y inside {[1 : 16]};
   }
+  // Starting thresholds well below the usual responses of the generated frames
   constraint c_threshold {
+    th_min inside {[32'h0000_4000 : 32'h0004_0000]};
+    th_init inside {[32'h0001_0000 : 32'h0008_0000]};
     th_min <= th_init;
     th_init <= th_max;
     th_max < 32'h0100_0000;

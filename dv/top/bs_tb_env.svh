@@ -110,6 +110,7 @@ class bs_tb_env;
 
   // Block reset, with the interconnect when asked
   task reset_dut(int cycles = 8, bit with_interconnect = 1'b1);
+    read_rej_queue();
     @(negedge sys.clk);
     sys.rst_n = 1'b0;
     if (with_interconnect) mem.reset();
@@ -213,6 +214,7 @@ class bs_tb_env;
     regs.bs_stream_stats(stream, stats);
     accounting_checks++;
     last_stats[stream] = stats;
+    scoreboard.rej_queue_seen[stream] = stats.rej_queue;
     in_flight = stats.in_flight();
     if (stats.candidates != stats.admitted + stats.rejected())
       bs_tb_log::error($sformatf(
@@ -287,6 +289,7 @@ class bs_tb_env;
                        stats.candidates,
                        scoreboard.expected_total[stream]
                        ));
+    scoreboard.judge_capped(stream, stats.rej_queue);
     if (stats.rej_queue == 0) begin
       if (stats.admitted != scoreboard.expected_admitted[stream])
         bs_tb_log::error($sformatf(
@@ -348,7 +351,20 @@ class bs_tb_env;
     end_test();
   endtask
 
+  // Queue-full counts of the streams with records of capped points still to judge
+  task read_rej_queue();
+    if (!scoreboard.capped_pending()) return;
+    for (int k = 0; k < build.num_streams; k++) begin
+      bs_tb_stats stats;
+      if (scoreboard.capped_records[k].size() == 0) continue;
+      regs.bs_stream_stats(k, stats);
+      scoreboard.rej_queue_seen[k] = stats.rej_queue;
+    end
+  endtask
+
   task end_test();
+    read_rej_queue();
+    foreach (scoreboard.capped_records[k]) scoreboard.judge_capped(k, scoreboard.rej_queue_seen[k]);
     scoreboard.report();
     scoreboard.close_dump();
     bs_tb_log::info($sformatf(

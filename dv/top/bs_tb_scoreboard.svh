@@ -140,6 +140,9 @@ class bs_tb_scoreboard;
   int expected_admitted[4];
   int matched[4];
   int unpredicted[4];
+  // Records of points the model caps, judged once STAT_REJ_QUEUE of the stream is known
+  string capped_records[4][$];
+  int unsigned rej_queue_seen[4];
 
   function new(bs_tb_build_t build);
     this.build = build;
@@ -176,6 +179,10 @@ class bs_tb_scoreboard;
 
   // Block reset: frame numbers restart, and records not yet read are given up
   function void reset();
+    foreach (capped_records[k]) begin
+      judge_capped(k, rej_queue_seen[k]);
+      rej_queue_seen[k] = 0;
+    end
     keys.delete();
     foreach (slots[addr]) slots[addr].start();
     foreach (halted[k]) halted[k] = 1'b0;
@@ -363,7 +370,10 @@ class bs_tb_scoreboard;
       return;
     end
     point = expected[record.key()];
-    if (point.capped) bs_tb_log::error({"record of a point the model rejects by a cap: ", where});
+    if (point.capped) begin
+      capped_records[record.stream].push_back(where);
+      return;
+    end
     if (point.matched) return;
     point.matched = 1'b1;
     matched[record.stream]++;
@@ -383,6 +393,30 @@ class bs_tb_scoreboard;
     expected[point.key()] = point;
     expected_total[point.stream]++;
     if (!point.capped) expected_admitted[point.stream]++;
+  endfunction
+
+  // The model has no scale queue, so a queue-full rejection frees cap room that a later
+  // candidate takes. A capped point's record is an error only on a stream without one.
+  function void judge_capped(int stream, int unsigned rej_queue);
+    if (capped_records[stream].size() == 0) return;
+    if (rej_queue == 0) begin
+      foreach (capped_records[stream][i])
+      bs_tb_log::error({"record of a point the model rejects by a cap: ", capped_records[stream][i]
+                       });
+    end else begin
+      bs_tb_log::info($sformatf(
+                      "stream %0d: %0d records of points the model caps, allowed by %0d queue-full rejections",
+                      stream,
+                      capped_records[stream].size(),
+                      rej_queue
+                      ));
+    end
+    capped_records[stream].delete();
+  endfunction
+
+  function bit capped_pending();
+    foreach (capped_records[k]) if (capped_records[k].size() != 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Admitted points of the model that no record matched

@@ -788,7 +788,10 @@ task automatic test_accounting(bs_tb_env env);
   for (int f = 0; f < 3; f++) begin
     for (int k = 0; k < env.build.num_streams; k++)
     send_generated(env, k, "texture", 3100 + 10 * f + k);
+    // The cameras only queue the frames, so wait for them before reading ring 0 again
     if (f == 1) begin
+      env.wait_cameras();
+      env.wait_cycles(30000);
       env.ring_monitor.drain[0] = 1'b1;
       env.irq_monitor.set_enable(0, 3'b111);
     end
