@@ -94,6 +94,23 @@ and ends with a line `N passed, N failed`. The targets can be run alone:
 - APB4 registers with shadow sets armed at a start of frame, statistics per stream and
   per engine, three interrupt causes per stream, and `sw/bs_regs.h`.
 
+## Measured results
+
+Each figure names the test or target that measured it. Targets are the requirements'.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Cycles per oriented descriptor, one engine, steady state | at most 640 | 581 | `engine_ori_interval` (`make test`) |
+| Cycles per record across the pool, four streams saturated | at most 214 | 193.5 | `top_perf_pool` (`make test`) |
+| Pool utilization, one stream at five times its share | at least 0.90 | 0.795 | `top_share` (`make test`), a known issue |
+| Matched points within 0.1 pixel of the float model | 0.99 | 0.999 to 1.000 | `tlm_float_*`, `top_accuracy` (`make test`) |
+| Descriptor components within 2 LSB of the float model | 0.99 | 0.83 to 0.97 | `tlm_float_*`, `top_accuracy` (`make test`), a known issue |
+| Matching recall against the float model at equal precision | within 0.03 | within 0.03, except 0.08 on one 25-match set | `tlm_float_*` (`make test`) |
+| Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
+| Faults of the mutation table caught | 30, at most 2 waived | 26 caught, 1 waived, 3 survive | `mutants` (`make test`) |
+| RTL lines and branches covered | 90% | 99.5% and 97.6% | `make coverage` |
+| Worst setup slack per unit after floorplan, slow corner | 0 or more | -1,114 ps (`bs_iig`) to +690 ps | `syn/unit.sh`, see `doc/implementation.rst` |
+
 ## Status
 
 Failing tests, missed targets and known limits are listed in `doc/known_issues.rst`.
