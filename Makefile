@@ -37,7 +37,7 @@ formal:
 	@mkdir -p build/formal
 	@fail=0; for p in $$(grep -v '^#' dv/formal/proofs.txt); do \
 	  echo "sby $$p"; \
-	  sby -f -d build/formal/$$(basename $$p .sby) $$p > build/formal/$$(basename $$p .sby).log 2>&1 \
+	  sby -f --prefix build/formal/$$(basename $$p .sby) $$p > build/formal/$$(basename $$p .sby).log 2>&1 \
 	    && tail -1 build/formal/$$(basename $$p .sby).log || { echo "FAILED $$p"; tail -5 build/formal/$$(basename $$p .sby).log; fail=1; }; \
 	done; exit $$fail
 

@@ -187,8 +187,10 @@ Build parameters
      - 2
      - Detector output columns per clock, 1 or 2
    * - ``QUEUE_DEPTH``
-     - 16
-     - Admission queue entries per stream and scale
+     - 64
+     - Admission queue entries per stream and scale. A point waits in its queue until
+       the lower edge of its descriptor window is stored, about 38 lines after detection
+       at cell size 2, so the queue must hold that many lines of one scale's points.
    * - ``AXI_ADDR_W``, ``AXI_ID_W``
      - 40, 2
      - AXI address and ID widths

@@ -15,6 +15,12 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_perf_engine``
+     - Four saturated streams through one engine drop 15 to 20 points per stream and
+       frame as ``ROW_LOST``, which the dispatch deadline check should make impossible
+       in legal traffic. The sampling tags keep every retired row from being read, so no
+       record is corrupted, but the deadline bound misses a case with one engine. Not yet
+       traced.
    * - ``top_accuracy``
      - Descriptor components 0.8325 within 2 LSB of the float model against 0.99; see
        the descriptor accuracy entry below. Positions are 1.000 within 0.1 pixel and the

@@ -7,7 +7,7 @@ module tb_top #(
     parameter bit ORIENT_EN = 1'b1,
     parameter bit OCTAVE2_EN = 1'b1,
     parameter int DET_LANES = 2,
-    parameter int QUEUE_DEPTH = 16,
+    parameter int QUEUE_DEPTH = 64,
     parameter int AXI_ADDR_W = 40,
     parameter int AXI_ID_W = 2
 );
