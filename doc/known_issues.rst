@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top_perf_engine``
-     - Four saturated streams through one engine drop 15 to 20 points per stream and
+     - Four saturated streams through one engine drop 10 to 20 points per stream and
        frame as ``ROW_LOST``, which the dispatch deadline check should make impossible
        in legal traffic. The sampling tags keep every retired row from being read, so no
        record is corrupted, but the deadline bound misses a case with one engine. Not yet
@@ -26,9 +26,13 @@ Failing tests
        the descriptor accuracy entry below. Positions are 1.000 within 0.1 pixel and the
        recall gaps within 0.03. Records are bit-exact with the model.
    * - ``top_share``
-     - Pool utilization 0.795 against 0.90 with one stream at five times its share.
-       ``top_perf_pool`` reports 0.774 although it meets 193.5 cycles per record, so
-       either the busy count or dispatch gaps are at fault; not yet traced.
+     - Pool utilization 0.805 against 0.90 with one stream at five times its share, and
+       streams within their shares drop points as ``DEADLINE``. Engines are idle only
+       when no head is ready: the test's streams 1 to 3 admit their first 128
+       candidates in raster order, so the top of each frame offers more than the pool
+       can take and the bottom almost nothing, and stream 0 offers about 265 points per
+       frame rather than five times its share. The test's input needs spreading over
+       the frame before the figure means what the requirement asks.
    * - ``mutants``
      - Three of the 30 drawn faults survive every test of their unit. Fault 4 sets a
        suppression pipeline valid in reset, fault 6 lets the line buffer's pair register

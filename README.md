@@ -100,9 +100,9 @@ Each figure names the test or target that measured it. Targets are the requireme
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Cycles per oriented descriptor, one engine, steady state | at most 640 | 581 | `engine_ori_interval` (`make test`) |
+| Cycles per oriented descriptor, one engine, steady state | at most 640 | 581 (580.5 at the top level) | `engine_ori_interval`, `top_perf_engine` (`make test`) |
 | Cycles per record across the pool, four streams saturated | at most 214 | 193.5 | `top_perf_pool` (`make test`) |
-| Pool utilization, one stream at five times its share | at least 0.90 | 0.795 | `top_share` (`make test`), a known issue |
+| Pool utilization, one stream at five times its share | at least 0.90 | 0.805 | `top_share` (`make test`), a known issue |
 | Matched points within 0.1 pixel of the float model | 0.99 | 0.999 to 1.000 | `tlm_float_*`, `top_accuracy` (`make test`) |
 | Descriptor components within 2 LSB of the float model | 0.99 | 0.83 to 0.97 | `tlm_float_*`, `top_accuracy` (`make test`), a known issue |
 | Matching recall against the float model at equal precision | within 0.03 | within 0.03, except 0.08 on one 25-match set | `tlm_float_*` (`make test`) |
