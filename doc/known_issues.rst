@@ -74,7 +74,9 @@ Missed targets and missing features
        bit-exactly on every record compared at the top level.
    * - CI time
      - The requirements aim at ten minutes for lint, test and elab. Five top-level
-       builds take about six minutes each with two compile jobs, so the run is longer.
+       builds take about six minutes each with two compile jobs, the formal proofs about
+       17 minutes and the mutation runs about 20, so a whole ``bash .ci/run`` took 39
+       minutes on eight cores.
    * - Layout, ``make pnr``
      - The reduced layout build is over 700,000 cells and 1,340 macros, so layout goes
        unit by unit. No unit has finished layout with the sign-off checks yet. ``bs_wr``
