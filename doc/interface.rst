@@ -97,8 +97,27 @@ Software must keep each enabled stream inside the ingress contract:
 
 - consecutive line starts of stream k are at least ``LINE_PERIOD`` cycles apart, and
   ``LINE_PERIOD`` is at least the width,
-- the sum over enabled streams of ``WIDTH / LINE_PERIOD`` stays within the detector's
-  capacity, which the front-end specification gives.
+- the first line of a frame starts at least ``2 * LINE_PERIOD`` cycles after the last
+  line of the previous frame started, so the vertical blanking is at least one line,
+- a frame has at least 32 lines,
+- the enabled streams stay within the detector's capacity.
+
+The detector's capacity is met when
+
+``sum over enabled streams of ROW_CYCLES(WIDTH) / LINE_PERIOD <= 1``
+
+``6 * LINE_PERIOD >= WIDTH + ROW_CYCLES(widest enabled WIDTH) + ROW_CYCLES(WIDTH) + 24``
+for every enabled stream
+
+with ``ROW_CYCLES(W) = ceil(W / DET_LANES) + 16`` at ``DET_LANES`` = 2 and
+``ceil(W / DET_LANES) + 29`` at ``DET_LANES`` = 1. For example, four 1280-pixel streams at
+two lanes reach the capacity at ``LINE_PERIOD`` = 2,624 cycles (4 x 656 / 2,624 = 1). At
+1280x800 and 90 fps the line period is about 5,300 cycles, half of that.
+
+Within this contract no admitted point is lost to a retired store row (``ROW_LOST``):
+the dispatch deadline check holds down to the capacity, the one-line blanking and the
+32-line frame. A point that the engines cannot serve in time is dropped before dispatch
+as ``DEADLINE``.
 
 A line that starts early is still accepted and counted as a timing error. Lines and
 frames are checked against the active ``WIDTH`` and ``HEIGHT``:

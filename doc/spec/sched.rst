@@ -34,12 +34,26 @@ Constants
    * - ``T_UPRIGHT``
      - 1256
      - The same for an upright point: ``2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN``
-   * - ``IDLE_HOLD``
-     - 8
-     - Cycles without a window-ready head before a stream counts as idle
+   * - ``CREDIT_VT``
+     - 524,288
+     - Virtual time a stream may bank, ``CREDIT_POINTS`` = 8 points at weight 1
+   * - ``MIN_FRAME_LINES``
+     - 32
+     - Shortest frame the deadline count covers
+   * - ``LATER_ENDS``
+     - 6
+     - Later frame ends the deadline count looks for
    * - ``VT_W``
      - 24
      - Width of the virtual times, compared modulo 2\ :sup:`24`
+
+``ENG_ORI_CYCLES_MAX`` (320) and ``ENG_DESC_CYCLES_MAX`` (620) are the engine's own
+bounds, kept in ``bs_pkg``: dispatch to the orientation result, and descriptor start to
+the return of its last Haar read. ``T_ORI`` and ``T_UPRIGHT`` in ``bs_sched_pkg`` follow
+them, so an engine whose latency grows only needs those two raised. The bound checker
+measures every point from dispatch to ``haar_done`` against ``T_ORI - SCHED_MARGIN`` (or
+``T_UPRIGHT - SCHED_MARGIN``) in every simulation (``a_service_time``), so an engine that
+outgrows its bound fails there before any point is lost.
 
 Sequence numbers are compared modulo 2\ :sup:`16`: ``a >= b`` means that ``a - b``,
 read as a 16-bit signed number, is not negative.
@@ -49,7 +63,7 @@ Head flags
 
 A head of stream ``k`` and scale ``s`` with frame tag ``f`` and epoch ``p`` is upright when
 ``ORIENT_EN`` is 0 or ``cfg[k][p[0]].upright`` is set. Its flags are computed in a
-seven-stage pipeline from the head, the stream's watermarks ``wm[k]`` and the
+eight-stage pipeline from the head, the stream's watermarks ``wm[k]`` and the
 configuration, and are used only once the head has been valid and unpopped for
 ``SCHED_EVAL_LAT`` cycles.
 
@@ -59,13 +73,25 @@ configuration, and are used only once the head has been valid and unpopped for
 ``sii_any``, ``sii_newest`` and ``ori_bot``. An upright head needs only the Haar window,
 an oriented head needs both.
 
-**Deadline.** The binding deadline is the Haar ring, whose slot for the point's top row
-``r = desc_top`` is retired no earlier than the start of writing row
-``r + HAAR_ROWS``. With the newest complete Haar row ``N = haar_newest[s]``, at least
-``R - N`` rows must still complete before then, where ``R = r + HAAR_ROWS - 1``. Rows
+**Deadline.** The Haar ring's slot for the point's top row ``r = desc_top`` is retired
+no earlier than the start of writing row ``r + HAAR_ROWS``. The SII ring advances with the
+Haar ring, one row ahead, so its slot for row ``x`` is retired together with Haar row
+``x - 9`` (``HAAR_ROWS - SII_ROWS + 1``). Inside a frame the orientation window starts at
+least 9 rows below the descriptor window, so the Haar ring binds. Near the top of a frame
+it does not: a point in the first scaled rows has its orientation window clamped to row 0
+and its descriptor window to row -1, and its SII row 0 is retired 8 rows before its Haar
+row -1. The binding row is therefore ``R = min(desc_top + HAAR_ROWS - 1, ori_top +
+SII_ROWS - 2)`` for an oriented head and ``R = desc_top + HAAR_ROWS - 1`` for an upright
+one, compared as sequence numbers. With the newest complete Haar row
+``N = haar_newest[s]``, at least ``R - N`` rows must still complete before the binding
+slot is retired. Rows
 complete at least ``P = s0 * min(line_period of bank 0, line_period of bank 1)``
-cycles apart, except for ``FAST_ROWS`` rows at a frame boundary, and the newest one
-completed ``haar_age[s]`` cycles ago. The time left is therefore at least
+cycles apart, except for ``FAST_ROWS`` = 3 rows at a frame boundary (the short last
+row, the flush row and the row passed at the end of the frame), and the newest one
+completed ``haar_age[s]`` cycles ago. The first row of the next frame then follows the
+passed row by at least ``P``, which needs the one line of vertical blanking that the
+ingress contract asks for, because the passed row completes about 12 cycles after the
+frame's last pixel. The time left is therefore at least
 
 ``T = rows * P - min(haar_age[s], P)``
 
@@ -87,28 +113,37 @@ product, which can only shorten ``T``. When ``haar_any[s]`` is clear the head is
 have time enough, and ``T`` is shown as all ones.
 
 The head is dead when ``T < T_ORI`` (oriented) or ``T < T_UPRIGHT`` (upright). Because
-``T`` never grows while the head waits, a dead head can never pass later.
+``T`` never grows while the head waits, a dead head can never pass later. Holding the SII
+row to ``T_ORI`` as well is more than the orientation needs, which reads its top rows
+first, and it drops a point near the frame's top less than one row period earlier than a
+separate SII bound would. The unit test ``sched_frame_top`` runs such points on one
+engine at its latency bounds.
 
 For example at ``s0`` = 2 with a line period of 1280 cycles (``P`` = 2560), a head with
 ``desc_top`` = 100 and newest row 140 has ``R`` = 149 and 9 rows left. Half a row period
 after row 140 completed, ``T`` = 9 * 2560 - 1280 = 21760 cycles, well above ``T_ORI``.
 
-The count assumes that no frame of the stream is shorter than ``L`` and that at most
-three later frame ends fit within ``HAAR_ROWS`` rows, which holds for frames of at least 64
-lines. Later ends are counted even when they have passed, so ``T`` can be short by
-``FAST_ROWS`` rows per later frame, which only drops a head earlier.
+The count assumes that no frame of the stream is shorter than ``L``. It looks for
+``LATER_ENDS`` = 6 later frame ends, which is every end that fits within ``HAAR_ROWS +
+FAST_ROWS`` rows for frames of at least ``MIN_FRAME_LINES`` = 32 lines, the front end's
+own limit (9 sequence numbers at ``s0`` = 5). Later ends are counted even when they have
+passed, so ``T`` can be short by ``FAST_ROWS`` rows per later frame, which only drops a
+head earlier.
 
 **Stale.** Once a start-of-frame token with frame tag ``n`` has reached ``bs_adm``
 (``q.sof``), a head with ``(n - f) mod 4 >= 2`` is stale.
 
 **Epoch.** A head may be dispatched only when ``p`` equals ``out_epoch[k]``.
 
+Stale and epoch are registered, one cycle behind the ledger, and the flags are used only
+from flops, so no path runs from the head ports to ``pop``.
+
 Drops
 -----
 
-Every cycle, each stream drops at most one head whose flags are valid and that is stale
-or dead, taking the lowest such scale. The head is popped in that cycle and ``resolve[k]``
-pulses in the next cycle with its frame tag, epoch and reason:
+Every cycle, each stream decides to drop at most one head whose flags are valid and that
+is stale or dead, taking the lowest such scale. In the next cycle the head is popped and
+``resolve[k]`` pulses with its frame tag, epoch and reason:
 
 .. list-table::
    :header-rows: 1
@@ -146,12 +181,14 @@ ready, not dead, not stale, of epoch ``out_epoch[k]``, and
 The decision takes two stages. A pointer steps through the engines, one per cycle. In
 the first stage, for the engine under the pointer, each stream picks among its eligible
 heads the one with the smallest ``T`` (lowest scale on a tie). In the second stage, if
-that engine is still open, the stream with the smallest virtual time among those with a
-pick wins, ties going round robin from the stream after the last winner. The point is
-sent to the engine with ``disp[e].valid`` in the next cycle, together with the lowest
-free record slot and the upright flag, and the head is popped. No decision is made in
-the cycle after a dispatch, so every decision sees the claims, slots and virtual times
-of the previous one.
+that engine is still open, the stream chosen by the fair-share rule below wins. The
+point is sent to the engine with ``disp[e].valid`` in the next cycle, together with the
+lowest free record slot and the upright flag, and the head is popped in that same cycle.
+No decision is made in the two cycles after a dispatch.
+
+``q.pop`` leaves from a flop. The queue therefore sees the pop one cycle after the
+decision, in the cycle of the dispatch or the drop, and the head's flags are cleared
+from the decision on so that it is not chosen twice.
 
 Claims and slots
 ----------------
@@ -180,30 +217,72 @@ as 1. Oriented and upright points cost the same, because an engine finishes one 
 descriptor-stage time in either mode. The increments come from a constant table indexed
 by the weight.
 
-A stream is backlogged while it has a head that is ready, not dead, not stale and of its
-output epoch, whether or not a claim, a busy engine, a record slot or its ring holds it
-back. After ``IDLE_HOLD`` cycles without such a head the stream is idle, and while it is
-idle ``vt[k]`` is raised to ``V`` every cycle if it is below. A backlogged stream keeps its
-virtual time, so a stream held back by claims keeps the service it is owed and wins the
-next decision it is eligible for. The credit it can bank this way is limited to
-``CREDIT_POINTS`` = 4 of its own points: ``vt[k]`` is raised to
-``V - 4 * inc(w)`` whenever it is below, using ``V`` of the previous cycle.
+A stream may bank service up to ``CREDIT_VT`` of virtual time: whenever ``vt[k]`` is below
+``V - CREDIT_VT`` (with ``V`` of the previous cycle) it is raised to that value. The rule
+is the same for every stream, whether it is idle, backlogged or held back by a claim, a
+busy engine or its ring. In points, a stream of weight ``w`` banks up to
+``CREDIT_POINTS * w`` = ``8 * w`` points. This is what keeps a stream within its share on
+time while another stream floods. The grid caps admit a frame's points in bursts at the
+top of each band of cells, and a stream that has been quiet since its last burst wins
+every decision it is a candidate in until it has used its bank, so its burst is served
+at the rate its claims allow rather than at its weighted rate. Idle service beyond the
+bank goes to the other streams.
 
-This rule matters when a stream's points share one scale. Take four backlogged streams
-of equal weight and three engines, where stream A has only scale 2 points. Once A's
-point runs on engine 1, its claim keeps A off engines 2 and 3 while B, C and D are
-dispatched there and their virtual times grow. If A were raised to ``V`` whenever it
-became eligible again, it would lose that lead each time and get about one dispatch in
-seven. With the rule above it keeps its lower virtual time and gets one in four, which
-its one engine can supply. The unit test ``sched_claim_share`` runs this case.
+The winner of a decision is the candidate with the smallest virtual time, compared
+modulo 2\ :sup:`24`. On equal virtual times the stream served least recently wins. All
+pairs are compared at once. No decision is made in the two cycles after a dispatch, so
+every decision sees the claims, slots and virtual times of the previous one and the
+floor of its own ``V``.
 
-Wait is bounded. Call a decision contested for stream ``k`` when ``k`` has a pick in the
-first stage and loses in the second. Stream ``j`` can win such a decision only while
-``vt[j] <= vt[k]``, and since ``vt[k] <= V + inc(w_k)`` and ``vt[j] >= V - 4 * inc(w_j)``,
-``k`` loses at most ``inc(w_k) / inc(w_j) + 5`` contested decisions to each other stream
-before it wins one. Claim exclusivity limits one stream to one engine per scale, so a
-stream alone can use at most ``1 / f`` engines, where ``f`` is the largest fraction of its
-points at one scale.
+Take four streams of equal weight and three engines, where stream A has only scale 2
+points. Once A's point runs on engine 1, its claim keeps A off engines 2 and 3 while B, C
+and D are dispatched there and their virtual times grow. A keeps its lower virtual time,
+up to the bank, and wins the next decision for engine 1, so it gets one dispatch in four,
+which its one engine can supply. The unit test ``sched_claim_share`` runs this case.
+
+Bounded wait
+------------
+
+Call a decision contested for stream ``k`` when ``k`` has a pick in the first stage and
+another stream wins. While the weights do not change, ``k`` loses at most
+
+``n(k, j) = floor((inc(w_k) + CREDIT_VT) / inc(w_j)) + 1``
+
+contested decisions to stream ``j`` before it wins one, and at most the sum of
+``n(k, j)`` over the other streams in all. The reason is short. At every decision
+``V - CREDIT_VT <= vt[j]`` for every stream and ``vt[k] <= V + inc(w_k)``, so
+``vt[k] - vt[j] <= inc(w_k) + CREDIT_VT`` when ``k``'s wait starts. Each win of ``j`` over
+``k`` needs ``vt[j] <= vt[k]`` and adds ``inc(w_j)`` to ``vt[j]``. Raising both to the floor
+never makes the gap larger, and once the gap is closed ``k`` wins the tie, because ``j`` has
+been served since ``k`` was.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``w_k``
+     - ``w_j``
+     - ``n(k, j)``
+   * - 1
+     - 1
+     - 10
+   * - 1
+     - 3
+     - 28
+   * - 3
+     - 1
+     - 9
+   * - 2
+     - 2
+     - 18
+
+The bound checker counts these losses per pair in every simulation and asserts the bound
+with the weights of the moment, starting the count again when a weight changes
+(``a_wait_bound``). The formal harness proves it at weights 3 and 1 with a bank of
+65,536 (one point at weight 1), where the bound is 2 for the stream of weight 3 and 7 for
+the stream of weight 1, so that it can be reached within the proof depth.
+
+Claim exclusivity limits one stream to one engine per scale, so a stream alone can use at
+most ``1 / f`` engines, where ``f`` is the largest fraction of its points at one scale.
 
 Ledger
 ------
@@ -232,16 +311,20 @@ model of the unit must also satisfy:
 
 - No two engines hold points of one stream and scale at the same time, counting a point
   from its dispatch to its ``haar_done``.
-- Every pop of a valid head is, in the next cycle, exactly one dispatch or exactly one
+- Every pop of a valid head is, in the same cycle, exactly one dispatch or exactly one
   drop on ``resolve``, and there is no dispatch or drop without a pop.
 - A head that is dead or stale is popped within ``NUM_SCALES`` cycles of its flags
   becoming valid.
 - No dispatch while ``halt`` is high, to an engine that is not open, into a busy record
   slot, or of a stream and scale claimed by another engine.
-- With equal weights, a stream loses at most 6 contested decisions in a row.
+- Stream ``k`` loses at most ``n(k, j)`` contested decisions in a row to stream ``j``
+  (see Bounded wait).
+- Every point reaches ``haar_done`` within ``T_ORI - SCHED_MARGIN`` cycles of its
+  dispatch, or ``T_UPRIGHT - SCHED_MARGIN`` upright (simulation only, because the formal
+  harness lets its engines finish at free times).
 
 Reset
 -----
 
-Reset clears the claims, the slots, the in-flight counts, the ledger, the virtual times
-and the pointers. No dispatch, pop or resolution is given while ``rst_n`` is low.
+Reset clears the claims, the slots, the in-flight counts, the ledger, the virtual times,
+the service order and the pointers. No dispatch, pop or resolution is given while ``rst_n`` is low.

@@ -27,6 +27,12 @@ module fv_sched_adm
 
   localparam int NS = 2;
   localparam int NE = 2;
+  localparam int WEIGHTS[2] = '{3, 1};
+  localparam int FV_CREDIT_VT = 65536;
+  localparam int WAIT_BOUND[2] = '{
+      (int'(INC_TABLE[WEIGHTS[0]]) + FV_CREDIT_VT) / int'(INC_TABLE[WEIGHTS[1]]) + 1,
+      (int'(INC_TABLE[WEIGHTS[1]]) + FV_CREDIT_VT) / int'(INC_TABLE[WEIGHTS[0]]) + 1
+  };
   localparam int QD = 4;
 
   // Reset in the first cycle only
@@ -70,6 +76,8 @@ module fv_sched_adm
     end
     for (int k = 0; k < NS; k++) begin
       cfg[k] = cfg_in;
+      cfg[k][0].weight = WEIGHT_W'(WEIGHTS[k]);
+      cfg[k][1].weight = WEIGHT_W'(WEIGHTS[k]);
     end
   end
 
@@ -123,8 +131,9 @@ module fv_sched_adm
   end
 
   bs_sched #(
-      .NUM_STREAMS(NS),
-      .NUM_ENGINES(NE)
+      .NUM_STREAMS (NS),
+      .NUM_ENGINES (NE),
+      .CREDIT_LIMIT(FV_CREDIT_VT)
   ) u_sched (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -302,12 +311,12 @@ module fv_sched_adm
     assign disp_if_scale[e]  = disp_if[e].point.scale;
   end
 
-  // Property 2: every pop becomes exactly one dispatch or exactly one drop, in the next
-  // cycle; no dispatch or drop without a pop
-  logic [NS-1:0][2:0] popped_q;
-  always_ff @(posedge clk) begin
+  // Property 2: every pop is, in the same cycle, exactly one dispatch or exactly one drop;
+  // no dispatch or drop without a pop
+  logic [NS-1:0][2:0] popped;
+  always_comb begin
     for (int k = 0; k < NS; k++) begin
-      popped_q[k] <= init ? '0 : 3'($countones(q_if_pop[k] & q_if_valid[k]));
+      popped[k] = 3'($countones(q_if_pop[k] & q_if_valid[k]));
     end
   end
 
@@ -319,7 +328,7 @@ module fv_sched_adm
         for (int e = 0; e < NE; e++) begin
           outcomes = outcomes + 3'(disp_if_valid[e] && (disp_if_stream[e] == STREAM_W'(k)));
         end
-        assert (outcomes == popped_q[k]);
+        assert (outcomes == popped[k]);
         assert ((q_if_pop[k] & ~q_if_valid[k]) == '0);
         assert (!resolve[k].valid || resolve[k].reason == RSN_DEADLINE ||
                               resolve[k].reason == RSN_RING_FULL ||
@@ -362,7 +371,9 @@ module fv_sched_adm
     end
   end
 
-  // Bounded wait: with equal weights a stream loses at most 6 contested decisions in a row
+  // Bounded wait at weights 3 and 1: stream k loses at most
+  // floor((inc(w_k) + FV_CREDIT_VT) / inc(w_j)) + 1 contested decisions in a row to j,
+  // which is 2 for stream 0 and 7 for stream 1
   logic [1:0][3:0] losses;
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
@@ -382,7 +393,7 @@ module fv_sched_adm
   always_comb begin
     if (rst_n) begin
       for (int k = 0; k < 2; k++) begin
-        assert (losses[k] <= 4'd6);
+        assert (int'(losses[k]) <= WAIT_BOUND[k]);
       end
     end
   end
@@ -393,6 +404,7 @@ module fv_sched_adm
     if (rst_n) begin
       cover (|disp_if_valid);
       cover (resolve[0].valid);
+      cover (int'(losses[1]) == WAIT_BOUND[1]);
     end
   end
 

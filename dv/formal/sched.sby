@@ -1,6 +1,7 @@
 # bmc: bounded proof from reset, 40 cycles deep, of every property including the
-# bounded wait. induction: unbounded proof by k-induction (depth 6) of claim exclusivity
-# and pop accounting. cover: reachability of a dispatch, a drop and a lost contest.
+# bounded wait at weights 3 and 1. induction: unbounded proof by k-induction (depth 6) of
+# claim exclusivity and pop accounting. cover: reachability of a dispatch, a drop, a lost
+# contest and a wait that reaches its bound.
 [tasks]
 bmc
 cover
@@ -12,7 +13,7 @@ bmc: depth 40
 cover: mode cover
 induction: mode prove
 induction: depth 6
-cover: depth 30
+cover: depth 40
 
 [engines]
 bmc: smtbmc yices

@@ -1,5 +1,6 @@
 # Bounded proof from reset, 40 cycles deep, of claim exclusivity, pop accounting and
-# bounded wait on bs_adm and bs_sched together; cover traces up to 40 cycles.
+# bounded wait at weights 3 and 1 on bs_adm and bs_sched together; cover traces up to 40
+# cycles.
 [tasks]
 bmc
 cover

@@ -11,8 +11,10 @@ module bs_sched
 #(
     parameter int NUM_STREAMS = 4,
     parameter int NUM_ENGINES = 3,
-    parameter bit ORIENT_EN   = 1'b1,
-    parameter bit OCTAVE2_EN  = 1'b1
+    parameter bit ORIENT_EN = 1'b1,
+    parameter bit OCTAVE2_EN = 1'b1,
+    // Banked service, in virtual time; the formal harness lowers it to reach the wait bound
+    parameter int CREDIT_LIMIT = bs_sched_pkg::CREDIT_VT
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -39,76 +41,79 @@ module bs_sched
   localparam int SPACE_W = RING_IDX_W + 3;
 
   // Queue heads
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               head_valid;
-  bs_point_t [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               head;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               pop;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               head_valid;
+  bs_point_t [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               head;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               pop;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               pop_q;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               eval_clear;
 
   // Head flags
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               flags_ok;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               ready;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               dead;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               upright;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0][  TIME_W-1:0] time_left;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               stale;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               live;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               droppable;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               flags_ok;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               ready;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               dead;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               upright;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0][  TIME_W-1:0] time_left;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               stale;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               epoch_ok;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               live;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               droppable;
 
   // Engines
-  logic      [NUM_ENGINES-1:0]                                       eng_ready;
-  logic      [NUM_ENGINES-1:0]                                       haar_done;
-  logic      [NUM_ENGINES-1:0][          STREAM_W-1:0]               haar_stream;
-  logic      [NUM_ENGINES-1:0][           SCALE_W-1:0]               haar_scale;
-  logic      [NUM_ENGINES-1:0]                                       abort_valid;
-  logic      [NUM_ENGINES-1:0][            SLOT_W-1:0]               abort_slot;
-  logic      [NUM_ENGINES-1:0][                   1:0]               eng_points;
-  logic      [NUM_ENGINES-1:0][CREDITS_PER_ENGINE-1:0]               slot_busy;
-  logic      [NUM_ENGINES-1:0]                                       eng_open;
+  logic      [ NUM_ENGINES-1:0]                                       eng_ready;
+  logic      [ NUM_ENGINES-1:0]                                       haar_done;
+  logic      [ NUM_ENGINES-1:0][          STREAM_W-1:0]               haar_stream;
+  logic      [ NUM_ENGINES-1:0][           SCALE_W-1:0]               haar_scale;
+  logic      [ NUM_ENGINES-1:0]                                       abort_valid;
+  logic      [ NUM_ENGINES-1:0][            SLOT_W-1:0]               abort_slot;
+  logic      [ NUM_ENGINES-1:0][                   1:0]               eng_points;
+  logic      [ NUM_ENGINES-1:0][CREDITS_PER_ENGINE-1:0]               slot_busy;
+  logic      [ NUM_ENGINES-1:0]                                       eng_open;
 
   // Claims
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0]               claim_valid;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0][ENGINE_W-1:0] claim_owner;
-  logic      [NUM_STREAMS-1:0][        NUM_SCALES-1:0][         1:0] claim_count;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               claim_valid;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0][ENGINE_W-1:0] claim_owner;
+  logic      [ NUM_STREAMS-1:0][        NUM_SCALES-1:0][         1:0] claim_count;
 
   // Streams
-  logic      [NUM_STREAMS-1:0][   PTS_IN_FLIGHT_W-1:0]               stream_points;
-  logic      [NUM_STREAMS-1:0][   PTS_IN_FLIGHT_W-1:0]               stream_points_next;
-  logic      [NUM_STREAMS-1:0]                                       ring_ok;
-  logic      [NUM_STREAMS-1:0][              VT_W-1:0]               vtime;
-  logic      [       VT_W-1:0]                                       sys_time;
-  localparam int IDLE_W = $clog2(IDLE_HOLD + 1);
-  logic [NUM_STREAMS-1:0][IDLE_W-1:0] idle_count;
-  logic [NUM_STREAMS-1:0] backlog;
-  logic [NUM_STREAMS-1:0][INC_W-1:0] vt_inc;
-  logic [NUM_STREAMS-1:0][VT_W-1:0] vt_floor;
-  logic [STREAM_IDX_W-1:0] rr_next;
+  logic      [ NUM_STREAMS-1:0][   PTS_IN_FLIGHT_W-1:0]               stream_points;
+  logic      [ NUM_STREAMS-1:0][   PTS_IN_FLIGHT_W-1:0]               stream_points_next;
+  logic      [ NUM_STREAMS-1:0]                                       ring_ok;
+  logic      [ NUM_STREAMS-1:0][              VT_W-1:0]               vtime;
+  logic      [        VT_W-1:0]                                       sys_time;
+  logic      [ NUM_STREAMS-1:0]                                       backlog;
+  logic      [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc;
+  logic      [        VT_W-1:0]                                       vt_floor;
+  // served_before[j][k]: stream j was dispatched to more recently than stream k
+  logic      [ NUM_STREAMS-1:0][       NUM_STREAMS-1:0]               served_before;
 
   // Ledger
-  logic [NUM_STREAMS-1:0] newest_valid;
-  logic [NUM_STREAMS-1:0][FTAG_W-1:0] newest_frame;
+  logic      [ NUM_STREAMS-1:0]                                       newest_valid;
+  logic      [ NUM_STREAMS-1:0][            FTAG_W-1:0]               newest_frame;
   /* verilator lint_off UNUSEDSIGNAL */
   // The counts are read by the bound checker only
-  logic [NUM_STREAMS-1:0][NUM_TAGS-1:0][LEDGER_W-1:0] frame_count;
-  logic [NUM_STREAMS-1:0][NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count;
+  logic      [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count;
+  logic      [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decision stages
-  logic [ENGINE_IDX_W-1:0] eng_ptr;
-  logic d1_valid;
-  logic [ENGINE_IDX_W-1:0] d1_engine;
-  logic [NUM_STREAMS-1:0] d1_has;
-  logic [NUM_STREAMS-1:0][SCALE_W-1:0] d1_scale;
-  logic holdoff;
-  logic [NUM_STREAMS-1:0] d2_cand;
-  logic dispatch;
-  logic [STREAM_IDX_W-1:0] win_stream;
-  logic [SCALE_W-1:0] win_scale;
-  logic [SLOT_W-1:0] win_slot;
+  logic      [ENGINE_IDX_W-1:0]                                       eng_ptr;
+  logic                                                               d1_valid;
+  logic      [ENGINE_IDX_W-1:0]                                       d1_engine;
+  logic      [ NUM_STREAMS-1:0]                                       d1_has;
+  logic      [ NUM_STREAMS-1:0][           SCALE_W-1:0]               d1_scale;
+  logic      [             1:0]                                       dispatch_q;
+  logic                                                               holdoff;
+  logic      [ NUM_STREAMS-1:0]                                       d2_cand;
+  logic                                                               dispatch;
+  logic      [STREAM_IDX_W-1:0]                                       win_stream;
+  logic      [     SCALE_W-1:0]                                       win_scale;
+  logic      [      SLOT_W-1:0]                                       win_slot;
 
   // Outputs to the engines
-  logic [NUM_ENGINES-1:0] disp_valid;
-  bs_point_t disp_point;
-  logic disp_upright;
-  logic [SLOT_W-1:0] disp_slot;
+  logic      [ NUM_ENGINES-1:0]                                       disp_valid;
+  bs_point_t                                                          disp_point;
+  logic                                                               disp_upright;
+  logic      [      SLOT_W-1:0]                                       disp_slot;
 
   // Interface arrays to plain arrays
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
@@ -120,21 +125,38 @@ module bs_sched
           .SCALE    (s),
           .ORIENT_EN(ORIENT_EN)
       ) u_eval (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .cfg       (cfg[k]),
-          .head_valid(head_valid[k][s]),
-          .head      (head[k][s]),
-          .pop       (pop[k][s]),
-          .wm        (wm[k]),
-          .flags_ok  (flags_ok[k][s]),
-          .ready     (ready[k][s]),
-          .dead      (dead[k][s]),
-          .upright   (upright[k][s]),
-          .time_left (time_left[k][s])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .cfg         (cfg[k]),
+          .head_valid  (head_valid[k][s]),
+          .head        (head[k][s]),
+          .pop         (eval_clear[k][s]),
+          .wm          (wm[k]),
+          .newest_valid(newest_valid[k]),
+          .newest_frame(newest_frame[k]),
+          .out_epoch   (out_epoch[k]),
+          .flags_ok    (flags_ok[k][s]),
+          .stale       (stale[k][s]),
+          .epoch_ok    (epoch_ok[k][s]),
+          .ready       (ready[k][s]),
+          .dead        (dead[k][s]),
+          .upright     (upright[k][s]),
+          .time_left   (time_left[k][s])
       );
     end
-    assign q[k].pop = pop[k];
+    assign q[k].pop = pop_q[k];
+  end
+
+  // The pop leaves from a flop, so the queue sees it one cycle after the decision. The
+  // head stays visible in that cycle, and its flags are cleared from the decision on.
+  assign eval_clear = pop | pop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_q <= '0;
+    end else begin
+      pop_q <= pop;
+    end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -165,9 +187,7 @@ module bs_sched
     for (int k = 0; k < NUM_STREAMS; k++) begin
       backlog[k] = 1'b0;
       for (int s = 0; s < NUM_SCALES; s++) begin
-        stale[k][s] = newest_valid[k] && ((newest_frame[k] - head[k][s].frame) >= FTAG_W'(2));
-        live[k][s] = flags_ok[k][s] && ready[k][s] && !dead[k][s] && !stale[k][s] &&
-            (head[k][s].epoch == out_epoch[k]);
+        live[k][s] = flags_ok[k][s] && ready[k][s] && !dead[k][s] && !stale[k][s] && epoch_ok[k][s];
         droppable[k][s] = flags_ok[k][s] && (dead[k][s] || stale[k][s]);
         backlog[k] = backlog[k] || live[k][s];
       end
@@ -253,26 +273,44 @@ module bs_sched
     end
   end
 
-  // Decision stage 2: smallest virtual time, ties round robin from rr_next
+  // Decision stage 2: smallest virtual time, ties to the stream served least recently.
+  // Every pair is compared at once, and the winner is the candidate that beats all others.
   function automatic logic vt_less(input logic [VT_W-1:0] a, input logic [VT_W-1:0] b);
     logic [VT_W-1:0] diff;
     diff = a - b;
     return diff[VT_W-1];
   endfunction
 
+  logic [NUM_STREAMS-1:0][NUM_STREAMS-1:0] beats;
+  logic [NUM_STREAMS-1:0] win_onehot;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int j = 0; j < NUM_STREAMS; j++) begin
+        beats[k][j] = vt_less(vtime[k], vtime[j]) ||
+            ((vtime[k] == vtime[j]) && served_before[j][k]);
+      end
+    end
+  end
+
   always_comb begin
     logic found;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       d2_cand[k] = d1_has[k] && live[k][d1_scale[k]] && ring_ok[k];
     end
-    found = 1'b0;
-    win_stream = rr_next;
-    for (int i = 0; i < NUM_STREAMS; i++) begin
-      logic [STREAM_IDX_W-1:0] k;
-      k = STREAM_IDX_W'((32'(rr_next) + i) % NUM_STREAMS);
-      if (d2_cand[k] && (!found || vt_less(vtime[k], vtime[win_stream]))) begin
-        win_stream = k;
-        found = 1'b1;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      win_onehot[k] = d2_cand[k];
+      for (int j = 0; j < NUM_STREAMS; j++) begin
+        if (j != k && d2_cand[j] && !beats[k][j]) begin
+          win_onehot[k] = 1'b0;
+        end
+      end
+    end
+    found = |d2_cand;
+    win_stream = '0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (win_onehot[k]) begin
+        win_stream = STREAM_IDX_W'(k);
       end
     end
     win_scale = d1_scale[win_stream];
@@ -285,17 +323,21 @@ module bs_sched
     end
   end
 
+  // No decision in the two cycles after a dispatch. The credit floor follows the system
+  // time one cycle late, so every decision then sees the floor of its own system time.
+  assign holdoff = |dispatch_q;
+
   // Dispatch outputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       disp_valid <= '0;
-      holdoff <= 1'b0;
+      dispatch_q <= '0;
     end else begin
       disp_valid <= '0;
       if (dispatch) begin
         disp_valid[d1_engine] <= 1'b1;
       end
-      holdoff <= dispatch;
+      dispatch_q <= {dispatch_q[0], dispatch};
     end
   end
 
@@ -388,14 +430,12 @@ module bs_sched
     end
   end
 
-  // Credit floor, CREDIT_POINTS increments below the system time, one cycle behind
+  // Credit floor, CREDIT_LIMIT below the system time, one cycle behind
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       vt_floor <= '0;
     end else begin
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        vt_floor[k] <= sys_time - (VT_W'(vt_inc[k]) << $clog2(CREDIT_POINTS));
-      end
+      vt_floor <= sys_time - VT_W'(CREDIT_LIMIT);
     end
   end
 
@@ -403,28 +443,27 @@ module bs_sched
     if (!rst_n) begin
       vtime <= '0;
       sys_time <= '0;
-      idle_count <= '0;
-      rr_next <= '0;
+      for (int j = 0; j < NUM_STREAMS; j++) begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          served_before[j][k] <= j > k;
+        end
+      end
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (backlog[k]) begin
-          idle_count[k] <= '0;
-        end else if (idle_count[k] != IDLE_W'(IDLE_HOLD)) begin
-          idle_count[k] <= idle_count[k] + 1'b1;
-        end
         if (dispatch && (win_stream == STREAM_IDX_W'(k))) begin
           vtime[k] <= vtime[k] + VT_W'(vt_inc[k]);
-        end else if ((idle_count[k] == IDLE_W'(IDLE_HOLD)) && vt_less(vtime[k], sys_time)) begin
-          vtime[k] <= sys_time;
-        end else if (vt_less(vtime[k], vt_floor[k])) begin
-          vtime[k] <= vt_floor[k];
+        end else if (vt_less(vtime[k], vt_floor)) begin
+          vtime[k] <= vt_floor;
         end
       end
       if (dispatch && vt_less(sys_time, vtime[win_stream])) begin
         sys_time <= vtime[win_stream];
       end
       if (dispatch) begin
-        rr_next <= (win_stream == STREAM_IDX_W'(NUM_STREAMS - 1)) ? '0 : win_stream + 1'b1;
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          served_before[win_stream][k] <= (k != int'(win_stream));
+          served_before[k][win_stream] <= 1'b0;
+        end
       end
     end
   end

@@ -1,7 +1,8 @@
-// Readiness and deadline of one queue head, in a seven-stage pipeline. The time left before
-// the head's top Haar row can retire is the rows still to complete times the row period
-// bound, less the part of the current period already gone; a head whose time left is
-// below its worst-case service time is dead.
+// Readiness and deadline of one queue head, in an eight-stage pipeline. The time left before
+// the head's first row can retire, in the Haar ring or for an oriented head near the
+// frame's top in the SII ring, is the rows still to complete times the row period bound,
+// less the part of the current period already gone; a head whose time left is below its
+// worst-case service time is dead.
 module bs_sched_eval
   import bs_pkg::*;
   import bs_sched_pkg::*;
@@ -9,21 +10,26 @@ module bs_sched_eval
     parameter int SCALE = 0,
     parameter bit ORIENT_EN = 1'b1
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  bs_cfg_t     [       1:0] cfg,
-    input  logic                     head_valid,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  bs_cfg_t     [        1:0] cfg,
+    input  logic                      head_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the rows, frame tag and epoch of a head matter here
-    input  bs_point_t                head,
+    input  bs_point_t                 head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                     pop,
-           bs_wm_if.mon              wm,
-    output logic                     flags_ok,
-    output logic                     ready,
-    output logic                     dead,
-    output logic                     upright,
-    output logic        [TIME_W-1:0] time_left
+    input  logic                      pop,
+           bs_wm_if.mon               wm,
+    input  logic                      newest_valid,
+    input  logic        [ FTAG_W-1:0] newest_frame,
+    input  logic        [EPOCH_W-1:0] out_epoch,
+    output logic                      flags_ok,
+    output logic                      stale,
+    output logic                      epoch_ok,
+    output logic                      ready,
+    output logic                      dead,
+    output logic                      upright,
+    output logic        [ TIME_W-1:0] time_left
 );
 
   localparam int S0 = SCALE + 2;
@@ -32,6 +38,10 @@ module bs_sched_eval
   localparam int LEN_W = POS_W + 3;
 
   logic [CNT_W-1:0] stable;
+
+  // Stage 0: retirement rows of both rings, from the head alone
+  logic [ROWSEQ_W-1:0] a0_haar_retire;
+  logic [ROWSEQ_W-1:0] a0_sii_retire;
 
   // Stage 1
   logic a1_upright;
@@ -64,7 +74,7 @@ module bs_sched_eval
   logic a3_any;
   logic [ROWSEQ_W-1:0] a3_reach;
   logic a3_passed;
-  logic [2:0][LEN_W-1:0] a3_span;
+  logic [LATER_ENDS-1:0][LEN_W+2:0] a3_span;
   logic [ROWSEQ_W-1:0] a3_rows_left;
   logic [PERIOD_W-1:0] a3_period;
   logic [PERIOD_W-1:0] a3_age;
@@ -73,7 +83,7 @@ module bs_sched_eval
   // Stage 4
   logic a4_ready;
   logic a4_any;
-  logic [2:0] a4_boundaries;
+  logic [ENDS_W-1:0] a4_boundaries;
   logic [ROWSEQ_W-1:0] a4_rows_left;
   logic [PERIOD_W-1:0] a4_period;
   logic [PERIOD_W-1:0] a4_age;
@@ -155,7 +165,31 @@ module bs_sched_eval
     end
   end
 
-  assign flags_ok = head_valid && (stable == CNT_W'(SCHED_EVAL_LAT));
+  // Flags come from flops only, so that nothing on the pop path starts at the head ports.
+  // The head stays put while it is valid and unpopped, which its protocol guarantees.
+  assign flags_ok = (stable == CNT_W'(SCHED_EVAL_LAT));
+
+  // Stale and epoch, one cycle behind the ledger
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= 1'b0;
+      epoch_ok <= 1'b0;
+    end else begin
+      stale <= newest_valid && ((newest_frame - head.frame) >= FTAG_W'(2));
+      epoch_ok <= head.epoch == out_epoch;
+    end
+  end
+
+  // Stage 0. The orientation's top row goes with the SII ring, whose slot for row x is
+  // retired together with Haar row x - (HAAR_ROWS - SII_ROWS + 1), so the Haar newest row
+  // may reach x + SII_ROWS - 2 before it. Inside a frame that never binds before the
+  // descriptor's top row, but near the frame's top the orientation window is clamped to
+  // row 0 and the descriptor window to row -1, and the SII row is lost up to 8 rows
+  // earlier. An oriented head therefore takes the earlier of the two.
+  always_ff @(posedge clk) begin
+    a0_haar_retire <= head.desc_top + ROWSEQ_W'(HAAR_ROWS - 1);
+    a0_sii_retire  <= head.ori_top + ROWSEQ_W'(SII_ROWS - 2);
+  end
 
   // Stage 1: readiness, retirement row, scaled rows of both banks
   always_ff @(posedge clk) begin
@@ -163,7 +197,11 @@ module bs_sched_eval
     a1_ready <= haar_ready && (sii_ready || !ORIENT_EN || point_cfg.upright);
     a1_any <= wm.haar_any[SCALE];
     a1_bank <= head.epoch[0];
-    a1_retire <= head.desc_top + ROWSEQ_W'(HAAR_ROWS - 1);
+    if (!(!ORIENT_EN || point_cfg.upright) && !seq_ge(a0_sii_retire, a0_haar_retire)) begin
+      a1_retire <= a0_sii_retire;
+    end else begin
+      a1_retire <= a0_haar_retire;
+    end
     a1_newest <= wm.haar_newest[SCALE];
     a1_closed <= wm.closed[SCALE][head.frame];
     a1_last <= wm.last_seq[SCALE][head.frame];
@@ -197,9 +235,9 @@ module bs_sched_eval
     a3_any <= a2_any;
     a3_reach <= a2_retire - a2_end + ROWSEQ_W'(FAST_ROWS - 1);
     a3_passed <= end_ahead[ROWSEQ_W-1];
-    a3_span[0] <= a2_frame_len;
-    a3_span[1] <= a2_frame_len << 1;
-    a3_span[2] <= a2_frame_len + (a2_frame_len << 1);
+    for (int m = 0; m < LATER_ENDS; m++) begin
+      a3_span[m] <= (LEN_W + 3)'(a2_frame_len) * (LEN_W + 3)'(m + 1);
+    end
     a3_rows_left <= a2_rows_left;
     a3_period <= a2_period;
     a3_age <= a2_age;
@@ -208,10 +246,10 @@ module bs_sched_eval
 
   // Stage 4: frame boundaries whose fast rows may fall before retirement
   always_ff @(posedge clk) begin
-    logic [2:0] count;
-    count = 3'(!a3_reach[ROWSEQ_W-1] && !a3_passed);
-    for (int m = 0; m < 3; m++) begin
-      count = count + 3'(!a3_reach[ROWSEQ_W-1] && (a3_reach >= ROWSEQ_W'(a3_span[m])));
+    logic [ENDS_W-1:0] count;
+    count = ENDS_W'(!a3_reach[ROWSEQ_W-1] && !a3_passed);
+    for (int m = 0; m < LATER_ENDS; m++) begin
+      count = count + ENDS_W'(!a3_reach[ROWSEQ_W-1] && (a3_reach >= ROWSEQ_W'(a3_span[m])));
     end
     a4_ready <= a3_ready;
     a4_any <= a3_any;

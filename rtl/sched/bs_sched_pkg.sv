@@ -3,18 +3,26 @@ package bs_sched_pkg;
   import bs_pkg::*;
 
   // Head flag pipeline depth, and the slack added for it and the decision stages
-  localparam int SCHED_EVAL_LAT = 7;
+  localparam int SCHED_EVAL_LAT = 8;
   localparam int SCHED_MARGIN = 16;
 
   // Worst-case dispatch to last read, oriented and upright
   localparam int T_ORI = ENG_ORI_CYCLES_MAX + 2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN;
   localparam int T_UPRIGHT = 2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN;
 
-  localparam int IDLE_HOLD = 8;
-  // Service a backlogged stream may bank while claims or engines hold it back, in points
-  localparam int CREDIT_POINTS = 4;
+  // Virtual time a stream may bank while it is idle or held back: CREDIT_POINTS points at
+  // weight 1, and w times as many at weight w
+  localparam int CREDIT_POINTS = 8;
+  localparam int CREDIT_VT = CREDIT_POINTS * 65536;
   localparam int VT_W = 24;
   localparam int INC_W = 17;
+
+  // Later frame ends that can fall within one ring of Haar rows: the shortest frame of the
+  // front end's 32 lines has ceil(32 / 5) + 2 = 9 sequence numbers at the largest scale
+  localparam int MIN_FRAME_LINES = 32;
+  localparam int MIN_FRAME_SEQ = (MIN_FRAME_LINES + 4) / 5 + 2;
+  localparam int LATER_ENDS = (HAAR_ROWS + FAST_ROWS + MIN_FRAME_SEQ - 1) / MIN_FRAME_SEQ;
+  localparam int ENDS_W = $clog2(LATER_ENDS + 2);
 
   // Time widths: rows left are limited to 8 bits, the row period is s0 times a line period
   localparam int ROWS_W = 8;

@@ -7,7 +7,7 @@ module bs_sched_sva
 #(
     parameter int NUM_STREAMS = 4,
     parameter int NUM_ENGINES = 3,
-    parameter int WAIT_LOSSES = 0,
+    parameter int CREDIT_LIMIT = bs_sched_pkg::CREDIT_VT,
     localparam int STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1,
     localparam int NUM_TAGS = 1 << FTAG_W,
@@ -18,6 +18,7 @@ module bs_sched_sva
     input logic                                                                 halt,
     input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               head_valid,
     input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               pop,
+    input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               pop_q,
     input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               live,
     input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               droppable,
     input bs_resolve_t [ NUM_STREAMS-1:0]                                       drop_next,
@@ -33,12 +34,14 @@ module bs_sched_sva
     input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0]               claim_valid,
     input logic        [ NUM_STREAMS-1:0][        NUM_SCALES-1:0][ENGINE_W-1:0] claim_owner,
     input logic        [ NUM_ENGINES-1:0]                                       disp_valid,
+    input logic                                                                 disp_upright,
     input logic        [    STREAM_W-1:0]                                       disp_stream,
     input logic        [     SCALE_W-1:0]                                       disp_scale,
     input logic        [ NUM_ENGINES-1:0]                                       haar_done,
     input logic        [ NUM_ENGINES-1:0][          STREAM_W-1:0]               haar_stream,
     input logic        [ NUM_ENGINES-1:0][           SCALE_W-1:0]               haar_scale,
     input logic        [ NUM_STREAMS-1:0]                                       backlog,
+    input logic        [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc,
     input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count,
     input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count
 );
@@ -49,7 +52,11 @@ module bs_sched_sva
   // Points each engine holds per stream and scale, from dispatch to haar_done
   logic [NUM_ENGINES-1:0][NUM_STREAMS-1:0][NUM_SCALES-1:0][HOLD_W-1:0] held;
   logic [NUM_STREAMS-1:0][NUM_SCALES-1:0][2:0] drop_wait;
-  logic [NUM_STREAMS-1:0][LOSS_W-1:0] losses;
+  // losses[k][j]: contested decisions stream k lost to stream j since it last won
+  logic [NUM_STREAMS-1:0][NUM_STREAMS-1:0][LOSS_W-1:0] losses;
+  logic [NUM_STREAMS-1:0][INC_W-1:0] vt_inc_q;
+  logic [NUM_STREAMS-1:0][INC_W-1:0] inc_high;
+  logic [NUM_STREAMS-1:0][NUM_STREAMS-1:0] wait_ok;
   logic [NUM_ENGINES-1:0] disp_valid_q;
   logic [NUM_ENGINES-1:0] eng_ready_q;
   logic past_valid;
@@ -62,7 +69,18 @@ module bs_sched_sva
       past_valid <= 1'b0;
       disp_valid_q <= '0;
       eng_ready_q <= '0;
+      vt_inc_q <= vt_inc;
+      inc_high <= vt_inc;
     end else begin
+      vt_inc_q <= vt_inc;
+      // Largest increment of each stream since its last dispatch, which bounds its lead
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (dispatch && (win_stream == STREAM_IDX_W'(k))) begin
+          inc_high[k] <= vt_inc[k];
+        end else if (vt_inc[k] > inc_high[k]) begin
+          inc_high[k] <= vt_inc[k];
+        end
+      end
       past_valid   <= 1'b1;
       disp_valid_q <= disp_valid;
       eng_ready_q  <= eng_ready;
@@ -70,12 +88,13 @@ module bs_sched_sva
         for (int s = 0; s < NUM_SCALES; s++) begin
           drop_wait[k][s] <= (droppable[k][s] && !pop[k][s]) ? drop_wait[k][s] + 1'b1 : '0;
         end
-        if (dispatch && (win_stream == STREAM_IDX_W'(k))) begin
-          losses[k] <= '0;
-        end else if (dispatch && d2_cand[k]) begin
-          losses[k] <= losses[k] + 1'b1;
-        end else if (!backlog[k]) begin
-          losses[k] <= '0;
+        for (int j = 0; j < NUM_STREAMS; j++) begin
+          if ((dispatch && (win_stream == STREAM_IDX_W'(k))) || !backlog[k] ||
+              (vt_inc != vt_inc_q)) begin
+            losses[k][j] <= '0;
+          end else if (dispatch && d2_cand[k] && (win_stream == STREAM_IDX_W'(j))) begin
+            losses[k][j] <= losses[k][j] + 1'b1;
+          end
         end
       end
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -106,6 +125,18 @@ module bs_sched_sva
     end
   end
 
+  // Bounded wait: k loses at most floor((inc(w_k) + CREDIT_LIMIT) / inc(w_j)) + 1 contested
+  // decisions in a row to j. A weight change restarts the count, and inc_high stands for
+  // inc(w_k) so that a lower new weight is not held against the stream.
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int j = 0; j < NUM_STREAMS; j++) begin
+        wait_ok[k][j] = (48'(losses[k][j]) * 48'(vt_inc[j])) <=
+            (48'(inc_high[k]) + 48'(CREDIT_LIMIT) + 48'(vt_inc[j]));
+      end
+    end
+  end
+
   // Immediate checks
   always_comb begin
     if (rst_n) begin
@@ -115,6 +146,7 @@ module bs_sched_sva
           assert ((holder_count[k][s] == '0) || claim_valid[k][s]);
           assert (drop_wait[k][s] < 3'(NUM_SCALES));
           assert (!pop[k][s] || head_valid[k][s]);
+          assert (!pop_q[k][s] || head_valid[k][s]);
         end
         assert ($countones(
             pop[k]
@@ -125,8 +157,8 @@ module bs_sched_sva
         for (int p = 0; p < NUM_EPOCHS; p++) begin
           assert (epoch_count[k][p] < LEDGER_W'(1 << (LEDGER_W - 1)));
         end
-        if (WAIT_LOSSES > 0) begin
-          assert (losses[k] <= LOSS_W'(WAIT_LOSSES));
+        for (int j = 0; j < NUM_STREAMS; j++) begin
+          assert (wait_ok[k][j]);
         end
       end
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -154,6 +186,52 @@ module bs_sched_sva
   end
 
 `ifndef FORMAL
+  // Service time the deadline check relies on: dispatch to the last Haar read of a point is
+  // at most T_ORI - SCHED_MARGIN, or T_UPRIGHT - SCHED_MARGIN upright. An engine finishes
+  // its points in dispatch order, so two stamps per engine are enough.
+  longint unsigned now;
+  longint unsigned stamp[NUM_ENGINES][2];
+  longint unsigned allowed[NUM_ENGINES][2];
+  int stamps[NUM_ENGINES];
+  logic [NUM_ENGINES-1:0] service_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= 0;
+      for (int e = 0; e < NUM_ENGINES; e++) stamps[e] <= 0;
+    end else begin
+      now <= now + 1;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        int count;
+        count = stamps[e];
+        if (haar_done[e] && count > 0) begin
+          stamp[e][0]   <= stamp[e][1];
+          allowed[e][0] <= allowed[e][1];
+          count = count - 1;
+        end
+        if (disp_valid[e] && count < 2) begin
+          stamp[e][count] <= now;
+          allowed[e][count] <= disp_upright ? longint'(T_UPRIGHT) - longint'(SCHED_MARGIN) :
+              longint'(T_ORI) - longint'(SCHED_MARGIN);
+          count = count + 1;
+        end
+        stamps[e] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      service_ok[e] = !haar_done[e] || (stamps[e] == 0) || (now - stamp[e][0] <= allowed[e][0]);
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_service
+    a_service_time :
+    assert property (@(posedge clk) disable iff (!rst_n) service_ok[e])
+    else $error("engine %0d took over the service time the deadline check assumes", e);
+  end
+
   // Concurrent forms
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     a_disp_pulse :
@@ -166,7 +244,11 @@ module bs_sched_sva
     for (genvar s = 0; s < NUM_SCALES; s++) begin : g_scale
       a_head_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
-          head_valid[k][s] && !pop[k][s] |=> head_valid[k][s]);
+          head_valid[k][s] && !pop_q[k][s] |=> head_valid[k][s]);
+      a_pop_registered :
+      assert property (@(posedge clk) disable iff (!rst_n) pop[k][s] |=> pop_q[k][s]);
+      a_pop_head :
+      assert property (@(posedge clk) disable iff (!rst_n) pop_q[k][s] |-> head_valid[k][s]);
       a_drop_prompt :
       assert property (@(posedge clk) disable iff (!rst_n) droppable[k][s] |-> ##[0:3] pop[k][s]);
       a_claim_exclusive :
@@ -176,6 +258,13 @@ module bs_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n) $countones(
         pop[k]
     ) == (int'(dispatch && (win_stream == STREAM_IDX_W'(k))) + int'(drop_next[k].valid)));
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_wait
+    for (genvar j = 0; j < NUM_STREAMS; j++) begin : g_other
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_ok[k][j]);
+    end
   end
 
   a_halt :

@@ -19,6 +19,8 @@ module tb_sched;
     SC_DEADLINE,
     SC_RINGFULL,
     SC_SHARE,
+    SC_FLOOD,
+    SC_FRAMETOP,
     SC_STALE,
     SC_EPOCH,
     SC_CAPS,

@@ -35,11 +35,18 @@
   int newest_sof[NUM_STREAMS];
   int holders[NUM_STREAMS][NUM_SCALES][NUM_ENGINES];
   int dead_wait[NUM_STREAMS][NUM_SCALES];
-  longint tl_hist[NUM_STREAMS][NUM_SCALES][12];
+  longint tl_hist[NUM_STREAMS][NUM_SCALES][14];
   int tl_count[NUM_STREAMS][NUM_SCALES];
   int share_count[NUM_STREAMS];
   int share_total;
   logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch_q;
+
+  // Work conservation and utilization
+  bit [CREDITS_PER_ENGINE-1:0] ref_slot_busy[NUM_ENGINES];
+  int idle_with_work[NUM_ENGINES];
+  longint busy_cycles[NUM_ENGINES];
+  longint measured_cycles;
+  longint warm_cycles;
 
   function automatic void fail(string msg);
     $display("TEST FAILED at cycle %0d: %s", cycle, msg);
@@ -160,6 +167,12 @@
     c = cfg[k][p.epoch[0]];
     if (!wm_haar_any[k][s]) return 64'h7fff_ffff;
     retire = p.desc_top + ROWSEQ_W'(HAAR_ROWS - 1);
+    // An SII slot is retired with the Haar slot HAAR_ROWS - SII_ROWS + 1 rows above it
+    if (ORIENT_EN && !c.upright) begin
+      logic [ROWSEQ_W-1:0] sii_retire;
+      sii_retire = p.ori_top + ROWSEQ_W'(SII_ROWS - 2);
+      if (int'($signed(sii_retire - retire)) < 0) retire = sii_retire;
+    end
     nrows = scaled_rows(int'(c.height), s);
     frame_len = scaled_rows(int'(cfg[k][0].height), s);
     if (scaled_rows(int'(cfg[k][1].height), s) < frame_len) begin
@@ -184,6 +197,20 @@
     return rows * period - age;
   endfunction
 
+  // Window ready in the rings the point reads
+  function automatic bit ref_ready(int k, bs_point_t p);
+    int s;
+    bit haar_ok, sii_ok;
+    s = p.scale;
+    haar_ok = (wm_haar_any[k][s] && int'($signed(wm_haar_newest[k][s] - p.desc_bot)) >= 0) ||
+        (wm_closed[k][s][p.frame] &&
+         int'($signed(wm_haar_newest[k][s] - wm_last[k][s][p.frame])) >= 0);
+    sii_ok = (wm_sii_any[k][s] && int'($signed(wm_sii_newest[k][s] - p.ori_bot)) >= 0) ||
+        (wm_closed[k][s][p.frame] &&
+         int'($signed(wm_sii_newest[k][s] - wm_last[k][s][p.frame])) >= 0);
+    return haar_ok && (sii_ok || !ORIENT_EN || cfg[k][p.epoch[0]].upright);
+  endfunction
+
   function automatic longint time_need(int k, bs_point_t p);
     return (!ORIENT_EN || cfg[k][p.epoch[0]].upright) ? T_UPRIGHT : T_ORI;
   endfunction
@@ -195,6 +222,15 @@
     if (gap > HAAR_ROWS - 2) begin
       fail($sformatf("last read of point %0h after its top row %0h retired, newest %0h",
                      p.response, p.desc_top, wm_haar_newest[p.stream][p.scale]));
+    end
+  endfunction
+
+  function automatic void check_ori_done(bs_point_t p);
+    int gap;
+    gap = int'($signed(wm_sii_newest[p.stream][p.scale] - p.ori_top));
+    if (gap > SII_ROWS - 2) begin
+      fail($sformatf("orientation of point %0h ended after its top SII row %0h retired, newest %0h",
+                     p.response, p.ori_top, wm_sii_newest[p.stream][p.scale]));
     end
   endfunction
 
@@ -293,7 +329,68 @@
           end
         end
 
-        // Outcomes of last cycle's pops
+        // Heads against the expected queues, and pops
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          if (head_valid[k][s]) begin
+            if (expq[k][s].size() == 0) begin
+              fail($sformatf("stream %0d scale %0d head with no admitted point", k, s));
+            end else begin
+              expect_t x;
+              x = expq[k][s][0];
+              if (head[k][s].response != x.id || head[k][s].ori_top != x.rows[0] ||
+                  head[k][s].ori_bot != x.rows[1] || head[k][s].desc_top != x.rows[2] ||
+                  head[k][s].desc_bot != x.rows[3] || head[k][s].stream != STREAM_W'(k) ||
+                  head[k][s].epoch != EPOCH_W'(x.epoch)) begin
+                fail($sformatf("stream %0d scale %0d head %0h rows %0h %0h %0h %0h, expected %0h rows %0h %0h %0h %0h",
+                               k, s, head[k][s].response, head[k][s].ori_top, head[k][s].ori_bot,
+                               head[k][s].desc_top, head[k][s].desc_bot, x.id, x.rows[0],
+                               x.rows[1], x.rows[2], x.rows[3]));
+              end
+            end
+            // Time left over the cycles the scheduler may have looked at
+            for (int i = 13; i > 0; i--) tl_hist[k][s][i] = tl_hist[k][s][i-1];
+            tl_hist[k][s][0] = time_left(k, head[k][s]);
+            tl_count[k][s]++;
+            // A clearly dead head must leave promptly
+            if (time_left(k, head[k][s]) + 64 < time_need(k, head[k][s]) ||
+                ((newest_sof[k] >= 0) && (((newest_sof[k] - head[k][s].frame) & 3) >= 2))) begin
+              dead_wait[k][s]++;
+              if (dead_wait[k][s] > SCHED_EVAL_LAT + 12) begin
+                fail($sformatf("stream %0d scale %0d dead head blocks its queue", k, s));
+              end
+            end else begin
+              dead_wait[k][s] = 0;
+            end
+          end else begin
+            dead_wait[k][s] = 0;
+            tl_count[k][s] = 0;
+          end
+          if (pop[k][s] && head_valid[k][s]) begin
+            longint best, worst;
+            best = -1;
+            worst = 64'h7fff_ffff_ffff;
+            for (int i = 0; i < 14 && i < tl_count[k][s]; i++) begin
+              if (tl_hist[k][s][i] > best) best = tl_hist[k][s][i];
+              if (tl_hist[k][s][i] < worst) worst = tl_hist[k][s][i];
+            end
+            tl_count[k][s] = 0;
+            if (expq[k][s].size() > 0) begin
+              expq[k][s][0].tl_best = best;
+              expq[k][s][0].tl_worst = worst;
+              expq[k][s][0].tl_need = time_need(k, head[k][s]);
+            end
+          end
+          if (pop[k][s]) begin
+            if (!head_valid[k][s] || expq[k][s].size() == 0) begin
+              fail("pop without a head");
+            end else begin
+              pend_pop[k].push_back(expq[k][s].pop_front());
+              ref_occ[k][s]--;
+            end
+          end
+        end
+
+        // Outcomes of this cycle's pops, which leave the scheduler from flops
         foreach (pend_pop[k][i]) begin
           bit matched;
           matched = 1'b0;
@@ -333,67 +430,6 @@
         end
         pend_pop[k].delete();
 
-        // Heads against the expected queues, and pops
-        for (int s = 0; s < NUM_SCALES; s++) begin
-          if (head_valid[k][s]) begin
-            if (expq[k][s].size() == 0) begin
-              fail($sformatf("stream %0d scale %0d head with no admitted point", k, s));
-            end else begin
-              expect_t x;
-              x = expq[k][s][0];
-              if (head[k][s].response != x.id || head[k][s].ori_top != x.rows[0] ||
-                  head[k][s].ori_bot != x.rows[1] || head[k][s].desc_top != x.rows[2] ||
-                  head[k][s].desc_bot != x.rows[3] || head[k][s].stream != STREAM_W'(k) ||
-                  head[k][s].epoch != EPOCH_W'(x.epoch)) begin
-                fail($sformatf("stream %0d scale %0d head %0h rows %0h %0h %0h %0h, expected %0h rows %0h %0h %0h %0h",
-                               k, s, head[k][s].response, head[k][s].ori_top, head[k][s].ori_bot,
-                               head[k][s].desc_top, head[k][s].desc_bot, x.id, x.rows[0],
-                               x.rows[1], x.rows[2], x.rows[3]));
-              end
-            end
-            // Time left over the cycles the scheduler may have looked at
-            for (int i = 11; i > 0; i--) tl_hist[k][s][i] = tl_hist[k][s][i-1];
-            tl_hist[k][s][0] = time_left(k, head[k][s]);
-            tl_count[k][s]++;
-            // A clearly dead head must leave promptly
-            if (time_left(k, head[k][s]) + 64 < time_need(k, head[k][s]) ||
-                ((newest_sof[k] >= 0) && (((newest_sof[k] - head[k][s].frame) & 3) >= 2))) begin
-              dead_wait[k][s]++;
-              if (dead_wait[k][s] > SCHED_EVAL_LAT + 12) begin
-                fail($sformatf("stream %0d scale %0d dead head blocks its queue", k, s));
-              end
-            end else begin
-              dead_wait[k][s] = 0;
-            end
-          end else begin
-            dead_wait[k][s] = 0;
-            tl_count[k][s] = 0;
-          end
-          if (pop[k][s] && head_valid[k][s]) begin
-            longint best, worst;
-            best = -1;
-            worst = 64'h7fff_ffff_ffff;
-            for (int i = 0; i < 12 && i < tl_count[k][s]; i++) begin
-              if (tl_hist[k][s][i] > best) best = tl_hist[k][s][i];
-              if (tl_hist[k][s][i] < worst) worst = tl_hist[k][s][i];
-            end
-            tl_count[k][s] = 0;
-            if (expq[k][s].size() > 0) begin
-              expq[k][s][0].tl_best = best;
-              expq[k][s][0].tl_worst = worst;
-              expq[k][s][0].tl_need = time_need(k, head[k][s]);
-            end
-          end
-          if (pop[k][s]) begin
-            if (!head_valid[k][s] || expq[k][s].size() == 0) begin
-              fail("pop without a head");
-            end else begin
-              pend_pop[k].push_back(expq[k][s].pop_front());
-              ref_occ[k][s]--;
-            end
-          end
-        end
-
         // Ring space, in-flight points included
         if (ring_fill[k] + inflight[k] > int'(cfg[k][out_epoch[k][0]].ring_records)) begin
           fail($sformatf("stream %0d ring overcommitted", k));
@@ -421,6 +457,57 @@
         if (haar_done[e]) holders[haar_stream[e]][haar_scale[e]][e]--;
         if (claim_if.valid[0] === 1'bx) fail("claim table unknown");
       end
+      // An open engine must not stay idle while a head is plainly eligible for it
+      if (scenario == SC_FLOOD || scenario == SC_SHARE) begin
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          int points;
+          bit open, work;
+          points = 0;
+          for (int k = 0; k < NUM_STREAMS; k++) begin
+            for (int s = 0; s < NUM_SCALES; s++) points += holders[k][s][e];
+          end
+          open = eng_ready[e] && points < 2 && !(&ref_slot_busy[e]) && !halt;
+          work = 1'b0;
+          for (int k = 0; k < NUM_STREAMS; k++) begin
+            bit space;
+            space = ring_fill[k] + inflight[k] < int'(cfg[k][out_epoch[k][0]].ring_records);
+            for (int s = 0; s < NUM_SCALES; s++) begin
+              bit claim_free;
+              claim_free = 1'b1;
+              for (int o = 0; o < NUM_ENGINES; o++) begin
+                if (o != e && holders[k][s][o] != 0) claim_free = 1'b0;
+              end
+              if (head_valid[k][s] && !pop[k][s] && tl_count[k][s] > SCHED_EVAL_LAT + 4 &&
+                  space && claim_free && head[k][s].epoch == out_epoch[k] &&
+                  ref_ready(k, head[k][s]) &&
+                  time_left(k, head[k][s]) >= time_need(k, head[k][s]) + 64 &&
+                  !((newest_sof[k] >= 0) && (((newest_sof[k] - head[k][s].frame) & 3) >= 2))) begin
+                work = 1'b1;
+              end
+            end
+          end
+          if (open && work && !(|disp_valid)) begin
+            idle_with_work[e]++;
+            if (idle_with_work[e] > 12) begin
+              fail($sformatf("engine %0d idle for %0d cycles with an eligible head", e,
+                             idle_with_work[e]));
+            end
+          end else begin
+            idle_with_work[e] = 0;
+          end
+        end
+      end
+
+      // Record slots, and busy engines for utilization
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (release_valid[e]) ref_slot_busy[e][release_slot[e]] = 1'b0;
+        if (abort_valid[e]) ref_slot_busy[e][abort_slot[e]] = 1'b0;
+        if (disp_valid[e]) ref_slot_busy[e][disp_slot[e]] = 1'b1;
+        if (cycle >= warm_cycles && !stop_stimulus) begin
+          if (ori_occ[e] || desc_occ[e]) busy_cycles[e]++;
+        end
+      end
+      if (cycle >= warm_cycles && !stop_stimulus) measured_cycles++;
       out_epoch_q <= out_epoch;
     end
   end
@@ -442,6 +529,13 @@
     end
     share_total = 0;
     out_epoch_q = '0;
+    measured_cycles = 0;
+    warm_cycles = 2 * (height + blank_lines) * line_period;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      ref_slot_busy[e] = '0;
+      idle_with_work[e] = 0;
+      busy_cycles[e] = 0;
+    end
     halt = 1'b0;
     reset_reference();
     reset_model();
@@ -505,7 +599,7 @@
       end
     end
     case (scenario)
-      SC_DEADLINE: begin
+      SC_DEADLINE, SC_FRAMETOP: begin
         int total;
         total = 0;
         for (int k = 0; k < NUM_STREAMS; k++) total += dropped[k][RSN_DEADLINE];
@@ -528,6 +622,22 @@
         frac = real'(share_count[0]) / real'(share_total);
         $display("stream A share %0d of %0d dispatches = %f", share_count[0], share_total, frac);
         if (frac < 0.24) fail("stream A got less than its share");
+      end
+      SC_FLOOD: begin
+        real utilization;
+        utilization = 0.0;
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          utilization += real'(busy_cycles[e]) / real'(measured_cycles);
+        end
+        utilization /= real'(NUM_ENGINES);
+        $display("flood of stream %0d (weight %0d): pool utilization %f over %0d cycles",
+                 flood_stream, stream_weight[flood_stream], utilization, measured_cycles);
+        if (utilization < 0.90) fail("pool utilization below 0.90");
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          if (k != flood_stream && (dropped[k][RSN_DEADLINE] != 0 || dropped[k][RSN_RING_FULL] != 0)) begin
+            fail($sformatf("stream %0d within its share dropped points", k));
+          end
+        end
       end
       default: ;
     endcase

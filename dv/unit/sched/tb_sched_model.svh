@@ -8,6 +8,14 @@
   int unsigned th_init, th_min, th_max;
   bit always_ready;
 
+  // Flood scenario: weights, the flooded stream, per-stream candidate settings
+  int stream_weight[NUM_STREAMS];
+  int flood_stream;
+  int stream_cands[NUM_STREAMS];
+  int stream_grid[NUM_STREAMS];
+  int stream_max_pts[NUM_STREAMS];
+  int cand_lines;
+
   function automatic void choose_scenario();
     string name;
     if (!$value$plusargs("scenario=%s", name)) name = "basic";
@@ -39,6 +47,14 @@
     th_min = 32'd100;
     th_max = 32'd100000;
     always_ready = 1'b0;
+    flood_stream = -1;
+    cand_lines = -1;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      stream_weight[k] = 1;
+      stream_cands[k] = -1;
+      stream_grid[k] = -1;
+      stream_max_pts[k] = -1;
+    end
     case (name)
       "basic": scenario = SC_BASIC;
       "deadline": begin
@@ -72,6 +88,59 @@
         grid_y = 1;
         a_scale_only = 2;
         cand_permille = 1000;
+      end
+      "flood": begin
+        // Weights 3, 1, 2, 2. One stream is offered five times its share, the others 90%
+        // of theirs, admitted through a 4x4 grid cap so that each band of rows starts
+        // with a burst. The pool serves about 3 * 126720 / 620 = 613 points per frame.
+        int pool_points;
+        scenario = SC_FLOOD;
+        if (!$value$plusargs("flood=%d", flood_stream)) flood_stream = 0;
+        width = 320;
+        height = 128;
+        line_period = 960;
+        blank_lines = 4;
+        ori_min = 200;
+        ori_max = ENG_ORI_CYCLES_MAX;
+        desc_min = 560;
+        desc_max = ENG_DESC_CYCLES_MAX;
+        wr_interval = 1;
+        cons_interval = 1;
+        ring_records = 1000;
+        th_gain = 0;
+        th_min = th_init;
+        th_max = th_init;
+        pool_points = (height + blank_lines) * line_period * NUM_ENGINES / desc_max;
+        stream_weight[0] = 3;
+        stream_weight[1] = 1;
+        stream_weight[2] = 2;
+        stream_weight[3] = 2;
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          int share;
+          share = pool_points * stream_weight[k] / 8;
+          if (k == flood_stream) begin
+            stream_cands[k] = (5 * share + height - 1) / height;
+            stream_grid[k] = 1;
+            stream_max_pts[k] = 65535;
+          end else begin
+            stream_cands[k] = 8;
+            stream_grid[k] = 4;
+            stream_max_pts[k] = share * 9 / 10;
+          end
+        end
+      end
+      "frametop": begin
+        // Candidates only in the first 40 lines of each frame, where the orientation
+        // window is clamped to row 0 and the descriptor window to row -1, with the
+        // engines at their bounds so that points wait until close to their deadline
+        scenario = SC_FRAMETOP;
+        width = 64;
+        height = 96;
+        line_period = 70;
+        cand_permille = 1000;
+        cand_lines = 40;
+        ori_min = ENG_ORI_CYCLES_MAX;
+        desc_min = ENG_DESC_CYCLES_MAX;
       end
       "stale": begin
         scenario = SC_STALE;
@@ -118,11 +187,11 @@
     c.width = POS_W'(width);
     c.height = POS_W'(height);
     c.line_period = LINE_PERIOD_W'(line_period);
-    c.weight = (scenario == SC_EPOCH && bank == 1) ? WEIGHT_W'(k + 1) : WEIGHT_W'(1);
+    c.weight = (scenario == SC_EPOCH && bank == 1) ? WEIGHT_W'(k + 1) : WEIGHT_W'(stream_weight[k]);
     c.min_pts = PTS_W'(min_pts);
-    c.max_pts = PTS_W'(max_pts);
-    c.grid_x = GRID_W'(grid_x);
-    c.grid_y = GRID_W'(grid_y);
+    c.max_pts = PTS_W'((stream_max_pts[k] >= 0) ? stream_max_pts[k] : max_pts);
+    c.grid_x = GRID_W'((stream_grid[k] >= 0) ? stream_grid[k] : grid_x);
+    c.grid_y = GRID_W'((stream_grid[k] >= 0) ? stream_grid[k] : grid_y);
     c.th_init = th_init + 32'(bank);
     c.th_min = th_min;
     c.th_max = th_max;
@@ -149,9 +218,11 @@
   function automatic void new_candidates(int k, int row);
     int count;
     int roll;
+    if (cand_lines >= 0 && row >= cand_lines) return;
     roll = $urandom_range(999);
     count = (roll < cand_permille) ? 1 : 0;
     if (cand_permille >= 1000) count = 2 + $urandom_range(1);
+    if (stream_cands[k] >= 0) count = stream_cands[k];
     for (int i = 0; i < count; i++) begin
       item_t it;
       int s;
@@ -366,8 +437,12 @@
           end
         end
         if (ori_occ[e] && !ori_finished[e]) begin
-          if (ori_timer[e] <= 1) ori_finished[e] = 1'b1;
-          else ori_timer[e]--;
+          if (ori_timer[e] <= 1) begin
+            ori_finished[e] = 1'b1;
+            check_ori_done(ori_pt[e]);
+          end else begin
+            ori_timer[e]--;
+          end
         end
         if (ori_occ[e] && ori_finished[e] && !desc_occ[e]) begin
           desc_occ[e] = 1'b1;
