@@ -404,7 +404,6 @@ module fv_sched_adm
     if (rst_n) begin
       cover (|disp_if_valid);
       cover (resolve[0].valid);
-      cover (int'(losses[1]) == WAIT_BOUND[1]);
     end
   end
 

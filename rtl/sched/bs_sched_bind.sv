@@ -31,6 +31,7 @@ bind bs_sched bs_sched_sva #(
     .haar_done   (haar_done),
     .haar_stream (haar_stream),
     .haar_scale  (haar_scale),
+    .resolve     (resolve),
     .backlog     (backlog),
     .vt_inc      (vt_inc),
     .frame_count (frame_count),

@@ -40,6 +40,7 @@ module bs_sched_sva
     input logic        [ NUM_ENGINES-1:0]                                       haar_done,
     input logic        [ NUM_ENGINES-1:0][          STREAM_W-1:0]               haar_stream,
     input logic        [ NUM_ENGINES-1:0][           SCALE_W-1:0]               haar_scale,
+    input bs_resolve_t [ NUM_STREAMS-1:0]                                       resolve,
     input logic        [ NUM_STREAMS-1:0]                                       backlog,
     input logic        [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc,
     input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count,
@@ -265,6 +266,60 @@ module bs_sched_sva
       a_wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n) wait_ok[k][j]);
     end
+  end
+
+  // The formal harnesses' properties, written against the unit's own outputs
+  logic [NUM_STREAMS-1:0] outcome_ok;
+  logic [NUM_STREAMS-1:0] reason_ok;
+  logic [NUM_STREAMS-1:0][NUM_SCALES-1:0] claim_ok;
+  logic [NUM_ENGINES-1:0] points_ok;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      int outcomes;
+      outcomes = int'(resolve[k].valid);
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        outcomes += int'(disp_valid[e] && (disp_stream == STREAM_W'(k)));
+      end
+      outcome_ok[k] = outcomes == $countones(pop_q[k] & head_valid[k]);
+      reason_ok[k] = !resolve[k].valid || (resolve[k].reason == RSN_DEADLINE) ||
+          (resolve[k].reason == RSN_RING_FULL) || (resolve[k].reason == RSN_STALE);
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        claim_ok[k][s] = 1'b1;
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          if ((held[e][k][s] != '0) && (claim_owner[k][s] != ENGINE_W'(e))) begin
+            claim_ok[k][s] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      int points;
+      points = int'(disp_valid[e]);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int s = 0; s < NUM_SCALES; s++) points += int'(held[e][k][s]);
+      end
+      points_ok[e] = points == int'(eng_points[e]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_outcome
+    a_pop_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n) outcome_ok[k]);
+    a_drop_reason :
+    assert property (@(posedge clk) disable iff (!rst_n) reason_ok[k]);
+    for (genvar s = 0; s < NUM_SCALES; s++) begin : g_claim
+      a_claim_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) claim_ok[k][s]);
+      a_claim_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (holder_count[k][s] == '0) || claim_valid[k][s]);
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_points
+    a_engine_points :
+    assert property (@(posedge clk) disable iff (!rst_n) points_ok[e]);
   end
 
   a_halt :
