@@ -243,8 +243,10 @@ which its one engine can supply. The unit test ``sched_claim_share`` runs this c
 Bounded wait
 ------------
 
-Call a decision contested for stream ``k`` when ``k`` has a pick in the first stage and
-another stream wins. While the weights do not change, ``k`` loses at most
+A stream is backlogged while it has a head that is ready, not dead, not stale and of its
+output epoch. Call a decision contested for stream ``k`` when ``k`` has a pick in the
+first stage and another stream wins. While the weights do not change and ``k`` stays
+backlogged, ``k`` loses at most
 
 ``n(k, j) = floor((inc(w_k) + CREDIT_VT) / inc(w_j)) + 1``
 

@@ -18,6 +18,7 @@
 
   function automatic void choose_scenario();
     string name;
+    int roll_cands;
     if (!$value$plusargs("scenario=%s", name)) name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 150000;
@@ -176,6 +177,14 @@
         $fatal(1);
       end
     endcase
+    // Frame geometry at the ingress contract's limits
+    void'($value$plusargs("width=%d", width));
+    void'($value$plusargs("height=%d", height));
+    void'($value$plusargs("line_period=%d", line_period));
+    void'($value$plusargs("blank=%d", blank_lines));
+    if ($value$plusargs("cands=%d", roll_cands)) begin
+      for (int k = 0; k < NUM_STREAMS; k++) stream_cands[k] = roll_cands;
+    end
     void'($urandom(seed));
   endfunction
 
