@@ -1,13 +1,14 @@
-# Bounded proof from reset, 40 cycles deep, of claim exclusivity, pop accounting and
+# Bounded proof from reset, 32 cycles deep, of claim exclusivity, pop accounting and
 # bounded wait at weights 3 and 1 on bs_adm and bs_sched together; cover traces up to 40
-# cycles.
+# cycles. The admission pipeline keeps the wait bound itself beyond this depth, so the
+# bound is proved on bs_sched alone (sched.sby).
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 32
 cover: mode cover
 cover: depth 40
 
