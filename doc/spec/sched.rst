@@ -22,7 +22,7 @@ Constants
      - Value
      - Meaning
    * - ``SCHED_EVAL_LAT``
-     - 7
+     - 8
      - Cycles a head must be valid and unpopped before its flags are used
    * - ``SCHED_MARGIN``
      - 16
