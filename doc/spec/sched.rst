@@ -281,7 +281,9 @@ The bound checker counts these losses per pair in every simulation and asserts t
 with the weights of the moment, starting the count again when a weight changes
 (``a_wait_bound``). The formal harness proves it at weights 3 and 1 with a bank of
 65,536 (one point at weight 1), where the bound is 2 for the stream of weight 3 and 7 for
-the stream of weight 1, so that it can be reached within the proof depth.
+the stream of weight 1, so that it can be reached within the proof depth. The proof
+(``formal_sched``) is bounded at 40 cycles from reset, and its cover task reaches 7
+losses in a row at step 35, so a violation would fall within the depth.
 
 Claim exclusivity limits one stream to one engine per scale, so a stream alone can use at
 most ``1 / f`` engines, where ``f`` is the largest fraction of its points at one scale.
