@@ -21,9 +21,12 @@ their own epoch even when ingress has already moved on. Candidates that arrive b
 first start-of-frame token after reset are ignored. They raise no event and are not
 counted.
 
-When the token arrives, the unit derives the grid bounds and the cell cap of the frame
-(next section). This takes ``ADM_DERIVE_CYCLES`` = 40 cycles. The detector cannot deliver
-a candidate that early in a frame, and a checker asserts that none arrives.
+When a token that starts a new epoch arrives, the unit derives the grid bounds and the
+cell cap of the epoch's bank (next section). This takes ``ADM_DERIVE_CYCLES`` = 40
+cycles, and no candidate may arrive in that time. The detector cannot deliver a
+candidate that early in a frame, and a checker asserts that none arrives. A bank is only
+written when its epoch begins, so a frame that continues its epoch keeps the grid
+already derived, and its candidates may follow the token in the next cycle.
 
 A frame's epoch starts a new epoch when it differs from the epoch of the previous frame,
 or when it is the first frame after reset.
@@ -77,7 +80,22 @@ the queue occupancy each go up by one. Only admitted points count towards the ca
 queue occupancy counts every entry from its admission until ``bs_sched`` pops it, head
 included. Every candidate pulses ``evt.candidate`` and exactly one of ``evt.admitted``,
 ``evt.rej_cell``, ``evt.rej_frame`` and ``evt.rej_queue``, in the same cycle. The cell
-and frame counts restart at zero with each start-of-frame token.
+and frame counts restart at zero with each start-of-frame token, and this holds for
+candidates on the cycles right before and after the token.
+
+Cell counts
+-----------
+
+The 256 cell counts are kept in a ``bs_ram_1r1w_small`` of 256 x 16 bits, indexed by
+``cy * 16 + cx``. A candidate reads its cell's count two stages ahead of the decision,
+and the decision writes the new count back. The three decisions that land between a
+read and its use are forwarded from the decision register and a two-entry write
+history. Instead of clearing the RAM at a start of frame we keep one flag per cell,
+set when the cell is written and cleared together at the start-of-frame token, and a
+count whose flag is clear reads as zero. A candidate whose read came before a
+start-of-frame token that passed the decision stage ahead of it ignores the value read,
+and the write history is emptied by the token, so no count of the old frame reaches a
+candidate of the new one.
 
 Window rows
 -----------

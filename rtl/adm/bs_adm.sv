@@ -52,7 +52,8 @@ module bs_adm
   logic    [      MAX_CELLS-1:1][BOUND_W-1:0] row_bound;
   logic    [          CAP_W-1:0]              cell_cap;
   logic    [     NUM_SCALES-1:0][  POS_W-1:0] nrows;
-  logic    [(1<<CELL_IDX_W)-1:0][  PTS_W-1:0] cell_count;
+  logic    [(1<<CELL_IDX_W)-1:0]              cell_fresh;
+  logic    [          PTS_W-1:0]              count_rd;
   logic    [          PTS_W-1:0]              frame_count;
 
   // Pipeline stages 1 to 5
@@ -70,11 +71,20 @@ module bs_adm
   logic s2_carry;
   logic [CELL_IDX_W-1:0] s2_cell;
   logic [CELL_IDX_W-1:0] s3_cell;
+  logic s3_fresh;
+  logic s3_stale;
   logic [QUOT_W-1:0] s3_quot;
   logic [CELL_IDX_W-1:0] s4_cell;
+  logic s4_fresh;
+  logic s4_stale;
   logic [ROW_W-1:0] s4_ori_top, s4_ori_bot, s4_desc_top, s4_desc_bot;
   logic [CELL_IDX_W-1:0] s5_cell;
   logic [PTS_W-1:0] s5_cell_count;
+
+  // Cell count writes not yet seen by the read of the candidate in stage 4
+  logic hist1_valid, hist2_valid;
+  logic [CELL_IDX_W-1:0] hist1_cell, hist2_cell;
+  logic [PTS_W-1:0] hist1_count, hist2_count;
   logic [ROW_W-1:0] s5_ori_top, s5_ori_bot, s5_desc_top, s5_desc_bot;
 
   // Decision
@@ -185,6 +195,19 @@ module bs_adm
     s3_tok  <= s2_tok;
     s3_cell <= s2_cell;
     s3_quot <= s2_part_hi + QUOT_W'(s2_part_mid) + QUOT_W'(s2_carry);
+    s3_fresh <= cell_fresh[s2_cell];
+  end
+
+  // A start of frame taken while a candidate's count is being read leaves it with the
+  // old frame's count and freshness, so that count is dropped at stage 5.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_stale <= 1'b0;
+      s4_stale <= 1'b0;
+    end else begin
+      s3_stale <= sof_take;
+      s4_stale <= s3_stale || sof_take;
+    end
   end
 
   // Stage 4: window rows, v = quotient - 256 in 1/256 rows
@@ -211,13 +234,14 @@ module bs_adm
     s4_cand <= s3_cand;
     s4_tok <= s3_tok;
     s4_cell <= s3_cell;
+    s4_fresh <= s3_fresh;
     s4_ori_top <= ROW_W'(quot_floor - (QUOT_W + 1)'(8));
     s4_ori_bot <= ROW_W'(quot_floor + (QUOT_W + 1)'(7));
     s4_desc_top <= ROW_W'(desc_low);
     s4_desc_bot <= ROW_W'(desc_high);
   end
 
-  // Stage 5 input: cell count, forwarded from an admission in the decision stage
+  // Stage 5 input: cell count, forwarded from the last three decisions
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
@@ -238,10 +262,51 @@ module bs_adm
     s5_desc_bot <= s4_desc_bot;
     if (sof_take) begin
       s5_cell_count <= '0;
+    end else if (admit && (s5_cell == s4_cell)) begin
+      s5_cell_count <= s5_cell_count + 1'b1;
+    end else if (hist1_valid && (hist1_cell == s4_cell)) begin
+      s5_cell_count <= hist1_count;
+    end else if (hist2_valid && (hist2_cell == s4_cell)) begin
+      s5_cell_count <= hist2_count;
+    end else if (s4_stale || !s4_fresh) begin
+      s5_cell_count <= '0;
     end else begin
-      s5_cell_count <= cell_count[s4_cell] + PTS_W'(admit && (s5_cell == s4_cell));
+      s5_cell_count <= count_rd;
     end
   end
+
+  // Write history for forwarding, emptied by a start of frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist1_valid <= 1'b0;
+      hist2_valid <= 1'b0;
+    end else begin
+      hist1_valid <= admit;
+      hist2_valid <= hist1_valid && !sof_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hist1_cell  <= s5_cell;
+    hist1_count <= s5_cell_count + 1'b1;
+    hist2_cell  <= hist1_cell;
+    hist2_count <= hist1_count;
+  end
+
+  // Cell counts, read in stage 2 and written by the decision
+  bs_ram_1r1w_small #(
+      .DEPTH (1 << CELL_IDX_W),
+      .WIDTH (PTS_W),
+      .RD_LAT(2)
+  ) u_cell_ram (
+      .clk    (clk),
+      .wr_en  (admit),
+      .wr_addr(s5_cell),
+      .wr_data(s5_cell_count + 1'b1),
+      .rd_en  (s2_valid),
+      .rd_addr(s2_cell),
+      .rd_data(count_rd)
+  );
 
   // Stage 5: decision
   assign sof_take = s5_tok_valid && !s5_tok.eof;
@@ -287,11 +352,11 @@ module bs_adm
       ctx_epoch <= '0;
       ctx_frame_num <= '0;
       frame_count <= '0;
-      cell_count <= '0;
+      cell_fresh <= '0;
     end else begin
       if (admit) begin
         frame_count <= frame_count + 1'b1;
-        cell_count[s5_cell] <= s5_cell_count + 1'b1;
+        cell_fresh[s5_cell] <= 1'b1;
       end
       if (sof_take) begin
         ctx_open <= 1'b1;
@@ -299,15 +364,17 @@ module bs_adm
         ctx_epoch <= s5_tok.epoch;
         ctx_frame_num <= s5_tok.frame_num;
         frame_count <= '0;
-        cell_count <= '0;
+        cell_fresh <= '0;
       end
     end
   end
 
+  // A bank is written only when its epoch begins, so the grid of a frame that continues
+  // its epoch is the one already derived.
   bs_adm_grid u_grid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (sof_take),
+      .start    (sof_take && new_epoch),
       .width    (cfg[s5_tok.epoch[0]].width),
       .height   (cfg[s5_tok.epoch[0]].height),
       .grid_x   (cfg[s5_tok.epoch[0]].grid_x),
