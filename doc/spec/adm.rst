@@ -86,7 +86,7 @@ candidates on the cycles right before and after the token.
 Cell counts
 -----------
 
-The 256 cell counts are kept in a ``bs_ram_1r1w_small`` of 256 x 16 bits, indexed by
+The 256 cell counts are kept in a ``bs_ram_1r1w`` of 256 x 17 bits, indexed by
 ``cy * 16 + cx``. A candidate reads its cell's count two stages ahead of the decision,
 and the decision writes the new count back. The three decisions that land between a
 read and its use are forwarded from the decision register and a two-entry write

@@ -53,7 +53,7 @@ module bs_adm
   logic    [          CAP_W-1:0]              cell_cap;
   logic    [     NUM_SCALES-1:0][  POS_W-1:0] nrows;
   logic    [(1<<CELL_IDX_W)-1:0]              cell_fresh;
-  logic    [          PTS_W-1:0]              count_rd;
+  logic    [          CAP_W-1:0]              count_rd;
   logic    [          PTS_W-1:0]              frame_count;
 
   // Pipeline stages 1 to 5
@@ -79,12 +79,12 @@ module bs_adm
   logic s4_stale;
   logic [ROW_W-1:0] s4_ori_top, s4_ori_bot, s4_desc_top, s4_desc_bot;
   logic [CELL_IDX_W-1:0] s5_cell;
-  logic [PTS_W-1:0] s5_cell_count;
+  logic [CAP_W-1:0] s5_cell_count;
 
   // Cell count writes not yet seen by the read of the candidate in stage 4
   logic hist1_valid, hist2_valid;
   logic [CELL_IDX_W-1:0] hist1_cell, hist2_cell;
-  logic [PTS_W-1:0] hist1_count, hist2_count;
+  logic [CAP_W-1:0] hist1_count, hist2_count;
   logic [ROW_W-1:0] s5_ori_top, s5_ori_bot, s5_desc_top, s5_desc_bot;
 
   // Decision
@@ -293,10 +293,11 @@ module bs_adm
     hist2_count <= hist1_count;
   end
 
-  // Cell counts, read in stage 2 and written by the decision
-  bs_ram_1r1w_small #(
+  // Cell counts, read in stage 2 and written by the decision. They are as wide as the
+  // cap, which also takes the array past the size that is built from flops.
+  bs_ram_1r1w #(
       .DEPTH (1 << CELL_IDX_W),
-      .WIDTH (PTS_W),
+      .WIDTH (CAP_W),
       .RD_LAT(2)
   ) u_cell_ram (
       .clk    (clk),
@@ -312,7 +313,7 @@ module bs_adm
   assign sof_take = s5_tok_valid && !s5_tok.eof;
   assign eof_take = s5_tok_valid && s5_tok.eof;
   assign cand_take = s5_valid && ctx_open;
-  assign cell_full = CAP_W'(s5_cell_count) >= cell_cap;
+  assign cell_full = s5_cell_count >= cell_cap;
   assign frame_full = frame_count >= ctx_cfg.max_pts;
   assign queue_full = scale_full[s5_cand.scale];
   assign admit = cand_take && !cell_full && !frame_full && !queue_full;

@@ -1,4 +1,3 @@
-rtl/ram/bs_ram_1r1w_small.sv
 rtl/adm/bs_adm_pkg.sv
 rtl/adm/bs_adm_div.sv
 rtl/adm/bs_adm_grid.sv
