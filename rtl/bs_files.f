@@ -16,6 +16,8 @@ rtl/if/bs_rec_if.sv
 rtl/if/bs_credit_if.sv
 rtl/ram/bs_ram_1rw.sv
 rtl/ram/bs_ram_1r1w.sv
+rtl/ram/bs_ram_1r1w_small.sv
+rtl/ram/bs_ram_1r1w_pack.sv
 -f rtl/iig/files.f
 -f rtl/det/files.f
 -f rtl/nms/files.f

@@ -83,7 +83,7 @@ module bs_msr_haar
     q_value[1] <= q_value[0];
   end
 
-  bs_ram_1r1w #(
+  bs_ram_1r1w_small #(
       .DEPTH (COLS),
       .WIDTH (2 * HAAR_W),
       .RD_LAT(2)

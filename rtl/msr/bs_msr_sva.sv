@@ -1,5 +1,6 @@
 // Checker of one store ring: no bank is read without a matching row tag, writes land only
 // in retired slots, and the read port answers every request exactly STORE_RD_LAT later.
+// The tags are kept here, from the ring's start and completion events.
 module bs_msr_sva
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -17,9 +18,13 @@ module bs_msr_sva
     input logic [            3:0][BANK_ADDR_W-1:0] bank_rd_addr,
     input logic [            3:0]                  bank_wr_en,
     input logic [            3:0][BANK_ADDR_W-1:0] bank_wr_addr,
-    input logic [       ROWS-1:0]                  tag_valid,
-    input logic [       ROWS-1:0][     FTAG_W-1:0] tag_frame,
-    input logic [       ROWS-1:0][  MSR_IDX_W-1:0] tag_row,
+    input logic                                    adv,
+    input logic [RING_SLOT_W-1:0]                  adv_slot,
+    input logic                                    done,
+    input logic                                    done_live,
+    input logic [RING_SLOT_W-1:0]                  done_slot,
+    input logic [     FTAG_W-1:0]                  done_frame,
+    input logic [  MSR_IDX_W-1:0]                  done_row,
     input logic [     FTAG_W-1:0]                  rd_frame,
     input logic [  MSR_IDX_W-1:0]                  rd_row0,
     input logic [  MSR_IDX_W-1:0]                  rd_row1,
@@ -32,6 +37,26 @@ module bs_msr_sva
     input logic                                    req_valid,
     input logic                                    rsp_valid
 );
+
+  // Row tags
+  logic [ROWS-1:0]                shadow_valid;
+  logic [ROWS-1:0][   FTAG_W-1:0] tag_frame;
+  logic [ROWS-1:0][MSR_IDX_W-1:0] tag_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+    end else begin
+      if (adv) begin
+        shadow_valid[adv_slot] <= 1'b0;
+      end
+      if (done && done_live) begin
+        shadow_valid[done_slot] <= 1'b1;
+        tag_frame[done_slot] <= done_frame;
+        tag_row[done_slot] <= done_row;
+      end
+    end
+  end
 
   // Slot of a bank word, decoded from the address independently of the read pipeline
   function automatic int word_slot(input int bank, input logic [BANK_ADDR_W-1:0] addr);
@@ -46,7 +71,7 @@ module bs_msr_sva
     a_read_tag :
     assert property (@(posedge clk) disable iff (!rst_n) bank_rd_en[b] |-> word_slot(
         b, bank_rd_addr[b]
-    ) < ROWS && tag_valid[word_slot(
+    ) < ROWS && shadow_valid[word_slot(
         b, bank_rd_addr[b]
     )] && tag_frame[word_slot(
         b, bank_rd_addr[b]
@@ -58,7 +83,7 @@ module bs_msr_sva
     else $error("bank %0d read without a matching row tag", b);
 
     a_write_retired :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_wr_en[b] |-> !tag_valid[word_slot(
+    assert property (@(posedge clk) disable iff (!rst_n) bank_wr_en[b] |-> !shadow_valid[word_slot(
         b, bank_wr_addr[b]
     )])
     else $error("bank %0d written in a live slot", b);
