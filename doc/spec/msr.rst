@@ -5,7 +5,7 @@ Every stream has one ``bs_msr``. It samples the stream's integral image on the c
 grids of the four detection scales, keeps the recent rows of each grid in a scaled
 integral ring (SII ring) and derives a second ring of side-2 Haar responses from it.
 The engines read both rings through ``bs_sri`` while the frame is still arriving, so
-every stored row carries a tag and every read checks the tag before it touches a RAM.
+every read checks that its row is live before it touches a RAM.
 The store also publishes, per scale, how far each ring has advanced, which is what
 ``bs_adm`` and ``bs_sched`` use to time their points.
 
@@ -39,7 +39,7 @@ A grid row is *complete* when the beat at column W-1 of its sampled line has bee
 stored. A frame is *whole* when its row R-1 is complete. Otherwise it was cut short
 (short line or early start of frame), and only its first ``R'`` complete rows count,
 where ``R'`` is the number of sampled lines that completed. Lines after the last
-complete sampled line are ignored. We write ``Rf`` for the number of rows a frame ends
+complete sampled line are not stored. We write ``Rf`` for the number of rows a frame ends
 with: R for a whole frame, ``R'`` for a cut one.
 
 Border rule
@@ -54,6 +54,12 @@ terms, for any integers ``u``, ``v``:
 When ``Rf`` = 0 every value of the frame is zero. The clamp column ``C`` and clamp row
 ``Rf`` are never written. A read past the last column or row is answered from column
 ``C-1`` or row ``Rf-1``.
+
+A cut frame is different below its last row, because the image went on there but its
+lines were not stored. The rule above would answer with the wrong values, so every SII
+row from ``Rf`` on is reported lost instead (next sections). The engine then drops the
+point with reason ``ROW_LOST``. Only points whose window reaches past the cut are
+affected, and nothing of the frame is read with wrong data.
 
 Haar responses
 --------------
@@ -72,12 +78,13 @@ pixels, at most 12,750 at ``s0`` = 5, so the low 16 bits of the modular sums are
 exact signed responses. A read returns ``HX`` in bits [15:0] and ``HY`` in bits [31:16].
 
 Responses are stored for columns -1 to C-1 and rows -1 to ``Rf``-1 (whole frame) or
-``Rf``-2 (cut frame). Everything outside that range reads zero. Note that the border
-rule itself makes ``HX`` and ``HY`` zero in column C and row R of a whole frame, so
-only the top and left margins hold nonzero responses. Row ``R-1`` of a whole frame is
-the flushed row: it uses the clamp row as its lower neighbour. A cut frame has no
-flushed row, and its row ``Rf-1`` reads zero even though the border rule would give a
-nonzero value.
+``Rf``-2 (cut frame). In a whole frame everything outside that range reads zero. Note
+that the border rule itself makes ``HX`` and ``HY`` zero in column C and row R of a
+whole frame, so only the top and left margins hold nonzero responses. Row ``R-1`` of a
+whole frame is the flushed row: it uses the clamp row as its lower neighbour. A cut
+frame has no flushed row, because its row ``Rf-1`` would need SII row ``Rf``, which was
+never stored. Every Haar row of a cut frame from ``Rf-1`` on is therefore reported
+lost, like the SII rows from ``Rf`` on.
 
 For example, at ``s0`` = 2 and W = 64, column -1 of the Haar ring holds
 ``HX(-1, v) = S(0, v+1) - S(0, v-1)``, the sum of pixels 0 and 1 over the four lines
@@ -119,10 +126,10 @@ rows ``q - RING_ROWS`` and ``q + RING_ROWS``. The store tracks slots by counting
 by a modulo, and the slot numbers themselves are not visible outside. A row passes
 through three events:
 
-* *start*: the slot is retired. Its tag is cleared, so that no read can reach the old
+* *start*: the slot is retired. Its live flag is cleared, so that no read can reach the old
   row any more.
 * *writes*: the row's values go into the slot, one column per write.
-* *complete*: the slot's tag is set to the frame tag and frame row, and the row becomes
+* *complete*: the slot's live flag is set, and the row becomes
   readable.
 
 A row is *live* from its completion to its slot's next start. The ring contains four
@@ -132,9 +139,11 @@ values of a 2x2 read always come from four different banks. Each bank holds
 s0)`` for the SII ring and one more for the Haar ring (column -1). At ``MAX_WIDTH`` =
 1280 and ``s0`` = 2 that is 21 x 320 words of 28 bits and 25 x 321 words of 32 bits.
 
-A start-of-frame token with frame tag ``f`` also clears every tag of frame ``f``. A read
-only ever looks at the one slot its sequence number maps to, so an old tag could not
-match there anyway; the clear is kept so that the rule holds without that argument.
+The store keeps no frame tag or row number per slot. A row is found by its sequence
+number, and a row among the last ``RING_ROWS`` started rows can only be in the slot its
+number maps to, so the live flag of that slot is enough. The ring checker keeps the
+full tags (frame tag and frame row of every completed row) and asserts on every bank
+read that the slot holds the row requested.
 
 Write side timing
 -----------------
@@ -255,15 +264,17 @@ For each of the two rows the store decides, from the frame tag's geometry at the
 the request:
 
 * the row is *outside* when the border rule gives constant values for it. SII rows
-  above the frame are outside. Haar rows outside -1 to the last stored Haar row are
-  outside. Rows below an open frame are not outside, because the frame's end is not yet
-  known.
-* otherwise the row maps to a stored row (for SII rows below the frame, row ``Rf-1``).
+  above the frame are outside, and so are Haar rows above -1 and, in a whole frame,
+  Haar rows below the last stored row. Rows below an open frame are not outside,
+  because the frame's end is not yet known.
+* otherwise the row maps to a stored row (for SII rows below a whole frame, row
+  ``Rf-1``).
   It is *needed* when at least one of the two columns is not constant, that is inside
   -1 .. C-1 for the Haar ring or at least 0 for the SII ring.
-* a needed row is *live* when its slot's tag equals the requested frame tag and row.
-  The tag is compared in the cycle after the request, against the rows started up to
-  the request's own cycle.
+* a needed row of a cut frame past its last stored row is *lost*.
+* any other needed row is *live* when its sequence number is one of the last
+  ``RING_ROWS`` started rows and its slot's live flag is set. This is decided in the
+  cycle after the request, against the rows started up to the request's own cycle.
 
 ``rsp_row_ok[i]`` is 0 exactly when row ``i`` is needed and not live. A value is zero
 when its row or column is constant by the border rule, or when its row is needed and not
@@ -294,10 +305,16 @@ Parameters and memories
      - ceil(MAX_WIDTH / s0)
      - 32 (low 16 bits of SII rows v-1 and v-2)
 
+The banks sit behind ``bs_ram_1r1w_pack``, which puts two words in one 64-bit macro
+word and writes one of them under the macro's write mask, so a bank of 28- or 32-bit
+words takes half the macros it would take one word to a macro word. The Haar producer
+buffer sits behind ``bs_ram_1r1w_small``, which builds it from a macro even where it is
+4,096 bits or less, because a read port on flops is a full multiplexer.
+
 Reset
 -----
 
-Reset clears every tag and the frame table, and closes the open frame without a token.
+Reset clears every live flag and the frame table, and closes the open frame without a token.
 The store ignores beats until the next start of frame. After reset ``sii_newest`` is 1
 and ``sii_oldest`` 2, ``haar_newest`` is 0 and ``haar_oldest`` 1, the ``any`` flags and
 every ``fbase_valid`` and ``closed`` bit are clear, ``fbase`` and ``last_seq`` are zero,

@@ -1,6 +1,7 @@
 // Read port of one ring: border rule, row tag check and the four parity banks.
 // Stage 0 maps the two requested rows to stored rows and finds their distance from the
-// newest started row. Stage 1 turns the distance into a slot, compares the slot's tag and
+// newest started row. Rows past the last stored row of a frame that was cut short are
+// reported lost, because the lines they need were never stored. Stage 1 turns the distance into a slot, compares the slot's tag and
 // enables only the banks of needed, live rows. The banks answer in stage 3, where the
 // constants of the border rule are merged in.
 module bs_msr_rd
@@ -30,14 +31,13 @@ module bs_msr_rd
     input logic [RING_SLOT_W-1:0]                top_slot,
     input logic [   ROWSEQ_W-1:0]                top_seq,
     input logic [       ROWS-1:0]                tag_valid,
-    input logic [       ROWS-1:0][   FTAG_W-1:0] tag_frame,
-    input logic [       ROWS-1:0][MSR_IDX_W-1:0] tag_row,
 
     // Frame table
     input logic [NUM_FRAMES-1:0]                frame_valid,
     input logic [NUM_FRAMES-1:0][ ROWSEQ_W-1:0] frame_base,
     input logic [NUM_FRAMES-1:0]                frame_closed,
     input logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_cols,
+    input logic [NUM_FRAMES-1:0]                frame_whole,
     input logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_last,
 
     // Banks, index {slot parity, column parity}
@@ -60,12 +60,15 @@ module bs_msr_rd
   // Stage 0: rows and columns of the block
   logic                                       frame_ok;
   logic                                       closed;
+  logic                                       whole;
+  logic                                       cut;
   logic signed [    SUM_W-1:0]                last;
   logic signed [    SUM_W-1:0]                cols;
   logic        [ ROWSEQ_W-1:0]                base;
   logic signed [    SUM_W-1:0]                row_in    [2];
   logic signed [    SUM_W-1:0]                col_in    [2];
   logic        [          1:0]                row_out;
+  logic        [          1:0]                row_lost;
   logic signed [MSR_IDX_W-1:0]                row_phys  [2];
   logic        [          1:0]                col_const;
   logic        [          1:0][MSR_IDX_W-1:0] col_idx;
@@ -78,6 +81,8 @@ module bs_msr_rd
   always_comb begin
     frame_ok = frame_valid[req_frame];
     closed = frame_closed[req_frame];
+    whole = closed && frame_whole[req_frame];
+    cut = closed && !frame_whole[req_frame];
     last = SUM_W'($signed(frame_last[req_frame]));
     cols = SUM_W'($signed(frame_cols[req_frame]));
     base = frame_base[req_frame];
@@ -85,14 +90,15 @@ module bs_msr_rd
     for (int i = 0; i < 2; i++) begin
       row_in[i] = SUM_W'(req_row) + SUM_W'(i);
       col_in[i] = SUM_W'(req_col) + SUM_W'(i);
-      row_clamp[i] = !HAAR && closed && row_in[i] > last;
+      row_clamp[i] = !HAAR && whole && row_in[i] > last;
+      row_lost[i] = cut && row_in[i] > last;
       if (HAAR) begin
-        row_out[i]   = (row_in[i] < -1) || (closed && row_in[i] > last);
+        row_out[i]   = (row_in[i] < -1) || (whole && row_in[i] > last);
         row_phys[i]  = MSR_IDX_W'(row_in[i]);
         col_const[i] = (col_in[i] < -1) || (col_in[i] >= cols);
         col_idx[i]   = MSR_IDX_W'(col_in[i] + 1);
       end else begin
-        row_out[i]   = (row_in[i] < 0) || (closed && last < 0);
+        row_out[i]   = (row_in[i] < 0) || (whole && last < 0);
         row_phys[i]  = row_clamp[i] ? MSR_IDX_W'(last) : MSR_IDX_W'(row_in[i]);
         col_const[i] = col_in[i] < 0;
         col_idx[i]   = (col_in[i] >= cols) ? MSR_IDX_W'(cols - 1) : MSR_IDX_W'(col_in[i]);
@@ -101,15 +107,20 @@ module bs_msr_rd
       // subtraction off the compare
       row_dist[i] = row_clamp[i] ? last_dist : top_seq - base - ROWSEQ_W'(req_row) - ROWSEQ_W'(i);
     end
-    row_dup = !HAAR && closed && SUM_W'(req_row) >= last;
+    row_dup = !HAAR && whole && SUM_W'(req_row) >= last;
     col_dup = !HAAR && SUM_W'(req_col) >= cols - 1;
   end
 
   logic                                         s1_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The stored frame and rows of a request are compared with the row tags by the ring
+  // checker only. The read itself relies on the row distance and the live flag.
   logic        [     FTAG_W-1:0]                s1_frame;
+  logic signed [  MSR_IDX_W-1:0]                s1_row_phys  [2];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         s1_frame_ok;
   logic        [            1:0]                s1_row_out;
-  logic signed [  MSR_IDX_W-1:0]                s1_row_phys  [2];
+  logic        [            1:0]                s1_row_lost;
   logic        [            1:0]                s1_col_const;
   logic        [            1:0][MSR_IDX_W-1:0] s1_col_idx;
   logic        [            1:0][ ROWSEQ_W-1:0] s1_row_dist;
@@ -129,6 +140,7 @@ module bs_msr_rd
     s1_frame <= req_frame;
     s1_frame_ok <= frame_ok;
     s1_row_out <= row_out;
+    s1_row_lost <= row_lost;
     s1_row_phys <= row_phys;
     s1_col_const <= col_const;
     s1_col_idx <= col_idx;
@@ -154,8 +166,7 @@ module bs_msr_rd
       slot_diff[i] = $signed({1'b0, s1_top_slot}) -
           $signed({1'b0, s1_row_dist[i][RING_SLOT_W-1:0]});
       slot[i] = (slot_diff[i] < 0) ? RING_SLOT_W'(slot_diff[i] + ROWS) : RING_SLOT_W'(slot_diff[i]);
-      live[i] = (s1_row_dist[i] < ROWSEQ_W'(ROWS)) && tag_valid[slot[i]]
-          && (tag_frame[slot[i]] == s1_frame) && (tag_row[slot[i]] == s1_row_phys[i]);
+      live[i] = !s1_row_lost[i] && (s1_row_dist[i] < ROWSEQ_W'(ROWS)) && tag_valid[slot[i]];
       need[i] = !s1_row_out[i] && !(&s1_col_const);
       row_rd[i] = s1_frame_ok && need[i] && live[i] && !(i == 1 && s1_row_dup);
       col_rd[i] = !s1_col_const[i] && !(i == 1 && s1_col_dup);

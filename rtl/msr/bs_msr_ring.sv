@@ -1,7 +1,8 @@
-// One ring of a scale: four parity banks, the slot tags and the row pointers.
+// One ring of a scale: four parity banks, the slot flags and the row pointers.
 // Row q lives in slot q mod ROWS. The slot counters move by one per started or completed
-// row, so no modulo is needed. A start clears the slot's tag, a live completion sets it,
-// and the read port only reaches a bank through a matching tag.
+// row, so no modulo is needed. A start clears the slot's live flag and a live completion
+// sets it. The read port reaches a bank only for a row among the last ROWS started whose
+// slot is live, and that slot can then only hold that row.
 module bs_msr_ring
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -22,10 +23,11 @@ module bs_msr_ring
     input  logic                   adv,
     input  logic                   done,
     input  logic                   done_live,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The tag of a completed row is kept by the ring checker only
     input  logic [     FTAG_W-1:0] done_frame,
     input  logic [  MSR_IDX_W-1:0] done_row,
-    input  logic                   inval,
-    input  logic [     FTAG_W-1:0] inval_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [RING_SLOT_W-1:0] top_slot,
     output logic [   ROWSEQ_W-1:0] top_seq,
     output logic [   ROWSEQ_W-1:0] newest_seq,
@@ -43,6 +45,7 @@ module bs_msr_ring
     input logic [NUM_FRAMES-1:0][ ROWSEQ_W-1:0] frame_base,
     input logic [NUM_FRAMES-1:0]                frame_closed,
     input logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_cols,
+    input logic [NUM_FRAMES-1:0]                frame_whole,
     input logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_last,
 
     bs_srd_if.store rd
@@ -88,31 +91,20 @@ module bs_msr_ring
     end
   end
 
-  // Tags
-  logic [ROWS-1:0]                tag_valid;
-  logic [ROWS-1:0][   FTAG_W-1:0] tag_frame;
-  logic [ROWS-1:0][MSR_IDX_W-1:0] tag_row;
+  // Live flags
+  logic [ROWS-1:0] tag_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid <= '0;
     end else begin
       for (int k = 0; k < ROWS; k++) begin
-        if ((inval && tag_frame[k] == inval_frame) || (adv && adv_slot == RING_SLOT_W'(k))) begin
+        if (adv && adv_slot == RING_SLOT_W'(k)) begin
           tag_valid[k] <= 1'b0;
         end
         if (done && done_live && done_slot == RING_SLOT_W'(k)) begin
           tag_valid[k] <= 1'b1;
         end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < ROWS; k++) begin
-      if (done && done_live && done_slot == RING_SLOT_W'(k)) begin
-        tag_frame[k] <= done_frame;
-        tag_row[k]   <= done_row;
       end
     end
   end
@@ -141,7 +133,7 @@ module bs_msr_ring
   end
 
   for (genvar b = 0; b < 4; b++) begin : g_bank
-    bs_ram_1r1w #(
+    bs_ram_1r1w_pack #(
         .DEPTH (DEPTH),
         .WIDTH (DATA_W),
         .RD_LAT(2)
@@ -172,12 +164,11 @@ module bs_msr_ring
       .top_slot    (top_slot),
       .top_seq     (top_seq),
       .tag_valid   (tag_valid),
-      .tag_frame   (tag_frame),
-      .tag_row     (tag_row),
       .frame_valid (frame_valid),
       .frame_base  (frame_base),
       .frame_closed(frame_closed),
       .frame_cols  (frame_cols),
+      .frame_whole (frame_whole),
       .frame_last  (frame_last),
       .bank_rd_en  (bank_rd_en),
       .bank_rd_addr(bank_rd_addr),

@@ -275,6 +275,7 @@ module bs_msr_scale
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_cols;
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] sii_last;
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] haar_last;
+  logic [NUM_FRAMES-1:0]                frame_whole;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -299,6 +300,7 @@ module bs_msr_scale
     if (closing) begin
       sii_last[close_frame]  <= close_rows - 1'b1;
       haar_last[close_frame] <= close_whole ? close_rows - 1'b1 : close_rows - MSR_IDX_W'(2);
+      frame_whole[close_frame] <= close_whole;
     end
     if (sof_d[1]) begin
       frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);
@@ -328,8 +330,6 @@ module bs_msr_scale
       .done_live   (sii_done_q),
       .done_frame  (frame_q),
       .done_row    (row_q),
-      .inval       (sof_q),
-      .inval_frame (frame),
       .top_slot    (sii_top_slot),
       .top_seq     (sii_top_seq),
       .newest_seq  (sii_newest),
@@ -343,6 +343,7 @@ module bs_msr_scale
       .frame_base  (fbase),
       .frame_closed(closed),
       .frame_cols  (frame_cols),
+      .frame_whole (frame_whole),
       .frame_last  (sii_last),
       .rd          (sii_rd)
   );
@@ -385,8 +386,6 @@ module bs_msr_scale
       .done_live   (haar_done),
       .done_frame  (haar_done_frame),
       .done_row    (haar_done_row),
-      .inval       (sof_q),
-      .inval_frame (frame),
       .top_slot    (haar_top_slot),
       .top_seq     (haar_top_seq),
       .newest_seq  (haar_newest),
@@ -400,6 +399,7 @@ module bs_msr_scale
       .frame_base  (fbase),
       .frame_closed(closed),
       .frame_cols  (frame_cols),
+      .frame_whole (frame_whole),
       .frame_last  (haar_last),
       .rd          (haar_rd)
   );

@@ -85,6 +85,7 @@ module tb_msr;
   int       live_rows = 0;
   int       lost_rows = 0;
   int       must_rows = 0;
+  int       cut_lost_rows = 0;
   string    test_name;
 
   function automatic void fail(string msg);
@@ -116,23 +117,30 @@ module tb_msr;
     cols = f.cols(s);
     for (int i = 0; i < 2; i++) begin
       int r = rq.row + i;
+      bit whole = closed && f.whole;
+      bit lost;
       bit outside;
       bit needed;
       bit any_col;
       int phys;
       row_state_e state;
       logic [1:0][2*HAAR_W-1:0] expect_value;
+      // Rows past the last stored row of a cut frame were never written and must be lost
+      lost = closed && !f.whole && r > last;
       if (ring == RING_SII) begin
-        outside = r < 0 || (closed && last < 0);
-        phys = (closed && r > last) ? last : r;
+        outside = r < 0 || (whole && last < 0);
+        phys = (whole && r > last) ? last : r;
         any_col = rq.col + 1 >= 0;
       end else begin
-        outside = r < -1 || (closed && r > last);
+        outside = r < -1 || (whole && r > last);
         phys = r;
         any_col = (rq.col + 1 >= -1) && (rq.col <= cols - 1);
       end
       needed = !outside && any_col;
-      state  = needed ? model.row_state(s, ring, f.fbase[s] + phys, f.num, rq.t) : ROW_LIVE;
+      if (!needed) state = ROW_LIVE;
+      else if (lost) state = ROW_DEAD;
+      else state = model.row_state(s, ring, f.fbase[s] + phys, f.num, rq.t);
+      if (needed && lost) cut_lost_rows++;
       if (rq.must_ok && needed) begin
         must_rows++;
         if (!ok[i])
@@ -623,6 +631,28 @@ module tb_msr;
         drive_frame(next, 30);
         read_all(cut);
         read_all(next);
+      end
+      "cut": begin
+        msr_frame cut;
+        // Short lines on each phase of the sampled lines and early starts of frame, each
+        // followed at once by a whole frame, then every block around the cut is read
+        for (int n = 0; n < 10; n++) begin
+          int cut_line = 30 + 7 * n + (n % 3);
+          cut = new_frame(64 + 2 * n, 100, 80, cut_line, (n % 4 == 3) ? 0 : 10 + 5 * n);
+          drive_frame(cut, 0);
+          drive_frame(new_frame(64, 40, 80, -1, 0), 30);
+          for (int s = 0; s < NUM_SCALES; s++) begin
+            for (int r = cut.rows[s] - 4; r <= cut.rows[s] + 3; r++) begin
+              for (int c = -3; c <= cut.cols(s) + 2; c++) begin
+                plan(s, cycle, cut.tag, r, c, 1'b0);
+                plan(NUM_SCALES + s, cycle, cut.tag, r, c, 1'b0);
+              end
+            end
+          end
+          wait_reads();
+        end
+        $display("rows past a cut reported lost: %0d", cut_lost_rows);
+        if (cut_lost_rows == 0) fail("no read reached past a cut");
       end
       "reset": begin
         msr_frame f;
