@@ -191,10 +191,10 @@ module bs_adm
   end
 
   always_ff @(posedge clk) begin
-    s3_cand <= s2_cand;
-    s3_tok  <= s2_tok;
-    s3_cell <= s2_cell;
-    s3_quot <= s2_part_hi + QUOT_W'(s2_part_mid) + QUOT_W'(s2_carry);
+    s3_cand  <= s2_cand;
+    s3_tok   <= s2_tok;
+    s3_cell  <= s2_cell;
+    s3_quot  <= s2_part_hi + QUOT_W'(s2_part_mid) + QUOT_W'(s2_carry);
     s3_fresh <= cell_fresh[s2_cell];
   end
 

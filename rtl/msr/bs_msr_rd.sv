@@ -28,9 +28,9 @@ module bs_msr_rd
     input logic signed [MSR_IDX_W-1:0] req_col,
 
     // Ring state
-    input logic [RING_SLOT_W-1:0]                top_slot,
-    input logic [   ROWSEQ_W-1:0]                top_seq,
-    input logic [       ROWS-1:0]                tag_valid,
+    input logic [RING_SLOT_W-1:0] top_slot,
+    input logic [   ROWSEQ_W-1:0] top_seq,
+    input logic [       ROWS-1:0] tag_valid,
 
     // Frame table
     input logic [NUM_FRAMES-1:0]                frame_valid,

@@ -298,7 +298,7 @@ module bs_msr_scale
 
   always_ff @(posedge clk) begin
     if (closing) begin
-      sii_last[close_frame]  <= close_rows - 1'b1;
+      sii_last[close_frame] <= close_rows - 1'b1;
       haar_last[close_frame] <= close_whole ? close_rows - 1'b1 : close_rows - MSR_IDX_W'(2);
       frame_whole[close_frame] <= close_whole;
     end

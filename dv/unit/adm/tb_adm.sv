@@ -14,10 +14,10 @@ module tb_adm;
   } outcome_e;
 
   typedef struct {
-    outcome_e  outcome;
-    int        x;
-    int        y;
-    int        scale;
+    outcome_e outcome;
+    int       x;
+    int       y;
+    int       scale;
   } expect_t;
 
   // Clock and reset
@@ -123,7 +123,7 @@ module tb_adm;
 
   task automatic send_cand(input int x, input int y, input int scale);
     bs_cand_t value;
-    expect_t item;
+    expect_t  item;
     value = '0;
     value.scale = SCALE_W'(scale);
     value.frame = FTAG_W'(cur_frame);
@@ -152,7 +152,7 @@ module tb_adm;
     value.epoch = EPOCH_W'(cur_epoch);
     value.frame = FTAG_W'(cur_frame);
     value.frame_num = FRAME_NUM_W'(cur_frame_num);
-    value.rows = POS_W'(cfg[cur_epoch % 2].height);
+    value.rows = POS_W'(cfg[cur_epoch%2].height);
     cand.tok_valid = 1'b1;
     cand.tok = value;
     @(negedge clk);
@@ -175,7 +175,7 @@ module tb_adm;
   // Monitor: one outcome per candidate, in order
   always @(posedge clk) begin
     if (rst_n && evt.candidate) begin
-      expect_t item;
+      expect_t  item;
       outcome_e seen;
       seen = evt.admitted ? OUT_ADMIT : (evt.rej_cell ? OUT_CELL : OUT_FRAME);
       if (evt.rej_queue) begin
@@ -240,8 +240,8 @@ module tb_adm;
   endfunction
 
   // Pixel position inside cell (cx, cy) of a bank, away from the bounds
-  function automatic void cell_point(input bs_cfg_t bank, input int cx, input int cy,
-                                     output int x, output int y);
+  function automatic void cell_point(input bs_cfg_t bank, input int cx, input int cy, output int x,
+                                     output int y);
     int gx = grid_limit(int'(bank.grid_x));
     int gy = grid_limit(int'(bank.grid_y));
     x = (cx * int'(bank.width)) / gx + 1;
@@ -314,8 +314,22 @@ module tb_adm;
   task automatic test_random();
     int points_x[4], points_y[4];
     for (int bank = 0; bank < 2; bank++) begin
-      cfg[bank] = make_bank($urandom_range(64, 320), $urandom_range(64, 240), $urandom_range(0, 6),
-                            $urandom_range(0, 6), $urandom_range(2, 60));
+      cfg[bank] = make_bank(
+          $urandom_range(
+              64, 320
+          ),
+          $urandom_range(
+              64, 240
+          ),
+          $urandom_range(
+              0, 6
+          ),
+          $urandom_range(
+              0, 6
+          ),
+          $urandom_range(
+              2, 60)
+      );
     end
     start_frame(1'b0, 1'b0);
     idle(QUIET_CYCLES);
@@ -342,9 +356,22 @@ module tb_adm;
       if ($urandom_range(0, 9) == 0) begin
         // New epoch: the bank it uses is rewritten first, then candidates wait for the grid
         int next = (cur_epoch + 1) % 2;
-        cfg[next] = make_bank($urandom_range(64, 320), $urandom_range(64, 240),
-                              $urandom_range(0, 17), $urandom_range(0, 17),
-                              $urandom_range(0, 80));
+        cfg[next] = make_bank(
+            $urandom_range(
+                64, 320
+            ),
+            $urandom_range(
+                64, 240
+            ),
+            $urandom_range(
+                0, 17
+            ),
+            $urandom_range(
+                0, 17
+            ),
+            $urandom_range(
+                0, 80)
+        );
         start_frame($urandom_range(0, 1) == 1, 1'b1);
         idle(QUIET_CYCLES);
       end else begin

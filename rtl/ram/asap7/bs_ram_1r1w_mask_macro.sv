@@ -77,6 +77,12 @@ module bs_ram_1r1w_mask_macro #(
     logic row_ren;
     assign row_wen = wr_en && (wr_row == ROW_W'(row));
     assign row_ren = rd_en && (rd_row == ROW_W'(row));
+
+    // The mask is gated with each row's write enable, which changes nothing for the
+    // macro but gives every row its own mask nets. One shared net would load every
+    // mask pin of the array, over 500 pins, which no floorplan timing can meet.
+    logic [COLS*MACRO_WIDTH-1:0] row_wmask;
+    assign row_wmask = wide_wmask & {(COLS * MACRO_WIDTH) {row_wen}};
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] part_rdata;
       if (SHAPE == SHAPE_128X64) begin : g_m
@@ -85,7 +91,7 @@ module bs_ram_1r1w_mask_macro #(
             .wen_in   (row_wen),
             .waddr_in (MACRO_ADDR_W'(wr_addr)),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wide_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk     (clk),
             .ren_in   (row_ren),
             .raddr_in (MACRO_ADDR_W'(rd_addr)),
@@ -97,7 +103,7 @@ module bs_ram_1r1w_mask_macro #(
             .wen_in   (row_wen),
             .waddr_in (MACRO_ADDR_W'(wr_addr)),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wide_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk     (clk),
             .ren_in   (row_ren),
             .raddr_in (MACRO_ADDR_W'(rd_addr)),
@@ -109,7 +115,7 @@ module bs_ram_1r1w_mask_macro #(
             .wen_in   (row_wen),
             .waddr_in (MACRO_ADDR_W'(wr_addr)),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in (wide_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in (row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk     (clk),
             .ren_in   (row_ren),
             .raddr_in (MACRO_ADDR_W'(rd_addr)),
