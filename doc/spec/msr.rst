@@ -126,24 +126,26 @@ rows ``q - RING_ROWS`` and ``q + RING_ROWS``. The store tracks slots by counting
 by a modulo, and the slot numbers themselves are not visible outside. A row passes
 through three events:
 
-* *start*: the slot is retired. Its live flag is cleared, so that no read can reach the old
-  row any more.
+* *start*: the slot is retired. Its live flag is cleared, so that no read can reach
+  the old row any more.
 * *writes*: the row's values go into the slot, one column per write.
-* *complete*: the slot's live flag is set, and the row becomes
-  readable.
+* *complete*: the slot's live flag is set and its tag takes the row's frame tag, and
+  the row becomes readable.
 
 A row is *live* from its completion to its slot's next start. The ring contains four
-banks, one ``bs_ram_1r1w`` per combination of slot parity and column parity, so the four
+banks, one RAM per combination of slot parity and column parity, so the four
 values of a 2x2 read always come from four different banks. Each bank holds
 ``RING_ROWS / 2`` slots of ``ceil(COLS / 2)`` words, where COLS is ``ceil(MAX_WIDTH /
 s0)`` for the SII ring and one more for the Haar ring (column -1). At ``MAX_WIDTH`` =
 1280 and ``s0`` = 2 that is 21 x 320 words of 28 bits and 25 x 321 words of 32 bits.
 
-The store keeps no frame tag or row number per slot. A row is found by its sequence
-number, and a row among the last ``RING_ROWS`` started rows can only be in the slot its
-number maps to, so the live flag of that slot is enough. The ring checker keeps the
-full tags (frame tag and frame row of every completed row) and asserts on every bank
-read that the slot holds the row requested.
+The store keeps no row number per slot. A row is found by its sequence number, and a
+row among the last ``RING_ROWS`` started rows can only be in the slot its number maps
+to. The frame tag is kept all the same, so that a request that names the wrong frame
+(for example a frame whose rows ran past the sequence numbers of the next one) can never
+reach the next frame's data. The ring checker keeps full tags (frame tag and frame row
+of every completed row) and asserts on every bank read that the slot holds the row
+requested.
 
 Write side timing
 -----------------
@@ -273,7 +275,8 @@ the request:
   -1 .. C-1 for the Haar ring or at least 0 for the SII ring.
 * a needed row of a cut frame past its last stored row is *lost*.
 * any other needed row is *live* when its sequence number is one of the last
-  ``RING_ROWS`` started rows and its slot's live flag is set. This is decided in the
+  ``RING_ROWS`` started rows, its slot's live flag is set and the slot's tag equals
+  the requested frame tag. This is decided in the
   cycle after the request, against the rows started up to the request's own cycle.
 
 ``rsp_row_ok[i]`` is 0 exactly when row ``i`` is needed and not live. A value is zero

@@ -28,9 +28,10 @@ module bs_msr_rd
     input logic signed [MSR_IDX_W-1:0] req_col,
 
     // Ring state
-    input logic [RING_SLOT_W-1:0] top_slot,
-    input logic [   ROWSEQ_W-1:0] top_seq,
-    input logic [       ROWS-1:0] tag_valid,
+    input logic [RING_SLOT_W-1:0]             top_slot,
+    input logic [   ROWSEQ_W-1:0]             top_seq,
+    input logic [       ROWS-1:0]             tag_valid,
+    input logic [       ROWS-1:0][FTAG_W-1:0] tag_frame,
 
     // Frame table
     input logic [NUM_FRAMES-1:0]                frame_valid,
@@ -112,10 +113,10 @@ module bs_msr_rd
   end
 
   logic                                         s1_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The stored frame and rows of a request are compared with the row tags by the ring
-  // checker only. The read itself relies on the row distance and the live flag.
   logic        [     FTAG_W-1:0]                s1_frame;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The stored rows of a request are compared with the row tags by the ring checker
+  // only. The read itself relies on the row distance.
   logic signed [  MSR_IDX_W-1:0]                s1_row_phys  [2];
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                         s1_frame_ok;
@@ -166,7 +167,8 @@ module bs_msr_rd
       slot_diff[i] = $signed({1'b0, s1_top_slot}) -
           $signed({1'b0, s1_row_dist[i][RING_SLOT_W-1:0]});
       slot[i] = (slot_diff[i] < 0) ? RING_SLOT_W'(slot_diff[i] + ROWS) : RING_SLOT_W'(slot_diff[i]);
-      live[i] = !s1_row_lost[i] && (s1_row_dist[i] < ROWSEQ_W'(ROWS)) && tag_valid[slot[i]];
+      live[i] = !s1_row_lost[i] && (s1_row_dist[i] < ROWSEQ_W'(ROWS)) && tag_valid[slot[i]]
+          && (tag_frame[slot[i]] == s1_frame);
       need[i] = !s1_row_out[i] && !(&s1_col_const);
       row_rd[i] = s1_frame_ok && need[i] && live[i] && !(i == 1 && s1_row_dup);
       col_rd[i] = !s1_col_const[i] && !(i == 1 && s1_col_dup);

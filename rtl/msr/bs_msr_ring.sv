@@ -1,8 +1,9 @@
-// One ring of a scale: four parity banks, the slot flags and the row pointers.
+// One ring of a scale: four parity banks, the slot tags and the row pointers.
 // Row q lives in slot q mod ROWS. The slot counters move by one per started or completed
-// row, so no modulo is needed. A start clears the slot's live flag and a live completion
-// sets it. The read port reaches a bank only for a row among the last ROWS started whose
-// slot is live, and that slot can then only hold that row.
+// row, so no modulo is needed. A start clears the slot's live flag, a live completion
+// sets it and records the row's frame tag. The read port reaches a bank only for a row
+// among the last ROWS started whose slot is live with the requested frame tag, and that
+// slot can then only hold that row, so the row number itself need not be kept.
 module bs_msr_ring
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -23,9 +24,9 @@ module bs_msr_ring
     input  logic                   adv,
     input  logic                   done,
     input  logic                   done_live,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The tag of a completed row is kept by the ring checker only
     input  logic [     FTAG_W-1:0] done_frame,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The row number of a completed row is kept by the ring checker only
     input  logic [  MSR_IDX_W-1:0] done_row,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [RING_SLOT_W-1:0] top_slot,
@@ -91,8 +92,9 @@ module bs_msr_ring
     end
   end
 
-  // Live flags
-  logic [ROWS-1:0] tag_valid;
+  // Tags
+  logic [ROWS-1:0]             tag_valid;
+  logic [ROWS-1:0][FTAG_W-1:0] tag_frame;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,6 +108,12 @@ module bs_msr_ring
           tag_valid[k] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done && done_live) begin
+      tag_frame[done_slot] <= done_frame;
     end
   end
 
@@ -164,6 +172,7 @@ module bs_msr_ring
       .top_slot    (top_slot),
       .top_seq     (top_seq),
       .tag_valid   (tag_valid),
+      .tag_frame   (tag_frame),
       .frame_valid (frame_valid),
       .frame_base  (frame_base),
       .frame_closed(frame_closed),
