@@ -31,15 +31,15 @@ module bs_ram_1r1w_pack #(
     end
   end
 
-  bs_ram_1r1w_mask_macro #(
+  bs_ram_1r1w_pack_macro #(
       .DEPTH(WORDS),
-      .WIDTH(2 * WIDTH)
+      .WIDTH(WIDTH)
   ) u_macro (
       .clk    (clk),
       .wr_en  (wr_en),
       .wr_addr(WORD_ADDR_W'(wr_addr >> 1)),
-      .wr_data({wr_data, wr_data}),
-      .wr_mask(wr_addr[0] ? {{WIDTH{1'b1}}, {WIDTH{1'b0}}} : {{WIDTH{1'b0}}, {WIDTH{1'b1}}}),
+      .wr_lane(wr_addr[0]),
+      .wr_data(wr_data),
       .rd_en  (rd_en),
       .rd_addr(WORD_ADDR_W'(rd_addr >> 1)),
       .rd_data(word_q)

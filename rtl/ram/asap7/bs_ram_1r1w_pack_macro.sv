@@ -1,18 +1,19 @@
-// Two-port RAM built from ASAP7 fakeregfile macros with a bit write mask, tiled to
-// DEPTH x WIDTH with the smallest total area. Read latency is one cycle.
-module bs_ram_1r1w_mask_macro #(
+// Two-port RAM of DEPTH words, each two lanes of WIDTH bits, built from ASAP7
+// fakeregfile macros and tiled with the smallest total area. A write goes to one lane
+// under the macro's write mask. Read latency is one cycle and returns both lanes.
+module bs_ram_1r1w_pack_macro #(
     parameter  int DEPTH  = 1024,
     parameter  int WIDTH  = 32,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              wr_en,
-    input  logic [ADDR_W-1:0] wr_addr,
-    input  logic [ WIDTH-1:0] wr_data,
-    input  logic [ WIDTH-1:0] wr_mask,
-    input  logic              rd_en,
-    input  logic [ADDR_W-1:0] rd_addr,
-    output logic [ WIDTH-1:0] rd_data
+    input  logic               clk,
+    input  logic               wr_en,
+    input  logic [ ADDR_W-1:0] wr_addr,
+    input  logic               wr_lane,
+    input  logic [  WIDTH-1:0] wr_data,
+    input  logic               rd_en,
+    input  logic [ ADDR_W-1:0] rd_addr,
+    output logic [2*WIDTH-1:0] rd_data
 );
 
   typedef enum int {
@@ -32,7 +33,7 @@ module bs_ram_1r1w_mask_macro #(
     int best_area = -1;
     for (int i = 0; i < NUM_SHAPES; i++) begin
       int tiles = ((DEPTH + SHAPE_DEPTH[i] - 1) / SHAPE_DEPTH[i]) *
-          ((WIDTH + SHAPE_WIDTH[i] - 1) / SHAPE_WIDTH[i]);
+          ((2 * WIDTH + SHAPE_WIDTH[i] - 1) / SHAPE_WIDTH[i]);
       if (best_area < 0 || tiles * SHAPE_AREA[i] < best_area) begin
         best = i;
         best_area = tiles * SHAPE_AREA[i];
@@ -45,19 +46,18 @@ module bs_ram_1r1w_mask_macro #(
   localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
   localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int WORD_W = 2 * WIDTH;
   localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int COLS = (WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   logic [ROW_W-1:0] wr_row;
   logic [ROW_W-1:0] rd_row;
   logic [ROW_W-1:0] rd_row_q;
   logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
-  logic [COLS*MACRO_WIDTH-1:0] wide_wmask;
   logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
-  assign wide_wdata = (COLS * MACRO_WIDTH)'(wr_data);
-  assign wide_wmask = (COLS * MACRO_WIDTH)'(wr_mask);
+  assign wide_wdata = (COLS * MACRO_WIDTH)'({wr_data, wr_data});
   if (ROWS > 1) begin : g_row_sel
     assign wr_row = ROW_W'(wr_addr >> MACRO_ADDR_W);
     assign rd_row = ROW_W'(rd_addr >> MACRO_ADDR_W);
@@ -78,11 +78,13 @@ module bs_ram_1r1w_mask_macro #(
     assign row_wen = wr_en && (wr_row == ROW_W'(row));
     assign row_ren = rd_en && (rd_row == ROW_W'(row));
 
-    // The mask is gated with each row's write enable, which changes nothing for the
-    // macro but gives every row its own mask nets. One shared net would load every
+    // Each row makes its own lane enables, which changes nothing for the macro but
+    // gives every row its own mask nets. One shared net per lane would load every
     // mask pin of the array, over 500 pins, which no floorplan timing can meet.
+    logic [1:0] lane_wen;
     logic [COLS*MACRO_WIDTH-1:0] row_wmask;
-    assign row_wmask = wide_wmask & {(COLS * MACRO_WIDTH) {row_wen}};
+    assign lane_wen  = {row_wen && wr_lane, row_wen && !wr_lane};
+    assign row_wmask = (COLS * MACRO_WIDTH)'({{WIDTH{lane_wen[1]}}, {WIDTH{lane_wen[0]}}});
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] part_rdata;
       if (SHAPE == SHAPE_128X64) begin : g_m
@@ -126,6 +128,6 @@ module bs_ram_1r1w_mask_macro #(
     end
   end
 
-  assign rd_data = row_rdata[rd_row_q][WIDTH-1:0];
+  assign rd_data = row_rdata[rd_row_q][WORD_W-1:0];
 
 endmodule
