@@ -1,9 +1,9 @@
 // Read port of one ring: border rule, row tag check and the four parity banks.
 // Stage 0 maps the two requested rows to stored rows and finds their distance from the
-// newest started row. Rows past the last stored row of a frame that was cut short are
-// reported lost, because the lines they need were never stored. Stage 1 turns the distance into a slot, compares the slot's tag and
+// newest started row. Stage 1 turns the distance into a slot, compares the slot's tag and
 // enables only the banks of needed, live rows. The banks answer in stage 3, where the
-// constants of the border rule are merged in.
+// constants of the border rule are merged in. Rows past the last stored row of a frame
+// that was cut short are reported lost, because the lines they need were never stored.
 module bs_msr_rd
   import bs_pkg::*;
   import bs_msr_pkg::*;
