@@ -6,7 +6,8 @@ export DESIGN_NICKNAME = $(BS_NICKNAME)
 
 export VERILOG_FILES      = $(shell cd $(BS_ROOT) && syn/files.sh rtl/bs_files.f) \
                             $(BS_ROOT)/rtl/ram/asap7/bs_ram_1rw_macro.sv \
-                            $(BS_ROOT)/rtl/ram/asap7/bs_ram_1r1w_macro.sv
+                            $(BS_ROOT)/rtl/ram/asap7/bs_ram_1r1w_macro.sv \
+                            $(BS_ROOT)/rtl/ram/asap7/bs_ram_1r1w_mask_macro.sv
 export VERILOG_DEFINES    = -D BS_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(BS_PARAMS)
 export SDC_FILE           = $(BS_ROOT)/syn/bs.sdc

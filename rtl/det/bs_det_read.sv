@@ -99,36 +99,39 @@ module bs_det_read
   bs_det_beat_t beat_s1;
   bs_det_beat_t beat_s2;
   bs_det_beat_t beat_s3;
+  bs_det_beat_t beat_s4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_s1  <= '0;
       beat_s2  <= '0;
       beat_s3  <= '0;
+      beat_s4  <= '0;
       beat_out <= '0;
     end else begin
       beat_s1  <= beat_s0;
       beat_s2  <= beat_s1;
       beat_s3  <= beat_s2;
-      beat_out <= beat_s3;
+      beat_s4  <= beat_s3;
+      beat_out <= beat_s4;
     end
   end
 
-  // Stream select
-  logic [LB_SLOTS-1:0][1:0][LB_W-1:0] slots_s3;
+  // Stream select, three cycles after the read
+  logic [LB_SLOTS-1:0][1:0][LB_W-1:0] slots_s4;
 
   always_ff @(posedge clk) begin
-    slots_s3 <= beat_s2.word_ok ? rd_data[beat_s2.stream] : '0;
+    slots_s4 <= beat_s3.word_ok ? rd_data[beat_s3.stream] : '0;
   end
 
   // Window rotation
   logic [ROT_LEVELS:0][LB_SLOTS-1:0][1:0][LB_W-1:0] rot;
 
-  assign rot[0] = slots_s3;
+  assign rot[0] = slots_s4;
 
   for (genvar level = 0; level < ROT_LEVELS; level++) begin : g_rot
     for (genvar i = 0; i < LB_SLOTS; i++) begin : g_slot
-      assign rot[level+1][i] = beat_s3.base[level] ? rot[level][(i+(1<<level))%LB_SLOTS]
+      assign rot[level+1][i] = beat_s4.base[level] ? rot[level][(i+(1<<level))%LB_SLOTS]
           : rot[level][i];
     end
   end
@@ -136,10 +139,10 @@ module bs_det_read
   always_ff @(posedge clk) begin
     for (int i = 0; i < WIN_ROWS; i++) begin
       for (int j = 0; j < DET_LANES; j++) begin
-        if (beat_s3.y + POS_W'(i) < POS_W'(WIN_ABOVE)) begin
+        if (beat_s4.y + POS_W'(i) < POS_W'(WIN_ABOVE)) begin
           rows_out[i][j] <= '0;
         end else if (DET_LANES == 1) begin
-          rows_out[i][j] <= rot[ROT_LEVELS][i][beat_s3.half];
+          rows_out[i][j] <= rot[ROT_LEVELS][i][beat_s4.half];
         end else begin
           rows_out[i][j] <= rot[ROT_LEVELS][i][j];
         end

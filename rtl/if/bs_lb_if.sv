@@ -1,5 +1,5 @@
 // Line buffer of one stream, written by bs_iig and read only by bs_det. Read data of all
-// slots appears two cycles after rd_en. Tokens and done_seq move only after the rows they
+// slots appears three cycles after rd_en. Tokens and done_seq move only after the rows they
 // describe are written.
 interface bs_lb_if;
   import bs_pkg::*;
