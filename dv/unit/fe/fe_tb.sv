@@ -120,6 +120,7 @@ module fe_tb
     int cut_kind;
     int blank;
     int fast;
+    int idle;
     bit arm;
   } plan_t;
 
@@ -152,6 +153,14 @@ module fe_tb
   bit      [NUM_STREAMS-1:0] running = '0;
   int                        reset_at = 0;
   plan_t                     after_reset           [NUM_STREAMS] [$];
+  int                        th_step = 0;
+  longint                    last_end_tok = -1000;
+  longint                    reset_end = -1;
+  int                        th_updates = 0;
+
+  // Quiet gap after an end token and the threshold update of the admission unit
+  localparam int EOF_QUIET = 12;
+  localparam int TH_UPDATE_DELAY = 4;
 
   function automatic void fail(string msg);
     $display("TEST FAILED: %s", msg);
@@ -248,6 +257,13 @@ module fe_tb
         if (p.cut_kind == CUT_TUSER && y == p.cut_row) break;
         for (int x = 0; x < len; x++) begin
           @(negedge clk);
+          while (x > 0 && p.idle > 0 && !abort && $urandom_range(99) < p.idle) begin
+            if (tvalid[k] && tuser[k]) arm_pending[k] = 1'b0;
+            tvalid[k] = 1'b0;
+            tuser[k]  = 1'b0;
+            tlast[k]  = 1'b0;
+            @(negedge clk);
+          end
           if (abort) begin
             tvalid[k] = 1'b0;
             tuser[k]  = 1'b0;
@@ -421,6 +437,47 @@ module fe_tb
     end
   end
 
+  // Nothing leaves for any stream in the quiet cycles after an end token
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_end_tok = -1000;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if ((cand_valid[k] || cand_tok_valid[k]) && cycle - last_end_tok <= EOF_QUIET)
+          fail($sformatf(
+               "stream %0d output %0d cycles after an end token", k, cycle - last_end_tok
+               ));
+      end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (cand_tok_valid[k] && cand_tok[k].eof) last_end_tok = cycle;
+      end
+    end
+  end
+
+  // Threshold update after each end token, as the admission unit makes it
+  localparam int TH_STEPS = 4;
+  int th_table[TH_STEPS] = '{700, 9000, 150, 3000};
+
+  task automatic update_threshold(int k, int step);
+    repeat (TH_UPDATE_DELAY) @(posedge clk);
+    th_value[k] = RESP_W'(th_table[step%TH_STEPS]);
+    th_updates++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && th_step > 0) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (cand_tok_valid[k] && cand_tok[k].eof) begin
+          automatic int kk = k;
+          automatic int step = frames_checked[k] + k;
+          fork
+            update_threshold(kk, step);
+          join_none
+        end
+      end
+    end
+  end
+
   // Scenarios
   function automatic plan_t mk(int width, int height, int period, int kind);
     plan_t p;
@@ -432,6 +489,7 @@ module fe_tb
     p.cut_kind = CUT_NONE;
     p.blank = 200;
     p.fast = 0;
+    p.idle = 0;
     p.arm = 1'b0;
     return p;
   endfunction
@@ -561,6 +619,51 @@ module fe_tb
           after_reset[k].push_back(p);
           p.kind = k;
           after_reset[k].push_back(p);
+        end
+      end
+      "idle": begin
+        // Idle beats inside lines on two streams, one pixel in four on average
+        for (int k = 0; k < 2; k++) begin
+          p = mk(96 + 32 * k, 56, 300, k);
+          p.arm = 1;
+          p.idle = 25;
+          p.blank = 2 * MAX_WIDTH + 40;
+          plans[k].push_back(p);
+          p = mk(MAX_WIDTH - 1, 40, 2 * MAX_WIDTH + 40, 2 - k);
+          p.arm = 1;
+          p.idle = 40;
+          p.blank = 0;
+          plans[k].push_back(p);
+        end
+      end
+      "reset_open": begin
+        // Reset in mid-frame with every maximum above the threshold, then a start of
+        // frame in the first cycle after reset
+        reset_at = 6000;
+        for (int k = 0; k < 2; k++) begin
+          th_value[k] = '0;
+          p = mk(128 - 32 * k, 64, 200, 2 - k);
+          p.arm = 1;
+          p.blank = 0;
+          plans[k].push_back(p);
+          plans[k].push_back(p);
+          p.arm  = 0;
+          p.kind = k;
+          after_reset[k].push_back(p);
+        end
+      end
+      "thrace": begin
+        // Back-to-back frames in one epoch on two streams, the threshold changed after
+        // every end token, so the next frame's tokens and the other stream's candidates
+        // queue right behind it
+        th_step = 1;
+        for (int k = 0; k < 2; k++) begin
+          for (int f = 0; f < 4; f++) begin
+            p = mk(64 + 32 * k, 48, 100 + 32 * k, (k + f) % 3);
+            p.arm = (f == 0);
+            p.blank = 0;
+            plans[k].push_back(p);
+          end
         end
       end
       "overrun": begin
@@ -700,6 +803,7 @@ module fe_tb
         if (violating >= 0 && !want_overrun && timing_errs[violating] == 0)
           fail("violation not counted");
         if (want_overrun && overruns[violating] == 0) fail("no overrun counted");
+        if (th_step > 0 && th_updates == 0) fail("no threshold update made");
         $display("integrals checked %0d, cycles %0d", integrals_checked, cycle);
         if (errors == 0) begin
           $display("TEST PASSED");
