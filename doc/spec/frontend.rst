@@ -88,10 +88,19 @@ Line buffer
 ~~~~~~~~~~~
 
 The line buffer holds ``LB_SLOTS`` = 57 rows: the 52 rows of the largest filter window,
-four rows of detector lag and the row being written. Each row is one single-port RAM
-(``bs_ram_1rw``, RD_LAT 2) of ``MAX_WIDTH/2`` words. A word holds two columns,
-``I(2w, y) mod 2^19`` in bits 18:0 and ``I(2w+1, y) mod 2^19`` in bits 37:19 (19 bits
-is ``LB_W``). Only ``bs_det`` reads the line buffer.
+four rows of detector lag and the row being written. A value is ``I(x, y) mod 2^19``
+(19 bits is ``LB_W``). The detector reads one column pair w of every slot at once, so
+the slots are grouped three to a RAM word: group g holds slots 3g, 3g+1 and 3g+2, and
+has two RAMs of ``MAX_WIDTH/2`` words, one for the even column 2w and one for the odd
+column 2w+1. Slot 3g+i takes bits 19i+18:19i of the word. The 38 RAMs are two-port
+RAMs with a bit write mask (``bs_ram_1r1w_mask``, RD_LAT 2), so each pixel is written
+alone and the other two slots of the word keep their values. In the layout build
+(``MAX_WIDTH`` = 320) each RAM is two ``fakeregfile_128x64`` macros, 76 per stream.
+
+The write value and word address are registered once, in copies that each serve five
+groups, and so is the read address from the detector. A line that ends on an even
+column also writes 0 to the odd column of its last word. Read data of every slot
+appears three cycles after ``rd_en``. Only ``bs_det`` reads the line buffer.
 
 Every line start takes the next line sequence number (16 bits, counting on across frames
 from 0 at reset) and the next slot (sequence modulo 57 in effect, counted on from 0 at
@@ -389,13 +398,13 @@ Interfaces and latency
    * - Pixel beat to ``evt.ingress_err`` or ``evt.timing_err``
      - 2 cycles
    * - Last pixel of a row to the row's line buffer word and ``done_seq``
-     - 5 cycles
+     - 6 cycles
 
 When a row is detected and when its candidates leave depends on the detector's schedule,
 so only their order is specified, not their timing.
 
 ``bs_lb_if`` carries the line buffer read port (``rd_en``, ``rd_word``, read data of all
-57 slots two cycles later), ``line_seq``, ``done_seq``, the frame's P as ``period``, and
+57 slots three cycles later), ``line_seq``, ``done_seq``, the frame's P as ``period``, and
 the tokens with ``tok_seq``, ``tok_slot``, ``tok_width`` and ``tok_height``.
 ``bs_resp_if`` carries one beat (``valid``, ``stream``, ``y``, ``x`` of lane 0, ``eol``
 and per lane and map ``resp``, ``lap``, ``ok``) or one token (``tok_valid``,

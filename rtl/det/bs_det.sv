@@ -139,7 +139,6 @@ module bs_det
         .EVEN_ONLY(m >= 4)
     ) u_filter (
         .clk  (clk),
-        .beat (beat_in.valid),
         .first(beat_in.first),
         .rows (rows),
         .resp (map_resp[m]),

@@ -11,7 +11,6 @@ module bs_det_filter
     parameter bit EVEN_ONLY = 1'b0
 ) (
     input  logic                                      clk,
-    input  logic                                      beat,
     input  logic                                      first,
     input  logic [WIN_ROWS-1:0][ LANES-1:0][LB_W-1:0] rows,
     output logic [   LANES-1:0][RESP_W-1:0]           resp,
@@ -32,6 +31,10 @@ module bs_det_filter
   localparam int SPAN_D = LANES + RP + LL + 1;
 
   localparam int D_W = 20;
+
+  // Strips and boxes keep only the bits of this filter's largest box sum, which is exact
+  // because every box sum is a difference of them taken modulo 2^BOX_W
+  localparam int BOX_W = $clog2(255 * (2 * LL - 1) * (2 * R + 1) + 1);
   localparam int N_W = 16;
 
   // Tap of column x_j + t for lane j
@@ -40,45 +43,47 @@ module bs_det_filter
   endfunction
 
   // Strips
-  logic [SPAN_Y-1:0][LB_W-1:0] strip_yf;
-  logic [SPAN_Y-1:0][LB_W-1:0] strip_ym;
-  logic [SPAN_X-1:0][LB_W-1:0] strip_x;
-  logic [SPAN_D-1:0][LB_W-1:0] strip_top;
-  logic [SPAN_D-1:0][LB_W-1:0] strip_bot;
+  // Strips. The beats of a row come on consecutive cycles, so the strips shift every
+  // cycle. Only column -1 of strip_x is ever read for a valid response (at x = R), so
+  // that one entry is cleared when a row starts and the rest carry old columns, which
+  // reach invalid responses alone.
+  logic [SPAN_Y-1:0][BOX_W-1:0] strip_yf;
+  logic [SPAN_Y-1:0][BOX_W-1:0] strip_ym;
+  logic [SPAN_X-1:0][BOX_W-1:0] strip_x;
+  logic [SPAN_D-1:0][BOX_W-1:0] strip_top;
+  logic [SPAN_D-1:0][BOX_W-1:0] strip_bot;
 
   always_ff @(posedge clk) begin
-    if (beat) begin
-      for (int j = 0; j < LANES; j++) begin
-        strip_yf[LANES-1-j]  <= rows[WIN_ABOVE+R][j] - rows[WIN_ABOVE-R-1][j];
-        strip_ym[LANES-1-j]  <= rows[WIN_ABOVE+H][j] - rows[WIN_ABOVE-H-1][j];
-        strip_x[LANES-1-j]   <= rows[WIN_ABOVE+LL-1][j] - rows[WIN_ABOVE-LL][j];
-        strip_top[LANES-1-j] <= rows[WIN_ABOVE-1][j] - rows[WIN_ABOVE-LL-1][j];
-        strip_bot[LANES-1-j] <= rows[WIN_ABOVE+LL][j] - rows[WIN_ABOVE][j];
-      end
-      for (int i = LANES; i < SPAN_Y; i++) begin
-        strip_yf[i] <= first ? '0 : strip_yf[i-LANES];
-        strip_ym[i] <= first ? '0 : strip_ym[i-LANES];
-      end
-      for (int i = LANES; i < SPAN_X; i++) begin
-        strip_x[i] <= first ? '0 : strip_x[i-LANES];
-      end
-      for (int i = LANES; i < SPAN_D; i++) begin
-        strip_top[i] <= first ? '0 : strip_top[i-LANES];
-        strip_bot[i] <= first ? '0 : strip_bot[i-LANES];
-      end
+    for (int j = 0; j < LANES; j++) begin
+      strip_yf[LANES-1-j]  <= BOX_W'(rows[WIN_ABOVE+R][j] - rows[WIN_ABOVE-R-1][j]);
+      strip_ym[LANES-1-j]  <= BOX_W'(rows[WIN_ABOVE+H][j] - rows[WIN_ABOVE-H-1][j]);
+      strip_x[LANES-1-j]   <= BOX_W'(rows[WIN_ABOVE+LL-1][j] - rows[WIN_ABOVE-LL][j]);
+      strip_top[LANES-1-j] <= BOX_W'(rows[WIN_ABOVE-1][j] - rows[WIN_ABOVE-LL-1][j]);
+      strip_bot[LANES-1-j] <= BOX_W'(rows[WIN_ABOVE+LL][j] - rows[WIN_ABOVE][j]);
+    end
+    for (int i = LANES; i < SPAN_Y; i++) begin
+      strip_yf[i] <= strip_yf[i-LANES];
+      strip_ym[i] <= strip_ym[i-LANES];
+    end
+    for (int i = LANES; i < SPAN_X; i++) begin
+      strip_x[i] <= (i == LANES && first) ? '0 : strip_x[i-LANES];
+    end
+    for (int i = LANES; i < SPAN_D; i++) begin
+      strip_top[i] <= strip_top[i-LANES];
+      strip_bot[i] <= strip_bot[i-LANES];
     end
   end
 
   for (genvar j = 0; j < ACTIVE_LANES; j++) begin : g_lane
     // Box sums
-    logic [LB_W-1:0] box_yf;
-    logic [LB_W-1:0] box_ym;
-    logic [LB_W-1:0] box_xf;
-    logic [LB_W-1:0] box_xm;
-    logic [LB_W-1:0] box_tl;
-    logic [LB_W-1:0] box_tr;
-    logic [LB_W-1:0] box_bl;
-    logic [LB_W-1:0] box_br;
+    logic [BOX_W-1:0] box_yf;
+    logic [BOX_W-1:0] box_ym;
+    logic [BOX_W-1:0] box_xf;
+    logic [BOX_W-1:0] box_xm;
+    logic [BOX_W-1:0] box_tl;
+    logic [BOX_W-1:0] box_tr;
+    logic [BOX_W-1:0] box_bl;
+    logic [BOX_W-1:0] box_br;
 
     always_ff @(posedge clk) begin
       box_yf <= strip_yf[tap(j, LL-1)] - strip_yf[tap(j, -LL)];

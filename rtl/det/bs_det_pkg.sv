@@ -56,6 +56,25 @@ package bs_det_pkg;
     endcase
   endfunction
 
+  // Window rows that some filter reads: the lobe edges of every box
+  function automatic bit row_used(input int row);
+    for (int m = 0; m < MAPS; m++) begin
+      int r;
+      int ll;
+      int h;
+      r  = filter_radius(m);
+      ll = filter_size(m) / 3;
+      h  = (ll - 1) / 2;
+      if (row == WIN_ABOVE + r || row == WIN_ABOVE - r - 1 || row == WIN_ABOVE + h
+          || row == WIN_ABOVE - h - 1 || row == WIN_ABOVE + ll - 1 || row == WIN_ABOVE - ll
+          || row == WIN_ABOVE - 1 || row == WIN_ABOVE - ll - 1 || row == WIN_ABOVE + ll
+          || row == WIN_ABOVE) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Beats that fill the window before the first output column
   function automatic int fill_beats(input int lanes);
     return WIN_ABOVE / lanes;

@@ -117,15 +117,26 @@ module bs_det_read
     end
   end
 
-  // Stream select, three cycles after the read
-  logic [LB_SLOTS-1:0][1:0][LB_W-1:0] slots_s4;
+  // Stream and column select, three cycles after the read. One lane takes its column
+  // here, so the rotator is only as wide as the lanes.
+  logic [LB_SLOTS-1:0][DET_LANES-1:0][LB_W-1:0] slots_s4;
 
   always_ff @(posedge clk) begin
-    slots_s4 <= beat_s3.word_ok ? rd_data[beat_s3.stream] : '0;
+    for (int i = 0; i < LB_SLOTS; i++) begin
+      for (int j = 0; j < DET_LANES; j++) begin
+        if (!beat_s3.word_ok) begin
+          slots_s4[i][j] <= '0;
+        end else if (DET_LANES == 1) begin
+          slots_s4[i][j] <= rd_data[beat_s3.stream][i][beat_s3.half];
+        end else begin
+          slots_s4[i][j] <= rd_data[beat_s3.stream][i][j];
+        end
+      end
+    end
   end
 
   // Window rotation
-  logic [ROT_LEVELS:0][LB_SLOTS-1:0][1:0][LB_W-1:0] rot;
+  logic [ROT_LEVELS:0][LB_SLOTS-1:0][DET_LANES-1:0][LB_W-1:0] rot;
 
   assign rot[0] = slots_s4;
 
@@ -136,13 +147,12 @@ module bs_det_read
     end
   end
 
+  // Window rows, only those a filter takes
   always_ff @(posedge clk) begin
     for (int i = 0; i < WIN_ROWS; i++) begin
       for (int j = 0; j < DET_LANES; j++) begin
-        if (beat_s4.y + POS_W'(i) < POS_W'(WIN_ABOVE)) begin
+        if (!row_used(i) || beat_s4.y + POS_W'(i) < POS_W'(WIN_ABOVE)) begin
           rows_out[i][j] <= '0;
-        end else if (DET_LANES == 1) begin
-          rows_out[i][j] <= rot[ROT_LEVELS][i][beat_s4.half];
         end else begin
           rows_out[i][j] <= rot[ROT_LEVELS][i][j];
         end
