@@ -154,6 +154,7 @@ module fe_tb
   int                        reset_at = 0;
   plan_t                     after_reset           [NUM_STREAMS] [$];
   int                        th_step = 0;
+  bit                        reset_on_cand = 0;
   longint                    last_end_tok = -1000;
   longint                    reset_end = -1;
   int                        th_updates = 0;
@@ -265,9 +266,10 @@ module fe_tb
             @(negedge clk);
           end
           if (abort) begin
-            tvalid[k] = 1'b0;
-            tuser[k]  = 1'b0;
-            tlast[k]  = 1'b0;
+            tvalid[k]  = 1'b0;
+            tuser[k]   = 1'b0;
+            tlast[k]   = 1'b0;
+            running[k] = 1'b0;
             return;
           end
           if (tvalid[k] && tuser[k]) arm_pending[k] = 1'b0;
@@ -637,9 +639,10 @@ module fe_tb
         end
       end
       "reset_open": begin
-        // Reset in mid-frame with every maximum above the threshold, then a start of
-        // frame in the first cycle after reset
-        reset_at = 6000;
+        // Reset in mid-frame right after an octave 1 candidate leaves, with every maximum
+        // above the threshold, then a start of frame in the first cycle after reset
+        reset_at = 4000;
+        reset_on_cand = 1;
         for (int k = 0; k < 2; k++) begin
           th_value[k] = '0;
           p = mk(128 - 32 * k, 64, 200, 2 - k);
@@ -739,6 +742,16 @@ module fe_tb
     // frames after reset need no arm
     if (reset_at > 0) begin
       wait (cycle == reset_at);
+      if (reset_on_cand) begin
+        bit seen;
+        seen = 0;
+        while (!seen) begin
+          @(posedge clk);
+          for (int k = 0; k < NUM_STREAMS; k++) begin
+            if (cand_valid[k] && cand_data[k].scale < 2) seen = 1;
+          end
+        end
+      end
       @(negedge clk);
       abort  = 1'b1;
       rst_n  = 1'b0;
