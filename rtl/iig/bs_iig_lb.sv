@@ -53,7 +53,7 @@ module bs_iig_lb
   logic [COPIES-1:0][1:0][LB_W-1:0] wr_data_q;
   logic [COPIES-1:0][RAM_ADDR_W-1:0] wr_addr_q;
   logic [BANKS-1:0] wr_en_q;
-  logic [BANKS-1:0][GROUP_SLOTS-1:0] wr_lane_q;
+  logic [BANKS-1:0][GROUP_SLOTS-1:0][1:0] wr_lane_q;
 
   for (genvar c = 0; c < COPIES; c++) begin : g_wr_copy
     (* keep *)
@@ -76,10 +76,15 @@ module bs_iig_lb
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      wr_lane_q[2*g]   <= slot_hot[GROUP_SLOTS*g+:GROUP_SLOTS];
-      wr_lane_q[2*g+1] <= slot_hot[GROUP_SLOTS*g+:GROUP_SLOTS];
+  // Lane select of the mask, one copy per bank and half lane
+  for (genvar b = 0; b < BANKS; b++) begin : g_lane_copy
+    for (genvar lane = 0; lane < GROUP_SLOTS; lane++) begin : g_lane
+      for (genvar half = 0; half < 2; half++) begin : g_half
+        (* keep *)
+        always_ff @(posedge clk) begin
+          wr_lane_q[b][lane][half] <= slot_hot[GROUP_SLOTS*(b/2)+lane];
+        end
+      end
     end
   end
 
@@ -114,7 +119,9 @@ module bs_iig_lb
     logic [BANK_W-1:0] rdata;
 
     for (genvar lane = 0; lane < GROUP_SLOTS; lane++) begin : g_lane
-      assign mask[lane*LB_W+:LB_W] = {LB_W{wr_lane_q[b][lane]}};
+      assign mask[lane*LB_W+:LB_W] = {
+        {(LB_W - LB_W / 2) {wr_lane_q[b][lane][1]}}, {(LB_W / 2) {wr_lane_q[b][lane][0]}}
+      };
       assign lb.rd_data[GROUP_SLOTS*GROUP+lane][PARITY] = rdata[lane*LB_W+:LB_W];
     end
 
