@@ -98,7 +98,8 @@ alone and the other two slots of the word keep their values. In the layout build
 (``MAX_WIDTH`` = 320) each RAM is two ``fakeregfile_128x64`` macros, 76 per stream.
 
 The write value and word address are registered once, in copies that each serve five
-groups, and so is the read address from the detector. A line that ends on an even
+groups, and so is the read address from the detector. The lane select of the write mask
+is registered in one copy per RAM and half lane. A line that ends on an even
 column also writes 0 to the odd column of its last word. Read data of every slot
 appears three cycles after ``rd_en``. Only ``bs_det`` reads the line buffer.
 
