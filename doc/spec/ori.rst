@@ -61,36 +61,39 @@ discards the point.
 Lattice reads
 -------------
 
-The point's scaled position is ``u = bs_to_scaled(x, scale)`` and
-``v = bs_to_scaled(y, scale)`` (``bs_pkg``), signed with 8 fraction bits, which is
-``floor(256 * (x/16 + 0.5) / s0) - 256`` for a 12.4 coordinate ``x``. The unit computes
-it with the package's reciprocal constants and no divide.
+The point's position is ``u = bs_to_grid(x, scale)`` and ``v = bs_to_grid(y, scale)``,
+in 1/1024 cell (see the positions of ``bs_sri``).
 
 Lattice point ``(a, b)``, with ``a`` and ``b`` from -7 to 7, is read at
-``(u + 256 a, v + 256 b)`` of the point's own stream, scale and frame tag. The 225
+``(u + 1024 a, v + 1024 b)`` of the point's own stream, scale and frame tag. The 225
 requests go out row by row: ``b`` = -7 first, and within a row ``a`` runs from -7 to 7.
 Request ``k = 15 (b + 7) + (a + 7)`` is sent in cycle ``4 + k``, and ``req_last`` marks
 request 224. Every lattice point has the same fractions as the point itself, so all 225
 values share one set of interpolation weights.
 
-The response to lattice point ``(a, b)`` gives ``L(a, b)``, the low 33 bits of the SII
-lane data. ``L`` is ``2**16`` times the interpolated integral, modulo ``2**33``.
+The response to lattice point ``(a, b)`` gives ``L(a, b)``, the low 37 bits of the SII
+lane data. ``L`` is ``2**20`` times the interpolated integral, modulo ``2**37``.
 
 Haar responses
 --------------
 
 The samples are the 109 points ``(i, j)`` with ``i`` and ``j`` from -5 to 5 and
 ``i*i + j*j < 36``. The side-4 Haar responses at sample ``(i, j)``, with the box
-covering lattice columns ``i-2`` to ``i+2`` and rows ``j-2`` to ``j+2``, are
+covering lattice columns ``i-2`` to ``i+2`` and rows ``j-2`` to ``j+2``, are first formed
+in full:
 
-``hX = [L(i+2,j+2) - 2 L(i,j+2) + L(i-2,j+2)] - [L(i+2,j-2) - 2 L(i,j-2) + L(i-2,j-2)]``
+``HX = [L(i+2,j+2) - 2 L(i,j+2) + L(i-2,j+2)] - [L(i+2,j-2) - 2 L(i,j-2) + L(i-2,j-2)]``
 
-``hY = [L(i+2,j+2) - L(i-2,j+2)] - 2 [L(i+2,j) - L(i-2,j)] + [L(i+2,j-2) - L(i-2,j-2)]``
+``HY = [L(i+2,j+2) - L(i-2,j+2)] - 2 [L(i+2,j) - L(i-2,j)] + [L(i+2,j-2) - L(i-2,j-2)]``
 
-taken modulo ``2**33`` and read as signed 33-bit values. ``hX`` is the right half of the
-box minus the left half and ``hY`` the lower half minus the upper half, both times
-``2**16``. A half box covers 8 cells of at most ``25 * 255`` each, so
-``|hX|, |hY| <= 51000 * 2**16 < 2**32`` and the modular result is exact.
+taken modulo ``2**37`` and read as signed 37-bit values. ``HX`` is the right half of the
+box minus the left half and ``HY`` the lower half minus the upper half, both times
+``2**20``. A half box covers 8 cells of at most ``25 * 255`` each, so
+``|HX|, |HY| <= 51000 * 2**20 < 2**36`` and the modular result is exact.
+
+The unit then drops four fraction bits, ``hX = HX >>> 4`` and ``hY = HY >>> 4``, which
+are ``2**16`` times the responses and below ``2**32`` in magnitude. Everything below
+uses ``hX`` and ``hY``.
 
 Gaussian weights
 ----------------
@@ -228,11 +231,9 @@ Accuracy
 
 The fixed-point result follows a floating-point evaluation of the same steps closely.
 The unit testbench compares 600 random points (tests ``ori_random`` and ``ori_random2``)
-with a floating-point model. At the quantized position (``u``, ``v`` as above) 597 angles
-are within 2 LSB and the largest difference is 8 LSB, from samples that lie on a bin
-edge. At the exact 12.4 position the 1/256-cell quantization of ``u`` and ``v`` moves
-such samples across bin edges more often: 507 angles are within 2 LSB, 586 within 16 LSB
-and 595 within one degree.
+with a floating-point model at the quantized position (``u``, ``v`` as above). Angles
+differ most for samples that lie on a bin edge, which a small change of the response
+moves to the next bin.
 
 Reset
 -----
