@@ -20,12 +20,12 @@ Point and angle
 A point arrives on ``bs_ori_if`` with its angle and ``C = cos_a``, ``S = sin_a`` (signed,
 Q1.14, so 1.0 is 16384). If the point is upright, ``bs_desc`` ignores the three fields
 and uses angle 0, ``C`` = 16384 and ``S`` = 0. The interface requires
-``abs(C) + abs(S) <= 23174`` for every point that is not lost, which any rounding of a
-true cosine and sine to Q1.14 meets. This bound keeps every read inside the Haar rows
+``abs(C) + abs(S) <= 23173`` for every point that is not lost, which any rounding of a
+true cosine and sine to Q1.14 meets (the largest is 23171). This bound keeps every read inside the Haar rows
 that the scheduler waits for (see below), and a checker asserts it.
 
 The point's position in the store's scaled grid is ``u0 = bs_to_grid(x, scale)`` and
-``v0 = bs_to_grid(y, scale)``, in 1/1024 cell (see the positions of ``bs_sri``).
+``v0 = bs_to_grid(y, scale)``, in 1/4096 cell (see the positions of ``bs_sri``).
 
 Sample grid and read order
 --------------------------
@@ -35,12 +35,12 @@ Sample ``(r, c)``, with row ``r`` and column ``c`` from 0 to 23, sits at the off
 ``(cos, sin)`` in store coordinates (u to the right, v down) and its y axis is
 ``(-sin, cos)``. In fixed point, with 15 fraction bits,
 
-``A_u(r, c) = 32 * u0 + 16 + (2c - 23) * C - (2r - 23) * S``
+``A_u(r, c) = 8 * u0 + 4 + (2c - 23) * C - (2r - 23) * S``
 
-``A_v(r, c) = 32 * v0 + 16 + (2c - 23) * S + (2r - 23) * C``
+``A_v(r, c) = 8 * v0 + 4 + (2c - 23) * S + (2r - 23) * C``
 
-and the read position is ``req_u = A_u >>> 5``, ``req_v = A_v >>> 5``, taken modulo
-2\ :sup:`22` as signed 22-bit values (the rounding is half up to 1/1024 cell). Reads go
+and the read position is ``req_u = A_u >>> 3``, ``req_v = A_v >>> 3``, taken modulo
+2\ :sup:`24` as signed 24-bit values (the rounding is half up to 1/4096 cell). Reads go
 row by row, ``r`` = 0 first, and ``c`` = 0 to 23 within a row, so read number
 ``24r + c`` is sample ``(r, c)``. Every read carries the point's stream, scale and frame
 tag, and the last read (sample (23, 23)) has ``req_last`` set.
@@ -50,17 +50,17 @@ The hardware forms the positions by stepping: it starts at ``A(0, 0)``, adds
 needs a multiply. The stepped values equal the formula exactly.
 
 For example, a point at x = 100.0, y = 50.0 at scale 0 (cell size 2) has
-``u0 = floor(64 * 1608 / 2) - 1024 = 50432`` (49.25 cells) and ``v0 = 24832``. At angle 0
-sample (0, 0) reads at ``u = (32 * 50432 + 16 - 23 * 16384) >>> 5 = 38656`` (37.75 cells,
-11.5 cells left of the point).
+``u0 = floor(256 * 1608 / 2) - 4096 = 201728`` (49.25 cells) and ``v0 = 99328``. At
+angle 0 sample (0, 0) reads at ``u = (8 * 201728 + 4 - 23 * 16384) >>> 3 = 154624``
+(37.75 cells, 11.5 cells left of the point).
 
 **Rows read.** With ``vq = v0``, the largest offset of a read from ``vq`` is
-``23 * (abs(C) + abs(S)) / 32`` units of 1/1024 cell, which the bound above keeps within
-``SMP_RADIUS_Q`` = 16656. Every read therefore has
+``23 * (abs(C) + abs(S)) / 8`` units of 1/4096 cell, which the bound above keeps within
+``SMP_RADIUS_Q`` = 66624. Every read therefore has
 ``vq - SMP_RADIUS_Q <= req_v <= vq + SMP_RADIUS_Q``, and its bilinear block lies in the
-Haar rows ``floor((vq - SMP_RADIUS_Q) / 1024)`` to ``floor((vq + SMP_RADIUS_Q) / 1024) + 1``.
+Haar rows ``floor((vq - SMP_RADIUS_Q) / 4096)`` to ``floor((vq + SMP_RADIUS_Q) / 4096) + 1``.
 These are the rows ``desc_top`` to ``desc_bot`` that admission works out in 1/256 cell with
-``DESC_RADIUS_Q`` = 4164, because 16656 is exactly four times 4164.
+``DESC_RADIUS_Q`` = 4164, because 66624 is exactly sixteen times 4164.
 
 Rotation
 --------

@@ -62,17 +62,17 @@ Lattice reads
 -------------
 
 The point's position is ``u = bs_to_grid(x, scale)`` and ``v = bs_to_grid(y, scale)``,
-in 1/1024 cell (see the positions of ``bs_sri``).
+in 1/4096 cell (see the positions of ``bs_sri``).
 
 Lattice point ``(a, b)``, with ``a`` and ``b`` from -7 to 7, is read at
-``(u + 1024 a, v + 1024 b)`` of the point's own stream, scale and frame tag. The 225
+``(u + 4096 a, v + 4096 b)`` of the point's own stream, scale and frame tag. The 225
 requests go out row by row: ``b`` = -7 first, and within a row ``a`` runs from -7 to 7.
 Request ``k = 15 (b + 7) + (a + 7)`` is sent in cycle ``4 + k``, and ``req_last`` marks
 request 224. Every lattice point has the same fractions as the point itself, so all 225
 values share one set of interpolation weights.
 
-The response to lattice point ``(a, b)`` gives ``L(a, b)``, the low 37 bits of the SII
-lane data. ``L`` is ``2**20`` times the interpolated integral, modulo ``2**37``.
+The response to lattice point ``(a, b)`` gives ``L(a, b)``, the low 41 bits of the SII
+lane data. ``L`` is ``2**24`` times the interpolated integral, modulo ``2**41``.
 
 Haar responses
 --------------
@@ -86,12 +86,12 @@ in full:
 
 ``HY = [L(i+2,j+2) - L(i-2,j+2)] - 2 [L(i+2,j) - L(i-2,j)] + [L(i+2,j-2) - L(i-2,j-2)]``
 
-taken modulo ``2**37`` and read as signed 37-bit values. ``HX`` is the right half of the
+taken modulo ``2**41`` and read as signed 41-bit values. ``HX`` is the right half of the
 box minus the left half and ``HY`` the lower half minus the upper half, both times
-``2**20``. A half box covers 8 cells of at most ``25 * 255`` each, so
-``|HX|, |HY| <= 51000 * 2**20 < 2**36`` and the modular result is exact.
+``2**24``. A half box covers 8 cells of at most ``25 * 255`` each, so
+``|HX|, |HY| <= 51000 * 2**24 < 2**40`` and the modular result is exact.
 
-The unit then drops four fraction bits, ``hX = HX >>> 4`` and ``hY = HY >>> 4``, which
+The unit then drops eight fraction bits, ``hX = HX >>> 8`` and ``hY = HY >>> 8``, which
 are ``2**16`` times the responses and below ``2**32`` in magnitude. Everything below
 uses ``hX`` and ``hY``.
 

@@ -29,20 +29,20 @@ operation every other read is granted, and a checker asserts it.
 Positions
 ---------
 
-Lane positions are signed ``SMP_COORD_W`` = 22 bit values with ``SMP_FRAC_W`` = 10
+Lane positions are signed ``SMP_COORD_W`` = 24 bit values with ``SMP_FRAC_W`` = 12
 fraction bits, in the scaled-grid coordinates of the store (frame-relative, grid point 0
-is the first cell, one unit is 1/1024 cell). Grid point ``u`` holds the integral up to
+is the first cell, one unit is 1/4096 cell). Grid point ``u`` holds the integral up to
 pixel ``s0 * u + s0 - 1``, so a keypoint coordinate ``c`` in 12.4 maps to
 
-``bs_to_grid(c, scale) = floor(64 * (c + 8) / s0) - 1024``
+``bs_to_grid(c, scale) = floor(256 * (c + 8) / s0) - 4096``
 
-which is ``1024 * ((c / 16 + 0.5) / s0 - 1)`` floored. For example x = 100.0
-(``c`` = 1600) at scale 0 (``s0`` = 2) gives 50432, which is 49.25 cells. ``bs_pkg``
+which is ``4096 * ((c / 16 + 0.5) / s0 - 1)`` floored. For example x = 100.0
+(``c`` = 1600) at scale 0 (``s0`` = 2) gives 201728, which is 49.25 cells. ``bs_pkg``
 computes it with a reciprocal constant per scale and no divide. Both engine units take a
 point's position from this function.
 
 The admission unit works out a point's window rows from ``bs_to_scaled``, the same
-position floored to 1/256 cell, which equals ``bs_to_grid(c, scale) >>> 2``. The finer
+position floored to 1/256 cell, which equals ``bs_to_grid(c, scale) >>> 4``. The finer
 lane position therefore changes none of the rows a point waits for.
 
 Request fields
@@ -56,9 +56,9 @@ The lane position ``(req_u, req_v)`` is split into integer and fraction parts:
    * - Value
      - Definition
    * - ``col``, ``row``
-     - ``req_u >>> 10``, ``req_v >>> 10`` (floor)
+     - ``req_u >>> 12``, ``req_v >>> 12`` (floor)
    * - ``fu``, ``fv``
-     - ``req_u[9:0]``, ``req_v[9:0]``, unsigned, 0 to 1023
+     - ``req_u[11:0]``, ``req_v[11:0]``, unsigned, 0 to 4095
 
 The store is asked for the block with top-left grid point ``(row, col)`` and the
 request's frame tag. Its answer ``rsp_data[r][c]`` holds grid point
@@ -94,17 +94,17 @@ Orientation lane interpolation
 
 The SII values are unsigned ``SII_W`` = 28 bit integrals. Let ``I00 = rsp_data[0][0]``,
 ``I01 = rsp_data[0][1]``, ``I10 = rsp_data[1][0]`` and ``I11 = rsp_data[1][1]``. The
-response is the exact weighted sum, with no rounding, modulo 2\ :sup:`40`
-(``SII_IW`` = 40):
+response is the exact weighted sum, with no rounding, modulo 2\ :sup:`44`
+(``SII_IW`` = 44):
 
-``rsp_data = ((1024-fu)(1024-fv) I00 + fu (1024-fv) I01 + (1024-fu) fv I10 + fu fv I11) mod 2**40``
+``rsp_data = ((4096-fu)(4096-fv) I00 + fu (4096-fv) I01 + (4096-fu) fv I10 + fu fv I11) mod 2**44``
 
-It is ``2**20`` times the interpolated integral. The hardware forms it in two steps,
-first along the row (``t_r = (1024-fu) I_r0 + fu I_r1``) and then down the column
-(``(1024-fv) t_0 + fv t_1``), each modulo 2\ :sup:`40`, which gives the same value.
-Because a later linear combination of such values is only kept modulo 2\ :sup:`40`, a
-consumer gets an exact result whenever its true value fits in 40 bits signed. The side-4
-Haar response of the orientation unit needs at most 37 bits.
+It is ``2**24`` times the interpolated integral. The hardware forms it in two steps,
+first along the row (``t_r = (4096-fu) I_r0 + fu I_r1``) and then down the column
+(``(4096-fv) t_0 + fv t_1``), each modulo 2\ :sup:`44`, which gives the same value.
+Because a later linear combination of such values is only kept modulo 2\ :sup:`44`, a
+consumer gets an exact result whenever its true value fits in 44 bits signed. The side-4
+Haar response of the orientation unit needs at most 41 bits.
 
 Descriptor lane interpolation
 -----------------------------
@@ -114,25 +114,25 @@ signed 16 bit integers. Each component is interpolated on its own, with the weig
 above, and the result keeps ``HAARI_FRAC_W = HAARI_W - HAAR_W`` = 8 fraction bits
 (``HAARI_W`` = 24 bits signed). The rounding is half up at that position:
 
-``t_r = (1024-fu) H_r0 + fu H_r1``, exact
+``t_r = (4096-fu) H_r0 + fu H_r1``, exact
 
-``H = floor(((1024-fv) t_0 + fv t_1 + 2**11) / 2**12)``
+``H = floor(((4096-fv) t_0 + fv t_1 + 2**15) / 2**16)``
 
 ``H`` is 256 times the interpolated Haar value. It lies between 256 times the smallest
 and 256 times the largest of the four inputs, so it always fits in 24 bits signed
 (-8388608 to 8388352). The response carries HaarX in ``rsp_data[23:0]`` and HaarY in
-``rsp_data[47:24]``. For example ``fu = 512``, ``fv = 0`` and inputs -3 and 0 give
-``t_0 = -1536`` and ``H = floor((-1536 * 1024 + 2048) / 4096) = -384``, which is -1.5
-exactly. With ``fu = 341``, ``fv = 13`` and inputs 0 and 1 in the top row and 0 in the
-bottom row, ``t_0 = 341``, ``t_1 = 0`` and ``H = floor((1011 * 341 + 2048) / 4096) = 84``
-(0.328125 for the exact 0.328780).
+``rsp_data[47:24]``. For example ``fu = 2048``, ``fv = 0`` and inputs -3 and 0 give
+``t_0 = -6144`` and ``H = floor((-6144 * 4096 + 32768) / 65536) = -384``, which is -1.5
+exactly. With ``fu = 1365``, ``fv = 51`` and inputs 0 and 1 in the top row and 0 in the
+bottom row, ``t_0 = 1365``, ``t_1 = 0`` and
+``H = floor((4045 * 1365 + 32768) / 65536) = 84`` (0.328125 for the exact 0.329103).
 
 We keep the fraction bits because rounding every sample to an integer would be the
 largest error of the descriptor. In low-contrast windows the Haar values are a few
 units, and an error of up to half a unit per sample moves many normalized components by
-more than 2 LSB. Positions carry two bits more than ``H`` because a step of 1/256 cell in
-the sample position still moved such components by several LSB, while the rounding of
-``H`` at 1/256 does not.
+more than 2 LSB. Positions carry four bits more than ``H`` because a step of 1/256 cell,
+or even 1/1024 cell, in the sample position still moves such components by several LSB,
+while the rounding of ``H`` at 1/256 does not.
 
 Response
 --------
