@@ -27,6 +27,8 @@ module bs_desc_acc
   localparam int WPROD_W = 2 * DESC_AXIS_W_W;
   localparam int CPROD_W = DESC_ROT_W + DESC_WEIGHT_W;
   localparam int MUL_LAT = 2;
+  localparam int ROT_ROUND = 1 << (DESC_ROT_SHIFT - 1 + DESC_ROT_DROP);
+  localparam int CONTRIB_ROUND = 1 << (DESC_CONTRIB_SHIFT - 1);
   localparam int ROT_LAT = 2;
   localparam logic [DESC_POS_W-1:0] POS_LAST = DESC_POS_W'(DESC_GRID - 1);
 
@@ -139,7 +141,8 @@ module bs_desc_acc
       .A_SIGNED(1'b1),
       .B_W     (HAARI_W),
       .B_SIGNED(1'b1),
-      .P_W     (PROD_W)
+      .P_W     (PROD_W),
+      .ROUND   (ROT_ROUND)
   ) u_mul_xc (
       .clk(clk),
       .a  (in_cos),
@@ -165,7 +168,8 @@ module bs_desc_acc
       .A_SIGNED(1'b1),
       .B_W     (HAARI_W),
       .B_SIGNED(1'b1),
-      .P_W     (PROD_W)
+      .P_W     (PROD_W),
+      .ROUND   (ROT_ROUND)
   ) u_mul_yc (
       .clk(clk),
       .a  (in_cos),
@@ -211,19 +215,20 @@ module bs_desc_acc
   end
 
   // Stage 3. Each product drops its low DESC_ROT_DROP bits (floor) before the sum, which
-  // keeps the adder at 33 bits.
+  // keeps the adder at 33 bits. The rounding half came in with the cosine products, below
+  // the dropped bits, so it reaches the sum unchanged.
   always_ff @(posedge clk) begin
     s3_last <= rot_last[ROT_LAT-1];
     s3_px <= ROT_SUM_W'($signed(
         rot_xc[PROD_W-1:DESC_ROT_DROP]
     )) + ROT_SUM_W'($signed(
         rot_ys[PROD_W-1:DESC_ROT_DROP]
-    )) + ROT_SUM_W'(1 <<< (DESC_ROT_SHIFT - 1));
+    ));
     s3_py <= ROT_SUM_W'($signed(
         rot_yc[PROD_W-1:DESC_ROT_DROP]
     )) - ROT_SUM_W'($signed(
         rot_xs[PROD_W-1:DESC_ROT_DROP]
-    )) + ROT_SUM_W'(1 <<< (DESC_ROT_SHIFT - 1));
+    ));
     s3_weight <= s2_weight;
     s3_meta <= s2_meta;
   end
@@ -244,7 +249,8 @@ module bs_desc_acc
         .A_SIGNED(1'b0),
         .B_W     (DESC_ROT_W),
         .B_SIGNED(1'b1),
-        .P_W     (CPROD_W)
+        .P_W     (CPROD_W),
+        .ROUND   (CONTRIB_ROUND)
     ) u_mul_x (
         .clk(clk),
         .a  (s4_weight[s]),
@@ -257,7 +263,8 @@ module bs_desc_acc
         .A_SIGNED(1'b0),
         .B_W     (DESC_ROT_W),
         .B_SIGNED(1'b1),
-        .P_W     (CPROD_W)
+        .P_W     (CPROD_W),
+        .ROUND   (CONTRIB_ROUND)
     ) u_mul_y (
         .clk(clk),
         .a  (s4_weight[s]),
@@ -271,17 +278,13 @@ module bs_desc_acc
     mul_meta <= {mul_meta[MUL_LAT-2:0], s4_meta};
   end
 
-  // Stage 7
+  // Stage 7: the products already hold the rounding half, so the shift is wiring
   always_ff @(posedge clk) begin
     s7_last <= mul_last[MUL_LAT-1];
     s7_meta <= mul_meta[MUL_LAT-1];
     for (int s = 0; s < SLOTS; s++) begin
-      s7_cx[s] <= DESC_CONTRIB_W'(($signed(
-          prod_x[s]
-      ) + CPROD_W'(1 <<< (DESC_CONTRIB_SHIFT - 1))) >>> DESC_CONTRIB_SHIFT);
-      s7_cy[s] <= DESC_CONTRIB_W'(($signed(
-          prod_y[s]
-      ) + CPROD_W'(1 <<< (DESC_CONTRIB_SHIFT - 1))) >>> DESC_CONTRIB_SHIFT);
+      s7_cx[s] <= DESC_CONTRIB_W'($signed(prod_x[s]) >>> DESC_CONTRIB_SHIFT);
+      s7_cy[s] <= DESC_CONTRIB_W'($signed(prod_y[s]) >>> DESC_CONTRIB_SHIFT);
     end
   end
 

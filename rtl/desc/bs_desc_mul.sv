@@ -1,11 +1,13 @@
 // Two-stage multiplier: the second operand is split in halves, the first stage forms the
-// two partial products and the second adds them.
+// two partial products and the second adds them. A rounding constant rides in the low
+// partial product's adder tree.
 module bs_desc_mul #(
     parameter int A_W = 16,
     parameter bit A_SIGNED = 1'b1,
     parameter int B_W = 16,
     parameter bit B_SIGNED = 1'b0,
-    parameter int P_W = A_W + B_W
+    parameter int P_W = A_W + B_W,
+    parameter int ROUND = 0
 ) (
     input  logic           clk,
     input  logic [A_W-1:0] a,
@@ -35,7 +37,7 @@ module bs_desc_mul #(
 
   // Partial products
   always_ff @(posedge clk) begin
-    part_low  <= PL_W'(a_ext) * PL_W'(b_low);
+    part_low  <= PL_W'(a_ext) * PL_W'(b_low) + PL_W'(ROUND);
     part_high <= PH_W'(a_ext) * PH_W'(b_high);
   end
 

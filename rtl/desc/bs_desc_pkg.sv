@@ -9,7 +9,7 @@ package bs_desc_pkg;
 
   // Address stepping registers, 15 fraction bits per cell
   localparam int DESC_ACC_W = 28;
-  localparam int DESC_ACC_SHIFT = 7;
+  localparam int DESC_ACC_SHIFT = 15 - SMP_FRAC_W;
 
   // Rotated Haar pair, weights and contributions
   localparam int DESC_AXIS_W_W = 12;
@@ -25,8 +25,8 @@ package bs_desc_pkg;
   // Cycles from accepting a point to its first read
   localparam int DESC_SETUP_CYCLES = 5;
 
-  // Largest abs(cos) + abs(sin) in Q1.14 that keeps reads within DESC_RADIUS_Q
-  localparam int DESC_TRIG_SUM_MAX = 23174;
+  // Largest abs(cos) + abs(sin) in Q1.14 that keeps reads within SMP_RADIUS_Q
+  localparam int DESC_TRIG_SUM_MAX = 23173;
 
   // Q1.14 one
   localparam logic signed [TRIG_W-1:0] DESC_ONE = 16'sd16384;

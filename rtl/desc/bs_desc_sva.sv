@@ -4,34 +4,34 @@ module bs_desc_sva
   import bs_pkg::*;
   import bs_desc_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       ori_valid,
-    input logic                       ori_ready,
-    input logic                       ori_lost,
-    input logic                       ori_upright,
-    input bs_point_t                  ori_point,
-    input logic        [  SLOT_W-1:0] ori_slot,
-    input logic signed [  TRIG_W-1:0] ori_cos,
-    input logic signed [  TRIG_W-1:0] ori_sin,
-    input logic                       req_valid,
-    input logic signed [SCOORD_W-1:0] req_v,
-    input logic                       req_last,
-    input logic                       rsp_valid,
-    input logic        [         9:0] outstanding,
-    input logic                       haar_done,
-    input logic                       abort_valid,
-    input logic                       resolve_valid,
-    input logic                       vec_valid,
-    input logic        [         3:0] vec_beat
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ori_valid,
+    input logic                          ori_ready,
+    input logic                          ori_lost,
+    input logic                          ori_upright,
+    input bs_point_t                     ori_point,
+    input logic        [     SLOT_W-1:0] ori_slot,
+    input logic signed [     TRIG_W-1:0] ori_cos,
+    input logic signed [     TRIG_W-1:0] ori_sin,
+    input logic                          req_valid,
+    input logic signed [SMP_COORD_W-1:0] req_v,
+    input logic                          req_last,
+    input logic                          rsp_valid,
+    input logic        [            9:0] outstanding,
+    input logic                          haar_done,
+    input logic                          abort_valid,
+    input logic                          resolve_valid,
+    input logic                          vec_valid,
+    input logic        [            3:0] vec_beat
 );
   localparam int READS = DESC_GRID * DESC_GRID;
 
-  logic        [         9:0] reads;
-  logic        [         1:0] pending;
-  logic                       accept;
-  logic                       accept_read;
-  logic signed [SCOORD_W-1:0] centre_v;
+  logic        [            9:0] reads;
+  logic        [            1:0] pending;
+  logic                          accept;
+  logic                          accept_read;
+  logic signed [SMP_COORD_W-1:0] centre_v;
 
   assign accept = ori_valid && ori_ready;
   assign accept_read = accept && !ori_lost;
@@ -48,9 +48,14 @@ module bs_desc_sva
     end
   end
 
-  // Scaled row of the point, from which every read stays within DESC_RADIUS_Q
+  // Positions wrap modulo 2**SMP_COORD_W, so the offset of a read is taken in that width
+  logic signed [SMP_COORD_W-1:0] read_offset;
+
+  assign read_offset = req_v - centre_v;
+
+  // Position of the point, from which every read stays within SMP_RADIUS_Q
   always_ff @(posedge clk) begin
-    if (accept_read) centre_v <= bs_to_scaled(ori_point.y, ori_point.scale);
+    if (accept_read) centre_v <= bs_to_grid(ori_point.y, ori_point.scale);
   end
 
   // Point handshake
@@ -85,8 +90,7 @@ module bs_desc_sva
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !accept);
   a_read_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> (int'(req_v) >= int'(centre_v) - DESC_RADIUS_Q) &&
-      (int'(req_v) <= int'(centre_v) + DESC_RADIUS_Q));
+      req_valid |-> (int'(read_offset) >= -SMP_RADIUS_Q) && (int'(read_offset) <= SMP_RADIUS_Q));
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding != '0);
 

@@ -10,8 +10,8 @@ interface bs_smp_if #(
   logic [STREAM_W-1:0]        req_stream;
   logic [SCALE_W-1:0]         req_scale;
   logic [FTAG_W-1:0]          req_frame;
-  logic signed [SCOORD_W-1:0] req_u;
-  logic signed [SCOORD_W-1:0] req_v;
+  logic signed [SMP_COORD_W-1:0] req_u;
+  logic signed [SMP_COORD_W-1:0] req_v;
   logic                       req_last;
 
   logic                       rsp_valid;

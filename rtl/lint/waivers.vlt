@@ -5,7 +5,7 @@
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/bs_int_if.sv" -match "*eol*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/bs_int_if.sv" -match "*'tok'*"
 // The engines count their own reads, so the lane's echo of req_last is unused; the
-// orientation unit keeps 33 of the 36 interpolated bits, which hold every side-4 Haar
+// orientation unit keeps 41 of the 44 interpolated bits, which hold every side-4 Haar
 // response exactly.
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/bs_smp_if.sv" -match "*rsp_last*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/bs_smp_if.sv" -match "*'rsp_data'*"

@@ -28,8 +28,8 @@ module bs_ori
 );
 
   localparam int SETUP_STAGES = 3;
-  localparam int PRODUCT_W = 34;
-  localparam int RECIP_SPLIT = 12;
+  localparam int PRODUCT_W = GRID_DIV_W + 15;
+  localparam int RECIP_SPLIT = 13;
   localparam int WEIGHT_DELAY = CORDIC_ITER;
   localparam logic signed [TRIG_W-1:0] TRIG_ONE = TRIG_W'(1 << (TRIG_W - 2));
 
@@ -63,20 +63,20 @@ module bs_ori
     end
   end
 
-  // Scaled position: (coord + 0.5) * 2**24 / s0 by the reciprocal, split in two products
-  logic                 setup_valid[SETUP_STAGES];
-  logic [         19:0] dividend_x;
-  logic [         19:0] dividend_y;
-  logic [         24:0] recip;
-  logic [PRODUCT_W-1:0] x_high;
-  logic [PRODUCT_W-1:0] x_low;
-  logic [PRODUCT_W-1:0] y_high;
-  logic [PRODUCT_W-1:0] y_low;
-  logic [ SCOORD_W-2:0] quotient_x;
-  logic [ SCOORD_W-2:0] quotient_y;
+  // Sample position: (coord + 0.5) * 2**26 / s0 by the reciprocal, split in two products
+  logic                   setup_valid[SETUP_STAGES];
+  logic [ GRID_DIV_W-1:0] dividend_x;
+  logic [ GRID_DIV_W-1:0] dividend_y;
+  logic [           26:0] recip;
+  logic [  PRODUCT_W-1:0] x_high;
+  logic [  PRODUCT_W-1:0] x_low;
+  logic [  PRODUCT_W-1:0] y_high;
+  logic [  PRODUCT_W-1:0] y_low;
+  logic [SMP_COORD_W-1:0] quotient_x;
+  logic [SMP_COORD_W-1:0] quotient_y;
 
-  assign dividend_x = {point_q.x + 16'd8, 4'd0};
-  assign dividend_y = {point_q.y + 16'd8, 4'd0};
+  assign dividend_x = {17'(point_q.x) + 17'd8, (SMP_FRAC_W - COORD_FRAC_W)'(0)};
+  assign dividend_y = {17'(point_q.y) + 17'd8, (SMP_FRAC_W - COORD_FRAC_W)'(0)};
   assign recip = SCALE_RECIP[point_q.scale];
 
   always_ff @(posedge clk) begin
@@ -93,29 +93,28 @@ module bs_ori
   end
 
   always_ff @(posedge clk) begin
-    x_high <= PRODUCT_W'(dividend_x) * PRODUCT_W'(recip[24:RECIP_SPLIT]);
+    x_high <= PRODUCT_W'(dividend_x) * PRODUCT_W'(recip[26:RECIP_SPLIT]);
     x_low  <= PRODUCT_W'(dividend_x) * PRODUCT_W'(recip[RECIP_SPLIT-1:0]);
-    y_high <= PRODUCT_W'(dividend_y) * PRODUCT_W'(recip[24:RECIP_SPLIT]);
+    y_high <= PRODUCT_W'(dividend_y) * PRODUCT_W'(recip[26:RECIP_SPLIT]);
     y_low  <= PRODUCT_W'(dividend_y) * PRODUCT_W'(recip[RECIP_SPLIT-1:0]);
   end
 
-  // The quotient's top bit is dropped, as in bs_to_scaled
   always_ff @(posedge clk) begin
-    quotient_x <= (SCOORD_W - 1)'((x_high + (x_low >> RECIP_SPLIT)) >> RECIP_SPLIT);
-    quotient_y <= (SCOORD_W - 1)'((y_high + (y_low >> RECIP_SPLIT)) >> RECIP_SPLIT);
+    quotient_x <= SMP_COORD_W'((x_high + (x_low >> RECIP_SPLIT)) >> RECIP_SPLIT);
+    quotient_y <= SMP_COORD_W'((y_high + (y_low >> RECIP_SPLIT)) >> RECIP_SPLIT);
   end
 
   // Lattice requests, row by row from offset (-7, -7); u = quotient - 1.0, so the first
   // column sits at quotient - 8.0
-  localparam logic [SCOORD_W-1:0] FIRST_OFFSET = SCOORD_W'(((LATTICE + 1) / 2) << FRAC_W);
-  localparam logic [SCOORD_W-1:0] CELL = SCOORD_W'(1 << FRAC_W);
+  localparam logic [SMP_COORD_W-1:0] FIRST_OFFSET = SMP_COORD_W'(((LATTICE + 1) / 2) << SMP_FRAC_W);
+  localparam logic [SMP_COORD_W-1:0] CELL = SMP_COORD_W'(1 << SMP_FRAC_W);
 
   logic                     issuing;
   logic [   READ_CNT_W-1:0] issued;
   logic [LATTICE_IDX_W-1:0] issue_col;
-  logic [     SCOORD_W-1:0] first_u;
-  logic [     SCOORD_W-1:0] issue_u;
-  logic [     SCOORD_W-1:0] issue_v;
+  logic [  SMP_COORD_W-1:0] first_u;
+  logic [  SMP_COORD_W-1:0] issue_u;
+  logic [  SMP_COORD_W-1:0] issue_v;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,9 +130,9 @@ module bs_ori
     if (setup_valid[SETUP_STAGES-1]) begin
       issued <= '0;
       issue_col <= '0;
-      first_u <= {1'b0, quotient_x} - FIRST_OFFSET;
-      issue_u <= {1'b0, quotient_x} - FIRST_OFFSET;
-      issue_v <= {1'b0, quotient_y} - FIRST_OFFSET;
+      first_u <= quotient_x - FIRST_OFFSET;
+      issue_u <= quotient_x - FIRST_OFFSET;
+      issue_v <= quotient_y - FIRST_OFFSET;
     end else if (issuing) begin
       issued <= issued + 1'b1;
       if (issue_col == LATTICE_IDX_W'(LATTICE - 1)) begin
@@ -181,8 +180,10 @@ module bs_ori
   logic                      haar_valid;
   logic                      haar_sample;
   logic                      haar_last;
-  logic signed [  LAT_W-1:0] haar_x;
-  logic signed [  LAT_W-1:0] haar_y;
+  logic signed [  LAT_W-1:0] haar_full_x;
+  logic signed [  LAT_W-1:0] haar_full_y;
+  logic signed [HRESP_W-1:0] haar_x;
+  logic signed [HRESP_W-1:0] haar_y;
   logic        [GAUSS_W-1:0] haar_gauss;
 
   bs_ori_haar u_haar (
@@ -195,10 +196,13 @@ module bs_ori
       .out_valid (haar_valid),
       .out_sample(haar_sample),
       .out_last  (haar_last),
-      .out_hx    (haar_x),
-      .out_hy    (haar_y),
+      .out_hx    (haar_full_x),
+      .out_hy    (haar_full_y),
       .out_gauss (haar_gauss)
   );
+
+  assign haar_x = HRESP_W'(haar_full_x >>> HAAR_DROP);
+  assign haar_y = HRESP_W'(haar_full_y >>> HAAR_DROP);
 
   // Weighting, delayed to meet the bin
   logic signed [WRESP_W-1:0] weighted_x;
@@ -239,8 +243,8 @@ module bs_ori
   logic signed [    COMPANION_W-1:0] bin_sin_unused;
 
   // The bin needs the direction only, so the low bits are dropped
-  assign bin_in_x = BIN_CORDIC_IN_W'(haar_x >>> (LAT_W - BIN_CORDIC_IN_W));
-  assign bin_in_y = BIN_CORDIC_IN_W'(haar_y >>> (LAT_W - BIN_CORDIC_IN_W));
+  assign bin_in_x = BIN_CORDIC_IN_W'(haar_x >>> (HRESP_W - BIN_CORDIC_IN_W));
+  assign bin_in_y = BIN_CORDIC_IN_W'(haar_y >>> (HRESP_W - BIN_CORDIC_IN_W));
 
   bs_ori_cordic #(
       .IN_W     (BIN_CORDIC_IN_W),

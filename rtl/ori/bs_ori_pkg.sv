@@ -12,8 +12,11 @@ package bs_ori_pkg;
   localparam int HAAR_HALF = 2;
   localparam int SAMPLE_RADIUS_SQ = 36;
 
-  // Lattice values keep 33 bits, enough for a side-4 Haar response times 2**16
-  localparam int LAT_W = 33;
+  // Lattice values keep 41 bits, enough for a side-4 Haar response times 2**24. The
+  // responses then drop eight fraction bits.
+  localparam int LAT_W = 41;
+  localparam int HAAR_DROP = 8;
+  localparam int HRESP_W = LAT_W - HAAR_DROP;
 
   // Weighted responses, bin and sector sums, squared sector sums
   localparam int GAUSS_W = 16;
@@ -29,21 +32,21 @@ package bs_ori_pkg;
   // CORDIC: angle in 2**-20 turn, 16 iterations, companion vector at 2**18
   localparam int ZANGLE_W = 20;
   localparam int CORDIC_ITER = 16;
-  localparam int BIN_CORDIC_IN_W = LAT_W - 8;
+  localparam int BIN_CORDIC_IN_W = HRESP_W - 8;
   localparam int BIN_CORDIC_W = BIN_CORDIC_IN_W + 2;
   localparam int FINAL_CORDIC_W = SUM_W + 2;
   localparam int COMPANION_W = 21;
   localparam int TRIG_SHIFT = 4;
 
   // Acceptance to result of an oriented point, in cycles
-  localparam int ORI_LAT = 313;
+  localparam int ORI_LAT = 318;
 
-  // Scaled position: 2**24 / s0 rounded up, per scale index
-  localparam logic [24:0] SCALE_RECIP[NUM_SCALES] = '{
-      25'd8388608,
-      25'd5592406,
-      25'd4194304,
-      25'd3355444
+  // Sample position: 2**26 / s0 rounded up, per scale index
+  localparam logic [26:0] SCALE_RECIP[NUM_SCALES] = '{
+      27'd33554432,
+      27'd22369622,
+      27'd16777216,
+      27'd13421773
   };
 
 endpackage

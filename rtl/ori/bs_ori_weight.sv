@@ -4,15 +4,15 @@ module bs_ori_weight
   import bs_ori_pkg::*;
 (
     input  logic                      clk,
-    input  logic signed [  LAT_W-1:0] hx,
-    input  logic signed [  LAT_W-1:0] hy,
+    input  logic signed [HRESP_W-1:0] hx,
+    input  logic signed [HRESP_W-1:0] hy,
     input  logic        [GAUSS_W-1:0] gauss,
     output logic signed [WRESP_W-1:0] dx,
     output logic signed [WRESP_W-1:0] dy
 );
 
   localparam int LOW_W = 16;
-  localparam int HIGH_W = LAT_W - LOW_W;
+  localparam int HIGH_W = HRESP_W - LOW_W;
   localparam int HIGH_PROD_W = HIGH_W + GAUSS_W;
   localparam int LOW_PROD_W = LOW_W + GAUSS_W;
   localparam int SUM_SHIFT = 27 - LOW_W;
@@ -28,8 +28,8 @@ module bs_ori_weight
 
   // Partial products
   always_ff @(posedge clk) begin
-    x_high <= (HIGH_PROD_W + 1)'($signed(hx[LAT_W-1:LOW_W])) * (HIGH_PROD_W + 1)'(weight);
-    y_high <= (HIGH_PROD_W + 1)'($signed(hy[LAT_W-1:LOW_W])) * (HIGH_PROD_W + 1)'(weight);
+    x_high <= (HIGH_PROD_W + 1)'($signed(hx[HRESP_W-1:LOW_W])) * (HIGH_PROD_W + 1)'(weight);
+    y_high <= (HIGH_PROD_W + 1)'($signed(hy[HRESP_W-1:LOW_W])) * (HIGH_PROD_W + 1)'(weight);
     x_low  <= LOW_PROD_W'(hx[LOW_W-1:0]) * LOW_PROD_W'(gauss);
     y_low  <= LOW_PROD_W'(hy[LOW_W-1:0]) * LOW_PROD_W'(gauss);
   end

@@ -18,9 +18,13 @@ package bs_pkg;
   localparam int COORD_FRAC_W = 4;
   localparam int COORD_W = 16;
 
-  // Scaled-grid coordinates, signed with FRAC_W fraction bits per axis
+  // Scaled-grid coordinates of the window rows, signed with FRAC_W fraction bits per axis
   localparam int FRAC_W = 8;
   localparam int SCOORD_W = 20;
+
+  // Engine sample positions, signed with SMP_FRAC_W fraction bits per axis
+  localparam int SMP_FRAC_W = 12;
+  localparam int SMP_COORD_W = 24;
 
   // Integral widths
   // LB_W holds the largest Hessian box sum (255 * 33 * 51 < 2**19).
@@ -30,8 +34,8 @@ package bs_pkg;
   localparam int HAAR_W = 16;
 
   // Interpolated lane data
-  // SII lane: sum of weight * integral modulo 2**SII_IW, weights in units of 2**-(2*FRAC_W).
-  localparam int SII_IW = 36;
+  // SII lane: sum of weight * integral modulo 2**SII_IW, weights in units of 2**-(2*SMP_FRAC_W).
+  localparam int SII_IW = 44;
   localparam int HAARI_W = 24;
 
   // Store geometry
@@ -40,6 +44,8 @@ package bs_pkg;
   localparam int ROWSEQ_W = 16;
   // Descriptor sample radius 11.5 * sqrt(2) cells, rounded up, in units of 2**-FRAC_W
   localparam int DESC_RADIUS_Q = 4164;
+  // The same radius in units of 2**-SMP_FRAC_W
+  localparam int SMP_RADIUS_Q = DESC_RADIUS_Q << (SMP_FRAC_W - FRAC_W);
   localparam int STORE_RD_LAT = 3;
   // Rows that may complete in a ring without a full row period, at one frame boundary
   localparam int FAST_ROWS = 3;
@@ -229,6 +235,32 @@ package bs_pkg;
     product = 45'(dividend) * 45'(recip);
     quotient = product[24+SCOORD_W-2:24];
     return $signed({1'b0, quotient}) - SCOORD_W'(1 << FRAC_W);
+  endfunction
+
+  // Pixel coordinate (12.4) to engine sample position, the same quotient as bs_to_scaled
+  // with SMP_FRAC_W fraction bits. It is exact because 2**26 / s0 is rounded up and the
+  // dividend stays below 2**25.
+  localparam int GRID_DIV_W = COORD_W + 1 + SMP_FRAC_W - COORD_FRAC_W;
+
+  function automatic logic signed [SMP_COORD_W-1:0] bs_to_grid(input logic [COORD_W-1:0] coord,
+                                                               input logic [SCALE_W-1:0] scale);
+    logic [GRID_DIV_W-1:0] dividend;
+    logic [26:0] recip;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the quotient bits of the reciprocal product are kept
+    logic [GRID_DIV_W+26:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SMP_COORD_W-1:0] quotient;
+    dividend = {17'(coord) + 17'd8, (SMP_FRAC_W - COORD_FRAC_W)'(0)};
+    case (scale)
+      2'd0: recip = 27'd33554432;
+      2'd1: recip = 27'd22369622;
+      2'd2: recip = 27'd16777216;
+      default: recip = 27'd13421773;
+    endcase
+    product = (GRID_DIV_W + 27)'(dividend) * (GRID_DIV_W + 27)'(recip);
+    quotient = product[26+SMP_COORD_W-1:26];
+    return $signed(quotient - SMP_COORD_W'(1 << SMP_FRAC_W));
   endfunction
 
 endpackage

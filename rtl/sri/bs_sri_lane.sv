@@ -1,6 +1,6 @@
 // One engine lane of the crossbar. We register the request, decide whether it is granted
 // or constant, hand it to the store port multiplexers, pick the store's answer out of
-// the response array at the fixed store latency and interpolate it in two stages.
+// the response array at the fixed store latency and interpolate it in four stages.
 module bs_sri_lane
   import bs_pkg::*;
   import bs_sri_pkg::*;
@@ -18,13 +18,13 @@ module bs_sri_lane
     input logic rst_n,
 
     // Lane request
-    input logic                       req_valid,
-    input logic        [STREAM_W-1:0] req_stream,
-    input logic        [ SCALE_W-1:0] req_scale,
-    input logic        [  FTAG_W-1:0] req_frame,
-    input logic signed [SCOORD_W-1:0] req_u,
-    input logic signed [SCOORD_W-1:0] req_v,
-    input logic                       req_last,
+    input logic                          req_valid,
+    input logic        [   STREAM_W-1:0] req_stream,
+    input logic        [    SCALE_W-1:0] req_scale,
+    input logic        [     FTAG_W-1:0] req_frame,
+    input logic signed [SMP_COORD_W-1:0] req_u,
+    input logic signed [SMP_COORD_W-1:0] req_v,
+    input logic                          req_last,
 
     // Claim table
     input logic [MAX_STREAMS-1:0][NUM_SCALES-1:0]               claim_valid,
@@ -57,28 +57,28 @@ module bs_sri_lane
     logic                   zero;
     logic                   granted;
     logic [STORE_IDX_W-1:0] store;
-    logic [FRAC_W-1:0]      fu;
-    logic [FRAC_W-1:0]      fv;
+    logic [SMP_FRAC_W-1:0]  fu;
+    logic [SMP_FRAC_W-1:0]  fv;
   } track_t;
 
   // Request register
-  logic                       q_valid;
-  logic                       q_last;
-  logic                       q_zero;
-  logic                       q_exists;
-  logic        [STREAM_W-1:0] q_stream;
-  logic        [ SCALE_W-1:0] q_scale;
-  logic        [  FTAG_W-1:0] q_frame;
-  logic signed [ROWCOL_W-1:0] q_row;
-  logic signed [ROWCOL_W-1:0] q_col;
-  logic        [  FRAC_W-1:0] q_fu;
-  logic        [  FRAC_W-1:0] q_fv;
-  logic                       req_exists;
-  logic signed [ROWCOL_W-1:0] req_row;
-  logic signed [ROWCOL_W-1:0] req_col;
+  logic                         q_valid;
+  logic                         q_last;
+  logic                         q_zero;
+  logic                         q_exists;
+  logic        [  STREAM_W-1:0] q_stream;
+  logic        [   SCALE_W-1:0] q_scale;
+  logic        [    FTAG_W-1:0] q_frame;
+  logic signed [  ROWCOL_W-1:0] q_row;
+  logic signed [  ROWCOL_W-1:0] q_col;
+  logic        [SMP_FRAC_W-1:0] q_fu;
+  logic        [SMP_FRAC_W-1:0] q_fv;
+  logic                         req_exists;
+  logic signed [  ROWCOL_W-1:0] req_row;
+  logic signed [  ROWCOL_W-1:0] req_col;
 
-  assign req_row = ROWCOL_W'(req_v >>> FRAC_W);
-  assign req_col = ROWCOL_W'(req_u >>> FRAC_W);
+  assign req_row = ROWCOL_W'(req_v >>> SMP_FRAC_W);
+  assign req_col = ROWCOL_W'(req_u >>> SMP_FRAC_W);
   assign req_exists = (32'(req_stream) < NUM_STREAMS) && (OCTAVE2_EN || (req_scale < 2'd2));
 
   always_ff @(posedge clk) begin
@@ -98,8 +98,8 @@ module bs_sri_lane
     q_frame <= req_frame;
     q_row <= req_row;
     q_col <= req_col;
-    q_fu <= req_u[FRAC_W-1:0];
-    q_fv <= req_v[FRAC_W-1:0];
+    q_fu <= req_u[SMP_FRAC_W-1:0];
+    q_fv <= req_v[SMP_FRAC_W-1:0];
   end
 
   // Grant by the claim table
@@ -146,13 +146,13 @@ module bs_sri_lane
   end
 
   // Store answer
-  track_t                               answer;
-  logic                                 data_valid;
-  logic                                 data_ok;
-  logic                                 data_last;
-  logic   [FRAC_W-1:0]                  data_fu;
-  logic   [FRAC_W-1:0]                  data_fv;
-  logic   [       1:0][1:0][DATA_W-1:0] data_block;
+  track_t                                   answer;
+  logic                                     data_valid;
+  logic                                     data_ok;
+  logic                                     data_last;
+  logic   [SMP_FRAC_W-1:0]                  data_fu;
+  logic   [SMP_FRAC_W-1:0]                  data_fv;
+  logic   [           1:0][1:0][DATA_W-1:0] data_block;
 
   assign answer = track[WAIT_STAGES-1];
 
@@ -178,26 +178,26 @@ module bs_sri_lane
   end
 
   // Interpolation
-  logic row_valid;
-  logic row_ok;
-  logic row_last;
+  logic [INTERP_LAT-1:0] interp_valid;
+  logic [INTERP_LAT-1:0] interp_ok;
+  logic [INTERP_LAT-1:0] interp_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row_valid <= 1'b0;
-      rsp_valid <= 1'b0;
+      interp_valid <= '0;
     end else begin
-      row_valid <= data_valid;
-      rsp_valid <= row_valid;
+      interp_valid <= {interp_valid[INTERP_LAT-2:0], data_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    row_ok   <= data_ok;
-    row_last <= data_last;
-    rsp_ok   <= row_ok;
-    rsp_last <= row_last;
+    interp_ok   <= {interp_ok[INTERP_LAT-2:0], data_ok};
+    interp_last <= {interp_last[INTERP_LAT-2:0], data_last};
   end
+
+  assign rsp_valid = interp_valid[INTERP_LAT-1];
+  assign rsp_ok    = interp_ok[INTERP_LAT-1];
+  assign rsp_last  = interp_last[INTERP_LAT-1];
 
   if (HAAR) begin : g_haar
     bs_sri_haar_interp u_interp (

@@ -46,11 +46,11 @@ package desc_tb_pkg;
 
   // Expected results of one point
   class desc_expect;
-    logic signed [  SCOORD_W-1:0] req_u [    READS];
-    logic signed [  SCOORD_W-1:0] req_v [    READS];
-    longint                       sums  [       64];
-    logic        [AXI_DATA_W-1:0] beats [REC_BEATS];
-    bit                           emits;
+    logic signed [SMP_COORD_W-1:0] req_u [    READS];
+    logic signed [SMP_COORD_W-1:0] req_v [    READS];
+    longint                        sums  [       64];
+    logic        [ AXI_DATA_W-1:0] beats [REC_BEATS];
+    bit                            emits;
   endclass
 
   function automatic int unsigned mix(int unsigned value);
@@ -78,8 +78,8 @@ package desc_tb_pkg;
   endfunction
 
   // Lane interpolation of a grid field as bs_sri does it, and the exact value
-  function automatic void grid_interp(field_e field, int seed, logic signed [SCOORD_W-1:0] u,
-                                      logic signed [SCOORD_W-1:0] v, output longint lane[2],
+  function automatic void grid_interp(field_e field, int seed, logic signed [SMP_COORD_W-1:0] u,
+                                      logic signed [SMP_COORD_W-1:0] v, output longint lane[2],
                                       output real exact[2]);
     int col;
     int row;
@@ -87,13 +87,13 @@ package desc_tb_pkg;
     longint fv;
     longint w[2][2];
     longint acc[2];
-    col = int'(u) >>> FRAC_W;
-    row = int'(v) >>> FRAC_W;
-    fu = longint'(int'(u) & 255);
-    fv = longint'(int'(v) & 255);
-    w[0][0] = (256 - fu) * (256 - fv);
-    w[0][1] = fu * (256 - fv);
-    w[1][0] = (256 - fu) * fv;
+    col = int'(u) >>> 12;
+    row = int'(v) >>> 12;
+    fu = longint'(int'(u) & 4095);
+    fv = longint'(int'(v) & 4095);
+    w[0][0] = (4096 - fu) * (4096 - fv);
+    w[0][1] = fu * (4096 - fv);
+    w[1][0] = (4096 - fu) * fv;
     w[1][1] = fu * fv;
     acc[0] = 0;
     acc[1] = 0;
@@ -107,15 +107,15 @@ package desc_tb_pkg;
       end
     end
     for (int c = 0; c < 2; c++) begin
-      lane[c]  = (acc[c] + (longint'(1) <<< (15 - LANE_FRAC_W))) >>> (16 - LANE_FRAC_W);
-      exact[c] = real'(acc[c]) / 65536.0;
+      lane[c]  = (acc[c] + (longint'(1) <<< (23 - LANE_FRAC_W))) >>> (24 - LANE_FRAC_W);
+      exact[c] = real'(acc[c]) / 16777216.0;
     end
   endfunction
 
   // Lane answer at a read position: HaarX in the low HAARI_W bits, HaarY above, both with
   // LANE_FRAC_W fraction bits
   function automatic logic [2*HAARI_W-1:0] haar_value(
-      field_e field, int seed, logic signed [SCOORD_W-1:0] u, logic signed [SCOORD_W-1:0] v);
+      field_e field, int seed, logic signed [SMP_COORD_W-1:0] u, logic signed [SMP_COORD_W-1:0] v);
     int unsigned h;
     longint hx;
     longint hy;
@@ -168,8 +168,9 @@ package desc_tb_pkg;
 
   // Haar pair the floating-point model sees: the exact interpolation for grid fields,
   // otherwise the lane value itself
-  function automatic void haar_real(field_e field, int seed, logic signed [SCOORD_W-1:0] u,
-                                    logic signed [SCOORD_W-1:0] v, output real hx, output real hy);
+  function automatic void haar_real(field_e field, int seed, logic signed [SMP_COORD_W-1:0] u,
+                                    logic signed [SMP_COORD_W-1:0] v, output real hx,
+                                    output real hy);
     if (field == FIELD_GRID || field == FIELD_GRID_LOW) begin
       longint lane[2];
       real exact[2];
@@ -182,6 +183,11 @@ package desc_tb_pkg;
       hx   = real'($signed(data[HAARI_W-1:0])) / real'(LANE_ONE);
       hy   = real'($signed(data[2*HAARI_W-1:HAARI_W])) / real'(LANE_ONE);
     end
+  endfunction
+
+  // Sample position in 1/4096 cell: floor(256 (c + 8) / s0) - 4096
+  function automatic longint grid_position(int coord, int scale);
+    return longint'((256 * (coord + 8)) / (scale + 2) - 4096);
   endfunction
 
   function automatic longint sat(longint value, int bits);
@@ -289,8 +295,8 @@ package desc_tb_pkg;
     x  = new();
     c  = p.upright ? 16384 : longint'(p.cos_a);
     s  = p.upright ? 0 : longint'(p.sin_a);
-    u0 = longint'(bs_to_scaled(p.point.x, p.point.scale));
-    v0 = longint'(bs_to_scaled(p.point.y, p.point.scale));
+    u0 = grid_position(int'(p.point.x), int'(p.point.scale));
+    v0 = grid_position(int'(p.point.y), int'(p.point.scale));
     foreach (x.sums[i]) x.sums[i] = 0;
     for (int r = 0; r < GRID; r++) begin
       for (int col = 0; col < GRID; col++) begin
@@ -303,10 +309,10 @@ package desc_tb_pkg;
         longint ry;
         int idx;
         idx = GRID * r + col;
-        au = 128 * u0 + 64 + (2 * col - 23) * c - (2 * r - 23) * s;
-        av = 128 * v0 + 64 + (2 * col - 23) * s + (2 * r - 23) * c;
-        x.req_u[idx] = SCOORD_W'(au >>> 7);
-        x.req_v[idx] = SCOORD_W'(av >>> 7);
+        au = 8 * u0 + 4 + (2 * col - 23) * c - (2 * r - 23) * s;
+        av = 8 * v0 + 4 + (2 * col - 23) * s + (2 * r - 23) * c;
+        x.req_u[idx] = SMP_COORD_W'(au >>> 3);
+        x.req_v[idx] = SMP_COORD_W'(av >>> 3);
         data = haar_value(p.field, p.field_seed, x.req_u[idx], x.req_v[idx]);
         hx = longint'($signed(data[HAARI_W-1:0]));
         hy = longint'($signed(data[2*HAARI_W-1:HAARI_W]));

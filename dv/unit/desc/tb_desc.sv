@@ -11,6 +11,8 @@ module tb_desc #(
   localparam int INTERVAL_TARGET = 640;
   // Last response to the first beat towards bs_norm
   localparam int VEC_DELAY = 10;
+  // Descriptor read radius in 1/4096 cell
+  localparam int READ_RADIUS = 66624;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -80,7 +82,7 @@ module tb_desc #(
   end
 
   // Orientation lane: integrals of no particular image, answered after SRI_LAT cycles
-  localparam int ORI_LAT = 8;
+  localparam int ORI_LAT = 10;
   logic [ORI_LAT-1:0] ori_rsp_valid;
   logic [ORI_LAT-1:0] ori_rsp_last;
   int sii_done_count;
@@ -469,6 +471,7 @@ module tb_desc #(
         desc_expect x;
         rsp_t r;
         int v0;
+        logic signed [SMP_COORD_W-1:0] offset;
         if (read_q.size() == 0) fail("read with no point");
         p = read_q[0];
         x = read_x_q[0];
@@ -486,9 +489,10 @@ module tb_desc #(
             lane.req_frame !== p.point.frame)
           fail("read with wrong stream, scale or frame");
         if (lane.req_last !== (read_index == READS - 1)) fail("req_last misplaced");
-        v0 = int'(bs_to_scaled(p.point.y, p.point.scale));
-        if (int'(lane.req_v) < v0 - DESC_RADIUS_Q || int'(lane.req_v) > v0 + DESC_RADIUS_Q)
-          fail("read outside the descriptor rows");
+        // Positions wrap at 24 bits, so the offset is taken in that width
+        v0 = int'(grid_position(int'(p.point.y), int'(p.point.scale)));
+        offset = int'(SMP_COORD_W'(int'(lane.req_v) - v0));
+        if (offset < -READ_RADIUS || offset > READ_RADIUS) fail("read outside the descriptor rows");
         r.due  = cycle + latency;
         r.data = haar_value(p.field, p.field_seed, lane.req_u, lane.req_v);
         r.ok   = (read_index != p.fail_read);
@@ -731,7 +735,7 @@ module tb_desc #(
   initial begin
     int drained;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
-    if (!$value$plusargs("lat=%d", latency)) latency = 8;
+    if (!$value$plusargs("lat=%d", latency)) latency = 10;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     max_cycles = 200000;

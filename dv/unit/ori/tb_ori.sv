@@ -7,7 +7,7 @@ module tb_ori;
 
   localparam int ENGINES = 2;
   localparam int STORES = TB_STREAMS * NUM_SCALES;
-  localparam int ORI_LAT = 313;
+  localparam int ORI_LAT = 318;
   localparam longint WATCHDOG = 400000;
 
   logic   clk = 1'b0;
@@ -163,10 +163,10 @@ module tb_ori;
           v = int'(ori_lane_if[e].req_v);
           st = int'(ori_lane_if[e].req_stream);
           sc = int'(ori_lane_if[e].req_scale);
-          row = v >>> 8;
+          row = v >>> 12;
           item.due = cycle + SRI_LAT;
           item.value = (SII_IW + 2 * HAARI_W)'(sii_interp(st, sc, u, v));
-          item.ok = (row <= -2) || (u >>> 8) <= -2 ||
+          item.ok = (row <= -2) || (u >>> 12) <= -2 ||
               ((row != lost_row[st][sc]) && (row + 1 != lost_row[st][sc]));
           item.last = ori_lane_if[e].req_last;
           if ($test$plusargs("debug") && ori_expect[e].size() < 3)
@@ -267,8 +267,8 @@ module tb_ori;
         desc_lane_if[e].req_stream <= STREAM_W'(owner_stream[e]);
         desc_lane_if[e].req_scale <= SCALE_W'(sc);
         desc_lane_if[e].req_frame <= '0;
-        desc_lane_if[e].req_u <= SCOORD_W'($urandom_range(0, (ws + 8) * 256) - 5 * 256);
-        desc_lane_if[e].req_v <= SCOORD_W'($urandom_range(0, (hs + 8) * 256) - 5 * 256);
+        desc_lane_if[e].req_u <= SMP_COORD_W'($urandom_range(0, (ws + 8) * 4096) - 5 * 4096);
+        desc_lane_if[e].req_v <= SMP_COORD_W'($urandom_range(0, (hs + 8) * 4096) - 5 * 4096);
         desc_lane_if[e].req_last <= ($urandom_range(0, 15) == 0);
       end else begin
         desc_lane_if[e].req_valid <= 1'b0;
@@ -556,7 +556,7 @@ module tb_ori;
 
     // A row gone in the middle of the lattice
     point = make_point(0, 1, 60 * 16, 50 * 16);
-    lost_row[0][1] = (int'(bs_to_scaled(point.y, 1)) >>> 8) + 3;
+    lost_row[0][1] = (grid_position(int'(point.y), 1) >>> 12) + 3;
     dispatch(0, point, 1'b0, 0, -1, 1'b1);
     lost_row[0][1] = -1000;
     dispatch(0, point, 1'b0, 0, -1, 1'b0);

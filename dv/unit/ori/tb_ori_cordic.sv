@@ -155,7 +155,7 @@ module tb_ori_cordic;
     wait (expect_q.size() == 0);
     repeat (2) @(posedge clk);
     $display("%0d vectors, largest abs(cos_a) + abs(sin_a) %0d", checked, largest_sum);
-    if (largest_sum > 23174) fail("abs(cos_a) + abs(sin_a) above 23174");
+    if (largest_sum > 23173) fail("abs(cos_a) + abs(sin_a) above 23173");
     $display("TEST PASSED");
     $finish;
   end

@@ -50,26 +50,27 @@ package tb_ori_pkg;
     return hash;
   endfunction
 
-  function automatic int floor_div256(int value);
-    return value >>> 8;
+  // Sample position in 1/4096 cell: floor(256 (c + 8) / s0) - 4096
+  function automatic int grid_position(int coord, int scale);
+    return (256 * (coord + 8)) / (scale + 2) - 4096;
   endfunction
 
   // Reference interpolation of the descriptor lane, from the four weights, rounded half up
   // to HAARI_W - HAAR_W fraction bits
   function automatic logic [2*HAARI_W-1:0] haar_interp(int stream, int scale, int u, int v);
-    int col = u >>> 8;
-    int row = v >>> 8;
-    longint fu = longint'(u & 255);
-    longint fv = longint'(v & 255);
-    int shift = 16 - (HAARI_W - HAAR_W);
+    int col = u >>> 12;
+    int row = v >>> 12;
+    longint fu = longint'(u & 4095);
+    longint fv = longint'(v & 4095);
+    int shift = 24 - (HAARI_W - HAAR_W);
     logic [2*HAARI_W-1:0] result;
     for (int c = 0; c < 2; c++) begin
       longint acc = 0;
       longint w[2][2];
       longint h;
-      w[0][0] = (256 - fu) * (256 - fv);
-      w[0][1] = fu * (256 - fv);
-      w[1][0] = (256 - fu) * fv;
+      w[0][0] = (4096 - fu) * (4096 - fv);
+      w[0][1] = fu * (4096 - fv);
+      w[1][0] = (4096 - fu) * fv;
       w[1][1] = fu * fv;
       for (int r = 0; r < 2; r++) begin
         for (int k = 0; k < 2; k++) begin
@@ -84,17 +85,17 @@ package tb_ori_pkg;
     return result;
   endfunction
 
-  // Reference interpolation of the orientation lane, modulo 2**36
-  function automatic logic [35:0] sii_interp(int stream, int scale, int u, int v);
-    int col = u >>> 8;
-    int row = v >>> 8;
-    longint fu = longint'(u & 255);
-    longint fv = longint'(v & 255);
+  // Reference interpolation of the orientation lane, modulo 2**44
+  function automatic logic [43:0] sii_interp(int stream, int scale, int u, int v);
+    int col = u >>> 12;
+    int row = v >>> 12;
+    longint fu = longint'(u & 4095);
+    longint fv = longint'(v & 4095);
     longint acc;
-    acc = (256 - fu) * (256 - fv) * sii(stream, scale, col, row) + fu * (256 - fv) *
-        sii(stream, scale, col + 1, row) + (256 - fu) * fv * sii(stream, scale, col, row + 1) +
+    acc = (4096 - fu) * (4096 - fv) * sii(stream, scale, col, row) + fu * (4096 - fv) *
+        sii(stream, scale, col + 1, row) + (4096 - fu) * fv * sii(stream, scale, col, row + 1) +
         fu * fv * sii(stream, scale, col + 1, row + 1);
-    return 36'(acc);
+    return 44'(acc);
   endfunction
 
   // Floating-point SURF orientation at the exact point position, for accuracy figures
@@ -127,8 +128,8 @@ package tb_ori_pkg;
     real best_y = 0.0;
     real angle;
     if (quantized) begin
-      u = real'(int'(bs_to_scaled(point.x, point.scale))) / 256.0;
-      v = real'(int'(bs_to_scaled(point.y, point.scale))) / 256.0;
+      u = real'(grid_position(int'(point.x), int'(point.scale))) / 4096.0;
+      v = real'(grid_position(int'(point.y), int'(point.scale))) / 4096.0;
     end
     for (int b = 0; b < 15; b++) begin
       for (int a = 0; a < 15; a++) begin
@@ -245,15 +246,15 @@ package tb_ori_pkg;
       z = z & 64'hFFFFF;
     endfunction
 
-    function automatic longint wrap33(longint value);
-      longint low = value & 64'h1_FFFF_FFFF;
-      return (low >= 64'h1_0000_0000) ? low - 64'h2_0000_0000 : low;
+    function automatic longint wrap41(longint value);
+      longint low = value & 64'h1FF_FFFF_FFFF;
+      return (low >= 64'h100_0000_0000) ? low - 64'h200_0000_0000 : low;
     endfunction
 
     function automatic ori_result_t run(int stream, bs_point_t point);
       ori_result_t result;
-      int u = int'(bs_to_scaled(point.x, point.scale));
-      int v = int'(bs_to_scaled(point.y, point.scale));
+      int u = grid_position(int'(point.x), int'(point.scale));
+      int v = grid_position(int'(point.y), int'(point.scale));
       longint lattice[15][15];
       longint bin_x[36];
       longint bin_y[36];
@@ -264,8 +265,8 @@ package tb_ori_pkg;
       real fy;
       for (int b = -7; b <= 7; b++) begin
         for (int a = -7; a <= 7; a++) begin
-          lattice[b+7][a+7] = longint'(sii_interp(stream, point.scale, u + 256 * a, v + 256 * b)) &
-              64'h1_FFFF_FFFF;
+          lattice[b+7][a+7] = longint
+              '(sii_interp(stream, point.scale, u + 4096 * a, v + 4096 * b)) & 64'h1FF_FFFF_FFFF;
         end
       end
       for (int k = 0; k < 36; k++) begin
@@ -286,11 +287,11 @@ package tb_ori_pkg;
           int k;
           int r2 = i * i + j * j;
           if (r2 >= 36) continue;
-          hx = wrap33((lattice[j+9][i+9] - 2 * lattice[j+9][i+7] + lattice[j+9][i+5])
-                    - (lattice[j+5][i+9] - 2 * lattice[j+5][i+7] + lattice[j+5][i+5]));
-          hy = wrap33((lattice[j+9][i+9] - lattice[j+9][i+5])
+          hx = wrap41((lattice[j+9][i+9] - 2 * lattice[j+9][i+7] + lattice[j+9][i+5])
+                    - (lattice[j+5][i+9] - 2 * lattice[j+5][i+7] + lattice[j+5][i+5])) >>> 8;
+          hy = wrap41((lattice[j+9][i+9] - lattice[j+9][i+5])
                     - 2 * (lattice[j+7][i+9] - lattice[j+7][i+5])
-                    + (lattice[j+5][i+9] - lattice[j+5][i+5]));
+                    + (lattice[j+5][i+9] - lattice[j+5][i+5])) >>> 8;
           dx = (hx * gauss[r2] + (64'sd1 <<< 26)) >>> 27;
           dy = (hy * gauss[r2] + (64'sd1 <<< 26)) >>> 27;
           cordic(hx >>> 8, hy >>> 8, z, cx, cy);
