@@ -211,7 +211,7 @@ With the point accepted (``valid`` and ``ready``) in cycle 0, the first read is 
 cycle 5 and the last in cycle 580, one per clock with no gap. With the lane answering
 ``SRI_LAT`` cycles after each request, the last read returns in cycle ``580 + SRI_LAT``.
 ``ENG_DESC_CYCLES_MAX`` = 620 therefore holds for any ``SRI_LAT`` up to 40, and
-``bs_sri`` has 8.
+``bs_sri`` has 10.
 
 ``ready`` is high when reset is released, no setup or read of an earlier point is under
 way, and, for a lost point, no read of an earlier point is still outstanding. The next
@@ -240,8 +240,7 @@ interpolation of ``bs_sri``, and the floating-point model interpolates the same 
 exactly, so the figure covers the lane and the descriptor together. Half of its 24
 points have grid values up to 2000 in magnitude and half up to 12, which at ``s0`` = 2 is
 a gradient of less than one grey level per pixel. 99.87% of the 1536 components are
-within 2 LSB,
-and the largest error is 2.18 LSB. The tests with random lane values (``desc_basic``,
+within 2 LSB, and the largest error is 2.23 LSB. The tests with random lane values (``desc_basic``,
 ``desc_low_contrast`` and the others) are at 100% within 2 LSB.
 
 Engine wrapper

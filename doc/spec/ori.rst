@@ -41,12 +41,12 @@ For an oriented point accepted in cycle 0:
      - Cycle
    * - Lattice requests on the lane, one per cycle
      - 4 to 228
-   * - Responses, one per cycle (``SRI_LAT`` = 8 later)
-     - 12 to 236
+   * - Responses, one per cycle (``SRI_LAT`` = 10 later)
+     - 14 to 238
    * - ``sii_done`` pulse
-     - 237
+     - 239
    * - ``ori_o.valid`` first high
-     - ``ORI_LAT`` = 313
+     - ``ORI_LAT`` = 318
 
 ``ORI_LAT`` is within ``ENG_ORI_CYCLES_MAX`` = 320. An upright point reads nothing and
 pulses no ``sii_done``, as in a build without orientation units. Its ``ori_o.valid``
@@ -231,9 +231,10 @@ Accuracy
 
 The fixed-point result follows a floating-point evaluation of the same steps closely.
 The unit testbench compares 600 random points (tests ``ori_random`` and ``ori_random2``)
-with a floating-point model at the quantized position (``u``, ``v`` as above). Angles
-differ most for samples that lie on a bin edge, which a small change of the response
-moves to the next bin.
+with a floating-point model. At the exact 12.4 position and at the quantized position
+(``u``, ``v`` as above) alike, 597 angles are within 2 LSB and the largest difference is
+4 LSB. Angles differ most for samples that lie on a bin edge, which a small change of
+the response moves to the next bin.
 
 Reset
 -----

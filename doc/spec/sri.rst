@@ -7,7 +7,7 @@ reads the Haar ring of one store. A lane request names a store and a scaled-grid
 position, and ``bs_sri`` sends the top-left grid point of the surrounding 2x2 block to
 that store's read port, takes the four values back and interpolates them bilinearly.
 Every lane accepts one request per clock and answers each request exactly
-``SRI_LAT`` = ``STORE_RD_LAT`` + 5 = 8 cycles later, in request order. Nothing in
+``SRI_LAT`` = ``STORE_RD_LAT`` + 7 = 10 cycles later, in request order. Nothing in
 ``bs_sri`` can stall.
 
 Store selection
@@ -172,9 +172,13 @@ With the request in cycle t:
    * - t + 6
      - Lane data register, multiplexed by the store index of the request
    * - t + 7
-     - Interpolation along the row
+     - Products along the row
    * - t + 8
-     - Interpolation down the column, and the response
+     - Row sums
+   * - t + 9
+     - Products down the column, with the rounding half of the Haar lane
+   * - t + 10
+     - Column sum, and the response
 
 A claim must therefore stay in place for the cycle after the last request to its store.
 ``bs_sched`` releases a claim only after the last response has returned, which is

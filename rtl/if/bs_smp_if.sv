@@ -2,7 +2,7 @@
 // with the interpolated sample after a fixed latency. ok is low when a row the
 // interpolation needs was not live in the store.
 interface bs_smp_if #(
-    parameter int DATA_W = 36
+    parameter int DATA_W = 2 * bs_pkg::HAARI_W
 );
   import bs_pkg::*;
 
