@@ -157,7 +157,6 @@ module bs_ori_sector
   end
 
   // Pairs of like terms
-
   logic [ HIGH_PAIR_W-1:0] high_pair;
   logic [CROSS_PAIR_W-1:0] cross_pair;
   logic [       2*SPLIT:0] low_pair;
@@ -168,11 +167,10 @@ module bs_ori_sector
     low_pair   <= (2 * SPLIT + 1)'(x_low_sq) + (2 * SPLIT + 1)'(y_low_sq);
   end
 
-  // Cross and low terms, then the high term; the bits below each shift pass through
-  logic [SQ_W-1:0] low_mid;
-  logic [SQ_W-1:0] magnitude;
-
+  // Cross and low terms first, then the high term. The bits below each shift pass through.
+  logic [       SQ_W-1:0] low_mid;
   logic [HIGH_PAIR_W-1:0] high_pair_q;
+  logic [       SQ_W-1:0] magnitude;
 
   always_ff @(posedge clk) begin
     low_mid     <= {cross_pair + CROSS_PAIR_W'(low_pair[2*SPLIT:SPLIT+1]), low_pair[SPLIT:0]};
