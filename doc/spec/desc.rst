@@ -20,12 +20,12 @@ Point and angle
 A point arrives on ``bs_ori_if`` with its angle and ``C = cos_a``, ``S = sin_a`` (signed,
 Q1.14, so 1.0 is 16384). If the point is upright, ``bs_desc`` ignores the three fields
 and uses angle 0, ``C`` = 16384 and ``S`` = 0. The interface requires
-``abs(C) + abs(S) <= 23174`` for every point that is not lost, which any rounding of a
-true cosine and sine to Q1.14 meets. This bound keeps every read inside the Haar rows
+``abs(C) + abs(S) <= 23173`` for every point that is not lost, which any rounding of a
+true cosine and sine to Q1.14 meets (the largest is 23171). This bound keeps every read inside the Haar rows
 that the scheduler waits for (see below), and a checker asserts it.
 
-The point's position in the store's scaled grid is ``u0 = bs_to_scaled(x, scale)`` and
-``v0 = bs_to_scaled(y, scale)`` from ``bs_pkg``, signed with 8 fraction bits.
+The point's position in the store's scaled grid is ``u0 = bs_to_grid(x, scale)`` and
+``v0 = bs_to_grid(y, scale)``, in 1/4096 cell (see the positions of ``bs_sri``).
 
 Sample grid and read order
 --------------------------
@@ -35,12 +35,12 @@ Sample ``(r, c)``, with row ``r`` and column ``c`` from 0 to 23, sits at the off
 ``(cos, sin)`` in store coordinates (u to the right, v down) and its y axis is
 ``(-sin, cos)``. In fixed point, with 15 fraction bits,
 
-``A_u(r, c) = 128 * u0 + 64 + (2c - 23) * C - (2r - 23) * S``
+``A_u(r, c) = 8 * u0 + 4 + (2c - 23) * C - (2r - 23) * S``
 
-``A_v(r, c) = 128 * v0 + 64 + (2c - 23) * S + (2r - 23) * C``
+``A_v(r, c) = 8 * v0 + 4 + (2c - 23) * S + (2r - 23) * C``
 
-and the read position is ``req_u = A_u >>> 7``, ``req_v = A_v >>> 7``, taken modulo
-2\ :sup:`20` as signed 20-bit values (the rounding is half up to 1/256 cell). Reads go
+and the read position is ``req_u = A_u >>> 3``, ``req_v = A_v >>> 3``, taken modulo
+2\ :sup:`24` as signed 24-bit values (the rounding is half up to 1/4096 cell). Reads go
 row by row, ``r`` = 0 first, and ``c`` = 0 to 23 within a row, so read number
 ``24r + c`` is sample ``(r, c)``. Every read carries the point's stream, scale and frame
 tag, and the last read (sample (23, 23)) has ``req_last`` set.
@@ -50,16 +50,17 @@ The hardware forms the positions by stepping: it starts at ``A(0, 0)``, adds
 needs a multiply. The stepped values equal the formula exactly.
 
 For example, a point at x = 100.0, y = 50.0 at scale 0 (cell size 2) has
-``u0 = floor(1608 * 16 / 2) - 256 = 12608`` (49.25 cells) and ``v0 = 6208``. At angle 0
-sample (0, 0) reads at ``u = (128 * 12608 + 64 - 23 * 16384) >>> 7 = 9664`` (37.75 cells,
-11.5 cells left of the point).
+``u0 = floor(256 * 1608 / 2) - 4096 = 201728`` (49.25 cells) and ``v0 = 99328``. At
+angle 0 sample (0, 0) reads at ``u = (8 * 201728 + 4 - 23 * 16384) >>> 3 = 154624``
+(37.75 cells, 11.5 cells left of the point).
 
 **Rows read.** With ``vq = v0``, the largest offset of a read from ``vq`` is
-``23 * (abs(C) + abs(S)) / 128`` units of 1/256 cell, which the bound above keeps within
-``DESC_RADIUS_Q`` = 4164. Every read therefore has
-``vq - DESC_RADIUS_Q <= req_v <= vq + DESC_RADIUS_Q``, and its bilinear block lies in the
-Haar rows ``floor((vq - DESC_RADIUS_Q) / 256)`` to ``floor((vq + DESC_RADIUS_Q) / 256) + 1``
-that the scheduler waits for.
+``23 * (abs(C) + abs(S)) / 8`` units of 1/4096 cell, which the bound above keeps within
+``SMP_RADIUS_Q`` = 66624. Every read therefore has
+``vq - SMP_RADIUS_Q <= req_v <= vq + SMP_RADIUS_Q``, and its bilinear block lies in the
+Haar rows ``floor((vq - SMP_RADIUS_Q) / 4096)`` to ``floor((vq + SMP_RADIUS_Q) / 4096) + 1``.
+These are the rows ``desc_top`` to ``desc_bot`` that admission works out in 1/256 cell with
+``DESC_RADIUS_Q`` = 4164, because 66624 is exactly sixteen times 4164.
 
 Rotation
 --------
@@ -210,7 +211,7 @@ With the point accepted (``valid`` and ``ready``) in cycle 0, the first read is 
 cycle 5 and the last in cycle 580, one per clock with no gap. With the lane answering
 ``SRI_LAT`` cycles after each request, the last read returns in cycle ``580 + SRI_LAT``.
 ``ENG_DESC_CYCLES_MAX`` = 620 therefore holds for any ``SRI_LAT`` up to 40, and
-``bs_sri`` has 8.
+``bs_sri`` has 10.
 
 ``ready`` is high when reset is released, no setup or read of an earlier point is under
 way, and, for a lost point, no read of an earlier point is still outstanding. The next
@@ -239,8 +240,7 @@ interpolation of ``bs_sri``, and the floating-point model interpolates the same 
 exactly, so the figure covers the lane and the descriptor together. Half of its 24
 points have grid values up to 2000 in magnitude and half up to 12, which at ``s0`` = 2 is
 a gradient of less than one grey level per pixel. 99.87% of the 1536 components are
-within 2 LSB,
-and the largest error is 2.18 LSB. The tests with random lane values (``desc_basic``,
+within 2 LSB, and the largest error is 2.23 LSB. The tests with random lane values (``desc_basic``,
 ``desc_low_contrast`` and the others) are at 100% within 2 LSB.
 
 Engine wrapper

@@ -7,7 +7,7 @@ reads the Haar ring of one store. A lane request names a store and a scaled-grid
 position, and ``bs_sri`` sends the top-left grid point of the surrounding 2x2 block to
 that store's read port, takes the four values back and interpolates them bilinearly.
 Every lane accepts one request per clock and answers each request exactly
-``SRI_LAT`` = ``STORE_RD_LAT`` + 5 = 8 cycles later, in request order. Nothing in
+``SRI_LAT`` = ``STORE_RD_LAT`` + 7 = 10 cycles later, in request order. Nothing in
 ``bs_sri`` can stall.
 
 Store selection
@@ -26,12 +26,29 @@ cycle after the request. A request that is not granted never reaches a store and
 unless it is a constant read (next section), is answered with ``rsp_ok`` = 0. In legal
 operation every other read is granted, and a checker asserts it.
 
+Positions
+---------
+
+Lane positions are signed ``SMP_COORD_W`` = 24 bit values with ``SMP_FRAC_W`` = 12
+fraction bits, in the scaled-grid coordinates of the store (frame-relative, grid point 0
+is the first cell, one unit is 1/4096 cell). Grid point ``u`` holds the integral up to
+pixel ``s0 * u + s0 - 1``, so a keypoint coordinate ``c`` in 12.4 maps to
+
+``bs_to_grid(c, scale) = floor(256 * (c + 8) / s0) - 4096``
+
+which is ``4096 * ((c / 16 + 0.5) / s0 - 1)`` floored. For example x = 100.0
+(``c`` = 1600) at scale 0 (``s0`` = 2) gives 201728, which is 49.25 cells. ``bs_pkg``
+computes it with a reciprocal constant per scale and no divide. Both engine units take a
+point's position from this function.
+
+The admission unit works out a point's window rows from ``bs_to_scaled``, the same
+position floored to 1/256 cell, which equals ``bs_to_grid(c, scale) >>> 4``. The finer
+lane position therefore changes none of the rows a point waits for.
+
 Request fields
 --------------
 
-The lane position ``(req_u, req_v)`` is signed with ``FRAC_W`` = 8 fraction bits, in the
-scaled-grid coordinates of the store (frame-relative, grid point 0 is the first cell).
-It is split into integer and fraction parts:
+The lane position ``(req_u, req_v)`` is split into integer and fraction parts:
 
 .. list-table::
    :header-rows: 1
@@ -39,9 +56,9 @@ It is split into integer and fraction parts:
    * - Value
      - Definition
    * - ``col``, ``row``
-     - ``req_u >>> 8``, ``req_v >>> 8`` (floor)
+     - ``req_u >>> 12``, ``req_v >>> 12`` (floor)
    * - ``fu``, ``fv``
-     - ``req_u[7:0]``, ``req_v[7:0]``, unsigned, 0 to 255
+     - ``req_u[11:0]``, ``req_v[11:0]``, unsigned, 0 to 4095
 
 The store is asked for the block with top-left grid point ``(row, col)`` and the
 request's frame tag. Its answer ``rsp_data[r][c]`` holds grid point
@@ -77,16 +94,17 @@ Orientation lane interpolation
 
 The SII values are unsigned ``SII_W`` = 28 bit integrals. Let ``I00 = rsp_data[0][0]``,
 ``I01 = rsp_data[0][1]``, ``I10 = rsp_data[1][0]`` and ``I11 = rsp_data[1][1]``. The
-response is the exact weighted sum, with no rounding, modulo ``2**36``:
+response is the exact weighted sum, with no rounding, modulo 2\ :sup:`44`
+(``SII_IW`` = 44):
 
-``rsp_data = ((256-fu)(256-fv) I00 + fu (256-fv) I01 + (256-fu) fv I10 + fu fv I11) mod 2**36``
+``rsp_data = ((4096-fu)(4096-fv) I00 + fu (4096-fv) I01 + (4096-fu) fv I10 + fu fv I11) mod 2**44``
 
-It is ``2**16`` times the interpolated integral. The hardware forms it in two steps,
-first along the row (``t_r = (256-fu) I_r0 + fu I_r1``) and then down the column
-(``(256-fv) t_0 + fv t_1``), each modulo ``2**36``, which gives the same value. Because
-a later linear combination of such values is only kept modulo ``2**36``, a consumer gets
-an exact result whenever its true value fits in 36 bits signed. The side-4 Haar response
-of the orientation unit needs at most 33 bits.
+It is ``2**24`` times the interpolated integral. The hardware forms it in two steps,
+first along the row (``t_r = (4096-fu) I_r0 + fu I_r1``) and then down the column
+(``(4096-fv) t_0 + fv t_1``), each modulo 2\ :sup:`44`, which gives the same value.
+Because a later linear combination of such values is only kept modulo 2\ :sup:`44`, a
+consumer gets an exact result whenever its true value fits in 44 bits signed. The side-4
+Haar response of the orientation unit needs at most 41 bits.
 
 Descriptor lane interpolation
 -----------------------------
@@ -96,23 +114,25 @@ signed 16 bit integers. Each component is interpolated on its own, with the weig
 above, and the result keeps ``HAARI_FRAC_W = HAARI_W - HAAR_W`` = 8 fraction bits
 (``HAARI_W`` = 24 bits signed). The rounding is half up at that position:
 
-``t_r = (256-fu) H_r0 + fu H_r1``, exact
+``t_r = (4096-fu) H_r0 + fu H_r1``, exact
 
-``H = floor(((256-fv) t_0 + fv t_1 + 2**7) / 2**8)``
+``H = floor(((4096-fv) t_0 + fv t_1 + 2**15) / 2**16)``
 
 ``H`` is 256 times the interpolated Haar value. It lies between 256 times the smallest
 and 256 times the largest of the four inputs, so it always fits in 24 bits signed
 (-8388608 to 8388352). The response carries HaarX in ``rsp_data[23:0]`` and HaarY in
-``rsp_data[47:24]``. For example ``fu = 128``, ``fv = 0`` and inputs -3 and 0 give
-``t_0 = -384`` and ``H = floor((-384 * 256 + 128) / 256) = -384``, which is -1.5
-exactly. With ``fu = 85``, ``fv = 3`` and inputs 0 and 1 in the top row and 0 in the
-bottom row, ``t_0 = 85``, ``t_1 = 0`` and ``H = floor((253 * 85 + 128) / 256) = 84``
-(0.328125 for the exact 0.328140).
+``rsp_data[47:24]``. For example ``fu = 2048``, ``fv = 0`` and inputs -3 and 0 give
+``t_0 = -6144`` and ``H = floor((-6144 * 4096 + 32768) / 65536) = -384``, which is -1.5
+exactly. With ``fu = 1365``, ``fv = 51`` and inputs 0 and 1 in the top row and 0 in the
+bottom row, ``t_0 = 1365``, ``t_1 = 0`` and
+``H = floor((4045 * 1365 + 32768) / 65536) = 84`` (0.328125 for the exact 0.329103).
 
 We keep the fraction bits because rounding every sample to an integer would be the
 largest error of the descriptor. In low-contrast windows the Haar values are a few
 units, and an error of up to half a unit per sample moves many normalized components by
-more than 2 LSB.
+more than 2 LSB. Positions carry four bits more than ``H`` because a step of 1/256 cell,
+or even 1/1024 cell, in the sample position still moves such components by several LSB,
+while the rounding of ``H`` at 1/256 does not.
 
 Response
 --------
@@ -152,9 +172,13 @@ With the request in cycle t:
    * - t + 6
      - Lane data register, multiplexed by the store index of the request
    * - t + 7
-     - Interpolation along the row
+     - Products along the row
    * - t + 8
-     - Interpolation down the column, and the response
+     - Row sums
+   * - t + 9
+     - Products down the column, with the rounding half of the Haar lane
+   * - t + 10
+     - Column sum, and the response
 
 A claim must therefore stay in place for the cycle after the last request to its store.
 ``bs_sched`` releases a claim only after the last response has returned, which is

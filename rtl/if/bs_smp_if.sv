@@ -2,7 +2,7 @@
 // with the interpolated sample after a fixed latency. ok is low when a row the
 // interpolation needs was not live in the store.
 interface bs_smp_if #(
-    parameter int DATA_W = 36
+    parameter int DATA_W = 2 * bs_pkg::HAARI_W
 );
   import bs_pkg::*;
 
@@ -10,8 +10,8 @@ interface bs_smp_if #(
   logic [STREAM_W-1:0]        req_stream;
   logic [SCALE_W-1:0]         req_scale;
   logic [FTAG_W-1:0]          req_frame;
-  logic signed [SCOORD_W-1:0] req_u;
-  logic signed [SCOORD_W-1:0] req_v;
+  logic signed [SMP_COORD_W-1:0] req_u;
+  logic signed [SMP_COORD_W-1:0] req_v;
   logic                       req_last;
 
   logic                       rsp_valid;
