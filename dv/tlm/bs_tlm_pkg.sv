@@ -748,17 +748,20 @@ package bs_tlm_pkg;
           p.capped = 1'b0;
           cell_count[cell_number]++;
           admitted++;
-          if (p.upright) begin
-            p.angle = 0;
-            p.cos_a = 16384;
-            p.sin_a = 0;
-          end else begin
-            orient(p);
-          end
-          describe(p);
-          normalize(p);
-          pack(p);
         end
+
+        // Capped points get their record too, because a queue-full rejection ahead of
+        // them frees cap room in the block that the model cannot see.
+        if (p.upright) begin
+          p.angle = 0;
+          p.cos_a = 16384;
+          p.sin_a = 0;
+        end else begin
+          orient(p);
+        end
+        describe(p);
+        normalize(p);
+        pack(p);
         pts.push_back(p);
       end
 

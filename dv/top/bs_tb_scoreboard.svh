@@ -370,13 +370,9 @@ class bs_tb_scoreboard;
       return;
     end
     point = expected[record.key()];
-    if (point.capped) begin
-      capped_records[record.stream].push_back(where);
-      return;
-    end
-    if (point.matched) return;
+    if (point.capped) capped_records[record.stream].push_back(where);
+    else if (!point.matched) matched[record.stream]++;
     point.matched = 1'b1;
-    matched[record.stream]++;
     for (int i = 0; i < REC_BYTES; i++) begin
       if (record.bytes[i] != point.rec[i]) begin
         bs_tb_log::error(
