@@ -138,9 +138,10 @@ def accuracy(records, frames, float_threshold):
 
 
 def scores(points_a, points_b, homography):
-    """Nearest-neighbour matches from frame a into b: (distance, correct) and correspondences."""
+    """Nearest-neighbour matches from frame a into b: (distance, correct), correspondences and
+    correspondences by the octave of the nearest point of b."""
     if not points_a or not points_b:
-        return [], 0
+        return [], 0, [0, 0]
     pa = np.array([[p.x, p.y, 1.0] for p in points_a]) @ homography.T
     pa = pa[:, :2] / pa[:, 2:]
     pb = np.array([[p.x, p.y] for p in points_b])
@@ -150,7 +151,10 @@ def scores(points_a, points_b, homography):
     dist = np.linalg.norm(da[:, None, :] - db[None, :, :], axis=2)
     best = np.argmin(dist, axis=1)
     result = [(dist[i, best[i]], geo[i, best[i]] <= CORR_TOL) for i in range(len(points_a))]
-    return result, int(np.sum(np.min(geo, axis=1) <= CORR_TOL))
+    has = np.min(geo, axis=1) <= CORR_TOL
+    octave = np.array([p.scale // 2 for p in points_b])[np.argmin(geo, axis=1)]
+    by_octave = [int(np.sum(has & (octave == o))) for o in (0, 1)]
+    return result, int(np.sum(has)), by_octave
 
 
 def recall_at(matches, correspondences):
@@ -181,6 +185,10 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--threshold", type=float, default=0.0,
                         help="float detection threshold; the float model's pairs use this too")
+    parser.add_argument("--targets", choices=("all", "recall"), default="all",
+                        help="recall: position and descriptor figures are printed but not judged")
+    parser.add_argument("--min-correspondences", type=int, default=0,
+                        help="fail when either model has fewer correspondences over all pairs")
     args = parser.parse_args()
 
     records = read_records(args.records)
@@ -197,7 +205,10 @@ def main():
     print(f"position within {POS_TOL} px: {pos_frac:.4f} (target {POS_TARGET})")
     print(f"descriptor components within {DESC_TOL} LSB: {desc_frac:.4f} (target {DESC_TARGET}), "
           f"largest error {int(desc_err.max())}")
-    ok &= pos_frac >= POS_TARGET and desc_frac >= DESC_TARGET
+    if args.targets == "all":
+        ok &= pos_frac >= POS_TARGET and desc_frac >= DESC_TARGET
+    else:
+        print("position and descriptor figures not judged here")
     print(f"diagnostic: angle within 1 degree {float(np.mean(angle_err <= math.radians(1))):.4f}, "
           f"largest {math.degrees(float(angle_err.max())):.2f} degrees; components within {DESC_TOL} LSB "
           f"at the record's own angle {float(np.mean(own_err <= DESC_TOL)):.4f}, largest {int(own_err.max())}")
@@ -208,6 +219,7 @@ def main():
     names = {Path(path).name: key for key, path in frames.items()}
     engine_matches, float_matches = [], []
     engine_corr = float_corr = 0
+    engine_octave, float_octave = [0, 0], [0, 0]
     pairs = 0
     for key, path in frames.items():
         _, info = read_frame(path)
@@ -218,28 +230,47 @@ def main():
         h = info["homography"]
         ea = [Described(r) for r in records if (r.stream, r.frame_num) == ref]
         eb = [Described(r) for r in records if (r.stream, r.frame_num) == key]
-        m, c = scores(ea, eb, h)
+        m, c, o = scores(ea, eb, h)
         engine_matches += m
         engine_corr += c
-        m, c = scores(float_points.get(ref, []), float_points.get(key, []), h)
+        engine_octave = [a + b for a, b in zip(engine_octave, o)]
+        m, c, o = scores(float_points.get(ref, []), float_points.get(key, []), h)
         float_matches += m
         float_corr += c
+        float_octave = [a + b for a, b in zip(float_octave, o)]
     if pairs:
         engine_recall = recall_at(engine_matches, engine_corr)
         float_recall = recall_at(float_matches, float_corr)
         print(f"pairs {pairs}, correspondences engine {engine_corr}, float {float_corr}")
+        print(f"correspondences by octave of the warped point: engine {engine_octave[0]} and "
+              f"{engine_octave[1]}, float {float_octave[0]} and {float_octave[1]}")
+        if min(engine_corr, float_corr) < args.min_correspondences:
+            print(f"fewer than {args.min_correspondences} correspondences: recall cannot be read "
+                  f"to {RECALL_TOL}")
+            ok = False
         compared = 0
+        largest = 0.0
         for level, er, fr in zip(PRECISION_LEVELS, engine_recall, float_recall):
             if fr is None:
                 print(f"precision {level}: float model does not reach it")
                 continue
             compared += 1
-            text = "not reached" if er is None else f"{er:.4f}"
-            print(f"precision {level}: recall engine {text}, float {fr:.4f}")
-            ok &= er is not None and abs(er - fr) <= RECALL_TOL
+            if er is None:
+                print(f"precision {level}: recall engine not reached, float {fr:.4f}")
+                ok = False
+                continue
+            gap = abs(er - fr)
+            largest = max(largest, gap)
+            print(f"precision {level}: recall engine {er:.4f}, float {fr:.4f}, gap {gap:.4f}")
+            ok &= gap <= RECALL_TOL
         if compared == 0:
             print("no precision level reached: recall cannot be compared")
             ok = False
+        else:
+            print(f"largest recall gap {largest:.4f} (target {RECALL_TOL})")
+    elif args.targets == "recall":
+        print("no warped pair in the manifest: recall cannot be measured")
+        ok = False
     print("targets met" if ok else "targets not met")
     return 0 if ok else 1
 

@@ -306,11 +306,12 @@ module tb_tlm;
     check("length at most 16386", longest <= 16386.0, 1);
   endtask
 
-  // Generated pair against the floating-point model
+  // Generated pairs against the floating-point model. Pair k uses seed + k and turns
+  // rotate_step degrees further than pair k - 1.
   task automatic run_float(string name);
-    string kind = "mixed";
-    int width = 160, height = 120, seed = 1, upright = 0;
-    real rotate = 0.0, scale = 1.0, noise = 0.0;
+    string kind = "mixed", targets = "all";
+    int width = 160, height = 120, seed = 1, upright = 0, pairs = 1, min_corr = 0;
+    real rotate = 0.0, rotate_step = 0.0, scale = 1.0, noise = 0.0;
     longint th = 65536;
     string dir, cmd;
     byte unsigned pix[];
@@ -326,30 +327,14 @@ module tb_tlm;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("upright=%d", upright));
     void'($value$plusargs("rotate=%f", rotate));
+    void'($value$plusargs("rotate_step=%f", rotate_step));
     void'($value$plusargs("scale=%f", scale));
     void'($value$plusargs("noise=%f", noise));
     void'($value$plusargs("th=%d", th));
+    void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("targets=%s", targets));
+    void'($value$plusargs("min_corr=%d", min_corr));
     dir = build_dir(name);
-    cmd = $sformatf(
-        {
-          "mkdir -p %s && python3 dv/model/gen_frames.py --kind %s --width %0d",
-          " --height %0d --seed %0d --rotate %f --scale %f --noise %f --pair --out %s/pair"
-        },
-        dir,
-        kind,
-        width,
-        height,
-        seed,
-        rotate,
-        scale,
-        noise,
-        dir
-    );
-    rc = $system(cmd);
-    if (rc != 0) begin
-      $display("TEST FAILED: frame generator returned %0d", rc);
-      $fatal(1);
-    end
 
     // Threshold held constant so that the float model can use the same one
     cfg.width   = width;
@@ -361,10 +346,34 @@ module tb_tlm;
     cfg.th_min  = th;
     cfg.th_max  = th;
     model.set_cfg(cfg);
-    read_frame({dir, "/pair_ref"}, width, height, pix);
-    model.run_frame(pix, width, height, pts);
-    read_frame({dir, "/pair"}, width, height, pix);
-    model.run_frame(pix, width, height, pts);
+
+    for (int k = 0; k < pairs; k++) begin
+      cmd = $sformatf(
+          {
+            "mkdir -p %s && python3 dv/model/gen_frames.py --kind %s --width %0d",
+            " --height %0d --seed %0d --rotate %f --scale %f --noise %f --pair --out %s/pair%0d"
+          },
+          dir,
+          kind,
+          width,
+          height,
+          seed + k,
+          rotate + k * rotate_step,
+          scale,
+          noise,
+          dir,
+          k
+      );
+      rc = $system(cmd);
+      if (rc != 0) begin
+        $display("TEST FAILED: frame generator returned %0d", rc);
+        $fatal(1);
+      end
+      read_frame($sformatf("%s/pair%0d_ref", dir, k), width, height, pix);
+      model.run_frame(pix, width, height, pts);
+      read_frame($sformatf("%s/pair%0d", dir, k), width, height, pix);
+      model.run_frame(pix, width, height, pts);
+    end
     emitted = 0;
     foreach (pts[i]) begin
       if (pts[i].capped) continue;
@@ -394,15 +403,22 @@ module tb_tlm;
         );
     $fclose(fd);
     fd = $fopen({dir, "/manifest.txt"}, "w");
-    $fdisplay(fd, "0 0 %s/pair_ref", dir);
-    $fdisplay(fd, "0 1 %s/pair", dir);
+    for (int k = 0; k < pairs; k++) begin
+      $fdisplay(fd, "0 %0d %s/pair%0d_ref", 2 * k, dir, k);
+      $fdisplay(fd, "0 %0d %s/pair%0d", 2 * k + 1, dir, k);
+    end
     $fclose(fd);
     rc = $system(
         $sformatf(
-            "python3 dv/model/compare.py --records %s/records.txt --manifest %s/manifest.txt --threshold %f",
+            {
+              "python3 dv/model/compare.py --records %s/records.txt --manifest %s/manifest.txt",
+              " --threshold %f --targets %s --min-correspondences %0d"
+            },
             dir,
             dir,
-            real'(th) / 65536.0
+            real'(th) / 65536.0,
+            targets,
+            min_corr
         )
     );
     if (rc != 0) begin
