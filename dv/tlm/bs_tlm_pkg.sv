@@ -206,16 +206,22 @@ package bs_tlm_pkg;
     return z & ((longint'(1) << 20) - 1);
   endfunction
 
-  // Bilinear Haar interpolation of the descriptor lane: HAARI_FRAC_W fraction bits, rounded
-  // half up
+  // Lane positions in 1/1024 cell; the Haar lane keeps HAARI_FRAC_W fraction bits
+  localparam int SMP_FRAC_W = 10;
+  localparam int SMP_COORD_W = 22;
+  localparam longint SMP_ONE = longint'(1) << SMP_FRAC_W;
+  localparam int SII_IW = 40;
+  localparam int ORI_L_W = 37;
   localparam int HAARI_FRAC_W = 8;
+  localparam int DESC_RADIUS_Q = 4164;
 
+  // Bilinear Haar interpolation of the descriptor lane, rounded half up
   function automatic longint interp_haar(longint h00, longint h01, longint h10, longint h11,
                                          longint fu, longint fv);
-    longint t0 = (256 - fu) * h00 + fu * h01;
-    longint t1 = (256 - fu) * h10 + fu * h11;
-    return ((256 - fv) * t0 + fv * t1 + (longint'(1) << (15 - HAARI_FRAC_W))) >>>
-        (16 - HAARI_FRAC_W);
+    int drop = 2 * SMP_FRAC_W - HAARI_FRAC_W;
+    longint t0 = (SMP_ONE - fu) * h00 + fu * h01;
+    longint t1 = (SMP_ONE - fu) * h10 + fu * h11;
+    return ((SMP_ONE - fv) * t0 + fv * t1 + (longint'(1) << (drop - 1))) >>> drop;
   endfunction
 
   // Haar pair in 1/256 turned into the point's frame, eight fraction bits. Each product
@@ -247,6 +253,8 @@ package bs_tlm_pkg;
     protected bit ok[NUM_MAPS][];
     protected bit lapm[NUM_MAPS][];
     protected bs_tlm_point found[longint];
+    // Descriptor reads whose block leaves the rows admission works out for the point
+    int window_misses;
 
     function new(int stream);
       this.stream = stream;
@@ -476,26 +484,27 @@ package bs_tlm_pkg;
       hy = wrap(hy, 16);
     endfunction
 
-    // Orientation lane: 2**16 times the interpolated integral, low 33 bits signed
+    // Orientation lane: 2**20 times the interpolated integral, modulo 2**40
     function longint sii_lane(int sc, longint pu, longint pv);
-      longint col = pu >>> 8;
-      longint row = pv >>> 8;
-      longint fu = pu & 255;
-      longint fv = pv & 255;
+      longint col = pu >>> SMP_FRAC_W;
+      longint row = pv >>> SMP_FRAC_W;
+      longint fu = pu & (SMP_ONE - 1);
+      longint fv = pv & (SMP_ONE - 1);
       longint t0, t1;
       if (row <= -2 || col <= -2) return 0;
-      t0 = (256 - fu) * sii(sc, int'(col), int'(row)) + fu * sii(sc, int'(col) + 1, int'(row));
-      t1 = (256 - fu) * sii(sc, int'(col), int'(row) + 1) +
+      t0 = (SMP_ONE - fu) * sii(sc, int'(col), int'(row)) +
+          fu * sii(sc, int'(col) + 1, int'(row));
+      t1 = (SMP_ONE - fu) * sii(sc, int'(col), int'(row) + 1) +
           fu * sii(sc, int'(col) + 1, int'(row) + 1);
-      return (256 - fv) * t0 + fv * t1;
+      return wrap((SMP_ONE - fv) * t0 + fv * t1, SII_IW);
     endfunction
 
     // Descriptor lane: interpolated Haar pair in 1/256, rounded half up
     function void haar_lane(int sc, longint pu, longint pv, output longint hx, output longint hy);
-      longint col = pu >>> 8;
-      longint row = pv >>> 8;
-      longint fu = pu & 255;
-      longint fv = pv & 255;
+      longint col = pu >>> SMP_FRAC_W;
+      longint row = pv >>> SMP_FRAC_W;
+      longint fu = pu & (SMP_ONE - 1);
+      longint fv = pv & (SMP_ONE - 1);
       longint h[2][2][2];
       hx = 0;
       hy = 0;
@@ -506,20 +515,25 @@ package bs_tlm_pkg;
       hy = interp_haar(h[1][0][0], h[1][0][1], h[1][1][0], h[1][1][1], fu, fv);
     endfunction
 
-    // Grid position of a 12.4 coordinate: floor(16 (c + 8) / s0) - 256
+    // Grid position of a 12.4 coordinate in 1/256 cell, as admission uses it
     function longint to_scaled(int coord, int sc);
       return fdiv(16 * longint'(coord + 8), sc + 2) - 256;
     endfunction
 
+    // Lane position of a 12.4 coordinate in 1/1024 cell
+    function longint to_grid(int coord, int sc);
+      return fdiv(64 * longint'(coord + 8), sc + 2) - 1024;
+    endfunction
+
     function void orient(bs_tlm_point p);
-      longint u = to_scaled(p.x, p.scale);
-      longint v = to_scaled(p.y, p.scale);
+      longint u = to_grid(p.x, p.scale);
+      longint v = to_grid(p.y, p.scale);
       longint lat[15][15];
       longint bx[36], by[36];
       longint best_m, sx_best, sy_best, cx, cy, z;
       for (int b = -7; b <= 7; b++)
       for (int a = -7; a <= 7; a++)
-      lat[b+7][a+7] = wrap(sii_lane(p.scale, u + 256 * a, v + 256 * b), 33);
+      lat[b+7][a+7] = wrap(sii_lane(p.scale, u + SMP_ONE * a, v + SMP_ONE * b), ORI_L_W);
       foreach (bx[k]) begin
         bx[k] = 0;
         by[k] = 0;
@@ -533,8 +547,8 @@ package bs_tlm_pkg;
              - lat[j+5][i+9] + 2 * lat[j+5][i+7] - lat[j+5][i+5];
           hy = lat[j+9][i+9] - lat[j+9][i+5] - 2 * (lat[j+7][i+9] - lat[j+7][i+5])
              + lat[j+5][i+9] - lat[j+5][i+5];
-          hx = wrap(hx, 33);
-          hy = wrap(hy, 33);
+          hx = wrap(hx, ORI_L_W) >>> 4;
+          hy = wrap(hy, ORI_L_W) >>> 4;
           g = ori_gauss(i * i + j * j);
           dx = (hx * g + (longint'(1) << 26)) >>> 27;
           dy = (hy * g + (longint'(1) << 26)) >>> 27;
@@ -573,17 +587,23 @@ package bs_tlm_pkg;
     endfunction
 
     function void describe(bs_tlm_point p);
-      longint u0 = to_scaled(p.x, p.scale);
-      longint v0 = to_scaled(p.y, p.scale);
+      longint u0 = to_grid(p.x, p.scale);
+      longint v0 = to_grid(p.y, p.scale);
       longint cc = p.cos_a;
       longint ss = p.sin_a;
+      longint vs = to_scaled(p.y, p.scale);
+      longint top_row = fdiv(vs - DESC_RADIUS_Q, 256);
+      longint bottom_row = fdiv(vs + DESC_RADIUS_Q, 256) + 1;
       foreach (p.sums[n]) p.sums[n] = 0;
       for (int r = 0; r < 24; r++) begin
         for (int c = 0; c < 24; c++) begin
-          longint au = 128 * u0 + 64 + (2 * c - 23) * cc - (2 * r - 23) * ss;
-          longint av = 128 * v0 + 64 + (2 * c - 23) * ss + (2 * r - 23) * cc;
-          longint hx, hy, rx, ry;
-          haar_lane(p.scale, wrap(au >>> 7, 20), wrap(av >>> 7, 20), hx, hy);
+          longint au = 32 * u0 + 16 + (2 * c - 23) * cc - (2 * r - 23) * ss;
+          longint av = 32 * v0 + 16 + (2 * c - 23) * ss + (2 * r - 23) * cc;
+          longint hx, hy, rx, ry, req_v;
+          req_v = wrap(av >>> 5, SMP_COORD_W);
+          if ((req_v >>> SMP_FRAC_W) < top_row || (req_v >>> SMP_FRAC_W) + 1 > bottom_row)
+            window_misses++;
+          haar_lane(p.scale, wrap(au >>> 5, SMP_COORD_W), req_v, hx, hy);
           rotate_haar(hx, hy, cc, ss, rx, ry);
           for (int i = 0; i < 4; i++) begin
             int t = r - 5 * i - 4;
