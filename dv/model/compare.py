@@ -25,8 +25,8 @@ DESC_TARGET = 0.99
 CORR_TOL = 2.5
 PRECISION_LEVELS = (0.5, 0.6, 0.7, 0.8, 0.9)
 RECALL_TOL = 0.03
-# Lane position step of the engine (SMP_FRAC_W = 10), for a diagnostic only
-GRID_STEP = 1 / 1024
+# Lane position step of the engine (SMP_FRAC_W = 12), for a diagnostic only
+GRID_STEP = 1 / 4096
 
 
 class Record:

@@ -206,12 +206,14 @@ package bs_tlm_pkg;
     return z & ((longint'(1) << 20) - 1);
   endfunction
 
-  // Lane positions in 1/1024 cell; the Haar lane keeps HAARI_FRAC_W fraction bits
-  localparam int SMP_FRAC_W = 10;
-  localparam int SMP_COORD_W = 22;
+  // Lane positions in 1/4096 cell; the Haar lane keeps HAARI_FRAC_W fraction bits
+  localparam int SMP_FRAC_W = 12;
+  localparam int SMP_COORD_W = SMP_FRAC_W + 12;
   localparam longint SMP_ONE = longint'(1) << SMP_FRAC_W;
-  localparam int SII_IW = 40;
-  localparam int ORI_L_W = 37;
+  localparam int SII_IW = 2 * SMP_FRAC_W + 20;
+  localparam int ORI_L_W = 2 * SMP_FRAC_W + 17;
+  // Fraction bits of the descriptor sample offsets
+  localparam int DESC_POS_W = 15;
   localparam int HAARI_FRAC_W = 8;
   localparam int DESC_RADIUS_Q = 4164;
 
@@ -484,7 +486,7 @@ package bs_tlm_pkg;
       hy = wrap(hy, 16);
     endfunction
 
-    // Orientation lane: 2**20 times the interpolated integral, modulo 2**40
+    // Orientation lane: 2**(2 SMP_FRAC_W) times the interpolated integral, modulo 2**SII_IW
     function longint sii_lane(int sc, longint pu, longint pv);
       longint col = pu >>> SMP_FRAC_W;
       longint row = pv >>> SMP_FRAC_W;
@@ -520,9 +522,9 @@ package bs_tlm_pkg;
       return fdiv(16 * longint'(coord + 8), sc + 2) - 256;
     endfunction
 
-    // Lane position of a 12.4 coordinate in 1/1024 cell
+    // Lane position of a 12.4 coordinate in 1/4096 cell
     function longint to_grid(int coord, int sc);
-      return fdiv(64 * longint'(coord + 8), sc + 2) - 1024;
+      return fdiv(longint'(coord + 8) << (SMP_FRAC_W - 4), sc + 2) - SMP_ONE;
     endfunction
 
     function void orient(bs_tlm_point p);
@@ -547,8 +549,8 @@ package bs_tlm_pkg;
              - lat[j+5][i+9] + 2 * lat[j+5][i+7] - lat[j+5][i+5];
           hy = lat[j+9][i+9] - lat[j+9][i+5] - 2 * (lat[j+7][i+9] - lat[j+7][i+5])
              + lat[j+5][i+9] - lat[j+5][i+5];
-          hx = wrap(hx, ORI_L_W) >>> 4;
-          hy = wrap(hy, ORI_L_W) >>> 4;
+          hx = wrap(hx, ORI_L_W) >>> (2 * SMP_FRAC_W - 16);
+          hy = wrap(hy, ORI_L_W) >>> (2 * SMP_FRAC_W - 16);
           g = ori_gauss(i * i + j * j);
           dx = (hx * g + (longint'(1) << 26)) >>> 27;
           dy = (hy * g + (longint'(1) << 26)) >>> 27;
@@ -597,13 +599,15 @@ package bs_tlm_pkg;
       foreach (p.sums[n]) p.sums[n] = 0;
       for (int r = 0; r < 24; r++) begin
         for (int c = 0; c < 24; c++) begin
-          longint au = 32 * u0 + 16 + (2 * c - 23) * cc - (2 * r - 23) * ss;
-          longint av = 32 * v0 + 16 + (2 * c - 23) * ss + (2 * r - 23) * cc;
+          int shift = DESC_POS_W - SMP_FRAC_W;
+          longint half = longint'(1) << (shift - 1);
+          longint au = (u0 <<< shift) + half + (2 * c - 23) * cc - (2 * r - 23) * ss;
+          longint av = (v0 <<< shift) + half + (2 * c - 23) * ss + (2 * r - 23) * cc;
           longint hx, hy, rx, ry, req_v;
-          req_v = wrap(av >>> 5, SMP_COORD_W);
+          req_v = wrap(av >>> shift, SMP_COORD_W);
           if ((req_v >>> SMP_FRAC_W) < top_row || (req_v >>> SMP_FRAC_W) + 1 > bottom_row)
             window_misses++;
-          haar_lane(p.scale, wrap(au >>> 5, SMP_COORD_W), req_v, hx, hy);
+          haar_lane(p.scale, wrap(au >>> shift, SMP_COORD_W), req_v, hx, hy);
           rotate_haar(hx, hy, cc, ss, rx, ry);
           for (int i = 0; i < 4; i++) begin
             int t = r - 5 * i - 4;

@@ -74,26 +74,26 @@ module tb_tlm;
         check($sformatf("bs_to_scaled(%0d, %0d)", c, sc), longint'(bs_pkg::bs_to_scaled(
               16'(c), 2'(sc))), model.to_scaled(c, sc));
 
-    // Lane positions in 1/1024 cell, four times the admission position plus its fraction
-    check("lane u of x=100.0 at scale 0", model.to_grid(1600, 0), 50432);
-    check("lane v of y=50.0 at scale 0", model.to_grid(800, 0), 24832);
+    // Lane positions in 1/4096 cell, sixteen times the admission position plus its fraction
+    check("lane u of x=100.0 at scale 0", model.to_grid(1600, 0), 201728);
+    check("lane v of y=50.0 at scale 0", model.to_grid(800, 0), 99328);
     for (int sc = 0; sc < 4; sc++)
       for (int c = 0; c < 65536; c += 37)
-        check($sformatf("to_grid(%0d, %0d) >>> 2", c, sc), model.to_grid(c, sc) >>> 2,
+        check($sformatf("to_grid(%0d, %0d) >>> 4", c, sc), model.to_grid(c, sc) >>> 4,
               model.to_scaled(c, sc));
 
     // First descriptor sample at angle 0: 37.75 cells
-    check("descriptor sample (0,0)", (32 * longint'(50432) + 16 - 23 * 16384) >>> 5, 38656);
+    check("descriptor sample (0,0)", (8 * longint'(201728) + 4 - 23 * 16384) >>> 3, 154624);
 
     // Haar lane: eight fraction bits, rounded half up
     check("Haar fraction bits", HAARI_FRAC_W, bs_pkg::HAARI_W - bs_pkg::HAAR_W);
-    check("Haar interpolation of -1.5", interp_haar(-3, 0, 0, 0, 512, 0), -384);
-    check("Haar interpolation of 0.328780", interp_haar(0, 1, 0, 0, 341, 13), 84);
+    check("Haar interpolation of -1.5", interp_haar(-3, 0, 0, 0, 2048, 0), -384);
+    check("Haar interpolation of 0.329103", interp_haar(0, 1, 0, 0, 1365, 51), 84);
     check("Haar interpolation exact", interp_haar(100, 200, 300, 400, 0, 0), 25600);
-    check("Haar interpolation centre", interp_haar(100, 200, 300, 400, 512, 512), 64000);
-    check("Haar interpolation low end", interp_haar(-32768, -32768, -32768, -32768, 309, 805),
+    check("Haar interpolation centre", interp_haar(100, 200, 300, 400, 2048, 2048), 64000);
+    check("Haar interpolation low end", interp_haar(-32768, -32768, -32768, -32768, 1237, 3221),
           -8388608);
-    check("Haar interpolation high end", interp_haar(32767, 32767, 32767, 32767, 1023, 1023),
+    check("Haar interpolation high end", interp_haar(32767, 32767, 32767, 32767, 4095, 4095),
           8388352);
 
     // Rotation of a Haar pair
@@ -388,7 +388,7 @@ module tb_tlm;
       emitted++;
       // Bound the descriptor unit's row window relies on
       trig_sum = labs(pts[i].cos_a) + labs(pts[i].sin_a);
-      check($sformatf("abs(cos) + abs(sin) of %s", pts[i].key()), trig_sum <= 23174, 1);
+      check($sformatf("abs(cos) + abs(sin) of %s", pts[i].key()), trig_sum <= 23173, 1);
     end
     $display("model points: %0d", emitted);
     check("descriptor reads outside the admission window rows", model.window_misses, 0);
