@@ -94,9 +94,9 @@ allows 0.1 pixel, and a shift of 0.02 pixel alone moves components by tens of LS
 ``compare.py`` also prints two diagnostics. The first is the share of angles within one
 degree of the float model and the descriptor figure at the record's own angle, which
 separates orientation errors from descriptor arithmetic. The second is the descriptor
-figure at the record's angle with the position floored to the engine's scaled grid step
-of 1/256 cell and every sample position rounded to that step, which separates the
-rounding of positions from the rest of the arithmetic.
+figure at the record's angle with the position floored to the engine's lane step of
+1/4096 cell and every sample position rounded to that step, which separates the rounding
+of positions from the rest of the arithmetic.
 
 Recall follows the evaluation of "SRI-SURF: A Better SURF Powered by Scaled-RAM
 Interpolator on FPGA", section V.B: recall is correct matches over correspondences, and
@@ -109,6 +109,13 @@ of a run, read the best recall at precision 0.5, 0.6, 0.7, 0.8 and 0.9 on both c
 compare them level by level, counting a difference in either direction. The float
 model's points for recall are its own maxima above T, so the caps must be off in such
 runs.
+
+With ``--targets recall`` the position and descriptor figures are still printed but only
+recall decides the exit status. ``--min-correspondences N`` fails a run in which either
+model has fewer than N correspondences over all its pairs, because with 25
+correspondences one match already moves recall by 0.04 and the 0.03 target cannot be
+read. The script also prints how many correspondences land on a point of each octave of
+the warped frame, which shows whether a set exercises the second octave.
 
 Transaction-level model
 -----------------------
@@ -138,14 +145,21 @@ One ``bs_tlm`` object models one stream. The API is fixed for the top-level test
 Each ``bs_tlm_point`` carries the stream, frame number, scale, x, y and sigma as in the
 record header, the response, Laplacian sign, angle, descriptor and the 144 record bytes,
 and ``capped`` when the cell or frame cap rejects it (``cap_reason`` 1 or 2). A capped
-point gets no descriptor and an all-zero record.
+point gets its descriptor and record like any other, because a record does not depend on
+admission.
 
 The model predicts the caps on the assumption that no candidate is rejected for a full
 queue, and the threshold update on the assumption that every candidate it admits is
-admitted. Queue-full rejections, detector overruns, deadline and ring-full drops depend on timing
-and are not predicted, so the scoreboard matches records by stream, frame, scale, x and y. Frames cut
-short, reset in mid-frame and disabled frames are outside the model: the testbench stops
-tracking a stream after such a frame.
+admitted. Queue-full rejections, detector overruns, deadline and ring-full drops depend on
+timing and are not predicted, so the scoreboard matches records by stream, frame, scale, x
+and y. Every record that matches a candidate is compared byte for byte, whether the model
+caps that candidate or not. Which candidates are emitted is left to the count checks: a
+record of a point that the model caps is an error on a stream without queue-full
+rejections, where the block's cap decisions must equal the model's. A queue-full rejection
+frees cap room in the block that the model still counts as taken, so on such a stream
+records of capped points are allowed. Frames cut short, reset in mid-frame and disabled
+frames are outside the model, and the testbench stops tracking a stream after such a
+frame.
 
 Self-tests
 ----------
@@ -159,8 +173,9 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
      - Checks
    * - ``tlm_examples``
      - Worked examples of the specification: scaled coordinates, the package's
-       ``bs_to_scaled`` against the model over all scales, the first descriptor sample,
-       the Haar lane's eight fraction bits and their rounding, the rotation of a Haar pair,
+       ``bs_to_scaled`` against the model over all scales, the lane position in 1/4096
+       cell and its agreement with ``bs_to_scaled``, the first descriptor sample, the
+       Haar lane's eight fraction bits and their rounding, the rotation of a Haar pair,
        CORDIC at pi/4 and for a zero vector, normalization, grid cells, the Haar margin
        column and the threshold loop with its clamps
    * - ``tlm_ori_example``
@@ -173,11 +188,21 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
        candidate, frame numbers and the threshold loop up to its upper clamp
    * - ``tlm_float_blobs``, ``tlm_float_texture``, ``tlm_float_upright``,
        ``tlm_float_wide``
-     - ``compare.py`` on a generated pair, rotated or scaled, with the model's records
+     - ``compare.py`` on a generated pair, rotated or scaled, with the model's records,
+       and every target judged
+   * - ``tlm_recall_rot45``, ``tlm_recall_rot90``, ``tlm_recall_rot135``,
+       ``tlm_recall_scale14``, ``tlm_recall_scale2``
+     - ``compare.py --targets recall --min-correspondences 200`` on one to four texture
+       pairs of 320 x 240 pixels, so that one match moves recall by less than 0.005
 
-Results of the last run (``BS_BUILD=build/tlm2 python3 dv/scripts/run_tests.py --list
-dv/tlm/tests.txt --jobs 2``). ``tlm_examples``, ``tlm_ori_example`` and ``tlm_caps``
-pass, and the four float tests fail on the descriptor target:
+Every float and recall test also checks the bound on ``abs(cos_a) + abs(sin_a)`` and that
+every descriptor read stays inside the Haar rows that admission works out for the point.
+``+pairs=N`` makes N pairs with seeds ``seed`` to ``seed + N - 1``, the pair k turned by
+``rotate + k * rotate_step`` degrees, and the run pools them for recall.
+
+Results of the last run (``BS_BUILD=build/tlm12 python3 dv/scripts/run_tests.py --list
+dv/tlm/tests.txt --jobs 2``), with lane positions in 1/4096 cell. Everything passes but
+``tlm_float_texture``, which fails on recall alone:
 
 .. list-table::
    :header-rows: 1
@@ -186,44 +211,88 @@ pass, and the four float tests fail on the descriptor target:
      - Position within 0.1 px
      - Components within 2 LSB
      - At the record's angle
-     - At the record's angle and grid positions
+     - Correspondences
      - Recall gap, largest
    * - ``tlm_float_blobs`` (160x120, 30 degrees)
      - 1.000
-     - 0.847
-     - 0.849
-     - 0.979
+     - 1.000
+     - 1.000
+     - 8
      - 0.000
    * - ``tlm_float_texture`` (128x96, scale 1.2)
      - 1.000
-     - 0.853
-     - 0.867
-     - 0.949
-     - 0.080
+     - 0.996
+     - 0.999
+     - 25
+     - 0.040
    * - ``tlm_float_upright`` (96x64)
      - 1.000
-     - 0.972
-     - 0.972
      - 1.000
+     - 1.000
+     - 18
      - 0.000
    * - ``tlm_float_wide`` (320x240, 45 degrees, scale 1.1, noise)
      - 0.999
-     - 0.864
-     - 0.889
-     - 0.973
+     - 0.994
+     - 1.000
+     - 214
      - 0.009
+   * - ``tlm_recall_rot45`` (one pair, 45 degrees)
+     - 1.000
+     - 0.999
+     - 1.000
+     - 270
+     - 0.015
+   * - ``tlm_recall_rot90`` (90 and 180 degrees)
+     - 0.999
+     - 0.998
+     - 1.000
+     - 727
+     - 0.006
+   * - ``tlm_recall_rot135`` (135 degrees, noise)
+     - 1.000
+     - 0.999
+     - 1.000
+     - 271
+     - 0.004
+   * - ``tlm_recall_scale14`` (scale 1.41 at 30 and 225 degrees)
+     - 0.999
+     - 0.998
+     - 1.000
+     - 294
+     - 0.011
+   * - ``tlm_recall_scale2`` (scale 2 at 0, 45, 90 and 135 degrees)
+     - 1.000
+     - 0.997
+     - 1.000
+     - 241
+     - 0.008
 
-The position target is met everywhere. The recall target is met everywhere but in
-``tlm_float_texture``, where the model finds one correct match more than the float model
-at precision 0.7, and with 25 correspondences one match is worth 0.04.
+Correspondences are the model's, and the float model's differ by at most three. In
+``tlm_recall_scale2`` 228 of the 241 correspondences land on octave 2 points of the
+warped frame, in the other recall sets 33 to 114. The recall tests take 26 to 58 s each
+(two at a time on eight shared cores), about four minutes together.
 
-The descriptor target is not met. With eight fraction bits in the interpolated Haar
-values the share within 2 LSB is 0.85 to 0.97, against 0.40 to 0.70 when every value was
-rounded to an integer, and four fraction bits gave almost the same as eight. What is
-left comes mostly from positions. The engine floors the point's scaled position to 1/256
-cell and rounds every sample position to 1/256 cell, and even that small a step moves
-components of a low-contrast window by several LSB. Evaluated at the same rounded
-positions and the record's angle, the float model agrees to 0.949 to 1.000.
+``tlm_float_texture`` misses the recall target by one match: with 25 correspondences the
+model finds 2 correct matches at precision 0.8 and the float model 3, which is 0.04. The
+recall tests are the ones that measure the target.
+
+The descriptor figure depends mostly on how finely the engine places its samples. A
+shift of a few thousandths of a pixel moves components of a low-contrast window by a few
+LSB, and a point's position at cell sizes 3 and 5 is not a whole number of lane steps, so
+the engine floors it. With the lane at 1/256 cell the four float tests gave 0.847 to
+0.972 within 2 LSB, with 1/1024 cell 0.9873 (``tlm_float_texture``) and 0.9876
+(``tlm_float_wide``), and at 1/4096 cell every set is at 0.994 or better. At the coarser
+steps the position also moves the orientation. A point whose best two sectors are almost
+equal can take the other sector. In the blob pair of ``top_accuracy`` (seed 3000) one
+point has two sectors 128 degrees apart whose squared sums differ by 0.09% at the
+record's position, and at the position floored to 1/256 cell the float model picks the
+same sector as the engine did. Angle differences of a hundredth of a degree already cost
+components. What
+remains at 1/4096 cell comes from the orientation. At the record's own angle the model
+agrees with the float model to 0.999 or better everywhere, and in ``tlm_float_wide`` and
+``tlm_recall_rot90`` one or two points per set still have an angle a few degrees off,
+where a Haar sample near a bin edge falls in the other bin.
 
 Assumptions
 -----------
