@@ -216,14 +216,15 @@ def main():
           f"{float(np.mean(grid_err <= DESC_TOL)):.4f}, largest {int(grid_err.max())}")
 
     # Recall on warped pairs, pooled over every pair in the manifest
-    names = {Path(path).name: key for key, path in frames.items()}
+    # The sidecar names its reference frame without a folder, in the folder of its own frame
+    names = {str(Path(path).resolve()): key for key, path in frames.items()}
     engine_matches, float_matches = [], []
     engine_corr = float_corr = 0
     engine_octave, float_octave = [0, 0], [0, 0]
     pairs = 0
     for key, path in frames.items():
         _, info = read_frame(path)
-        ref = names.get(info.get("reference", "none"))
+        ref = names.get(str((Path(path).parent / info.get("reference", "none")).resolve()))
         if ref is None:
             continue
         pairs += 1
