@@ -153,11 +153,12 @@ queue, and the threshold update on the assumption that every candidate it admits
 admitted. Queue-full rejections, detector overruns, deadline and ring-full drops depend on
 timing and are not predicted, so the scoreboard matches records by stream, frame, scale, x
 and y. Every record that matches a candidate is compared byte for byte, whether the model
-caps that candidate or not. Which candidates are emitted is left to the count checks: a
-record of a point that the model caps is an error on a stream without queue-full
-rejections, where the block's cap decisions must equal the model's. A queue-full rejection
-frees cap room in the block that the model still counts as taken, so on such a stream
-records of capped points are allowed. Frames cut short, reset in mid-frame and disabled
+caps that candidate or not. Which candidates are emitted is left to the count checks. A
+queue-full rejection frees cap room in the block that the model still counts as taken, and
+a later candidate that the model caps can take it. Each rejection frees one place at
+most, so a stream may have at most as many records of capped points as queue-full
+rejections, and none on a stream without them, where the block's cap decisions must equal
+the model's. Frames cut short, reset in mid-frame and disabled
 frames are outside the model, and the testbench stops tracking a stream after such a
 frame.
 

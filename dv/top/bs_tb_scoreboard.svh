@@ -392,10 +392,17 @@ class bs_tb_scoreboard;
   endfunction
 
   // The model has no scale queue, so a queue-full rejection frees cap room that a later
-  // candidate takes. A capped point's record is an error only on a stream without one.
+  // candidate takes. Each rejection frees at most one place, so a stream never has more
+  // records of capped points than queue-full rejections.
   function void judge_capped(int stream, int unsigned rej_queue);
     if (capped_records[stream].size() == 0) return;
-    if (rej_queue == 0) begin
+    if (capped_records[stream].size() > rej_queue) begin
+      bs_tb_log::error($sformatf(
+                       "stream %0d: %0d records of points the model caps, only %0d queue-full rejections",
+                       stream,
+                       capped_records[stream].size(),
+                       rej_queue
+                       ));
       foreach (capped_records[stream][i])
       bs_tb_log::error({"record of a point the model rejects by a cap: ", capped_records[stream][i]
                        });
