@@ -289,11 +289,12 @@ equal can take the other sector. In the blob pair of ``top_accuracy`` (seed 3000
 point has two sectors 128 degrees apart whose squared sums differ by 0.09% at the
 record's position, and at the position floored to 1/256 cell the float model picks the
 same sector as the engine did. Angle differences of a hundredth of a degree already cost
-components. What
-remains at 1/4096 cell comes from the orientation. At the record's own angle the model
-agrees with the float model to 0.999 or better everywhere, and in ``tlm_float_wide`` and
-``tlm_recall_rot90`` one or two points per set still have an angle a few degrees off,
-where a Haar sample near a bin edge falls in the other bin.
+components.
+
+What remains at 1/4096 cell comes from the orientation. At the record's own angle the
+model agrees with the float model to 0.999 or better everywhere. In ``tlm_float_wide``,
+``tlm_recall_rot90`` and ``tlm_recall_scale2`` one or two points per set still have an
+angle up to 8 degrees off, where a Haar sample near a bin edge falls in the other bin.
 
 Assumptions
 -----------
