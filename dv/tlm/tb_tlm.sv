@@ -74,18 +74,26 @@ module tb_tlm;
         check($sformatf("bs_to_scaled(%0d, %0d)", c, sc), longint'(bs_pkg::bs_to_scaled(
               16'(c), 2'(sc))), model.to_scaled(c, sc));
 
+    // Lane positions in 1/4096 cell, sixteen times the admission position plus its fraction
+    check("lane u of x=100.0 at scale 0", model.to_grid(1600, 0), 201728);
+    check("lane v of y=50.0 at scale 0", model.to_grid(800, 0), 99328);
+    for (int sc = 0; sc < 4; sc++)
+      for (int c = 0; c < 65536; c += 37)
+        check($sformatf("to_grid(%0d, %0d) >>> 4", c, sc), model.to_grid(c, sc) >>> 4,
+              model.to_scaled(c, sc));
+
     // First descriptor sample at angle 0: 37.75 cells
-    check("descriptor sample (0,0)", (128 * longint'(12608) + 64 - 23 * 16384) >>> 7, 9664);
+    check("descriptor sample (0,0)", (8 * longint'(201728) + 4 - 23 * 16384) >>> 3, 154624);
 
     // Haar lane: eight fraction bits, rounded half up
     check("Haar fraction bits", HAARI_FRAC_W, bs_pkg::HAARI_W - bs_pkg::HAAR_W);
-    check("Haar interpolation of -1.5", interp_haar(-3, 0, 0, 0, 128, 0), -384);
-    check("Haar interpolation of 0.328140", interp_haar(0, 1, 0, 0, 85, 3), 84);
+    check("Haar interpolation of -1.5", interp_haar(-3, 0, 0, 0, 2048, 0), -384);
+    check("Haar interpolation of 0.329103", interp_haar(0, 1, 0, 0, 1365, 51), 84);
     check("Haar interpolation exact", interp_haar(100, 200, 300, 400, 0, 0), 25600);
-    check("Haar interpolation centre", interp_haar(100, 200, 300, 400, 128, 128), 64000);
-    check("Haar interpolation low end", interp_haar(-32768, -32768, -32768, -32768, 77, 201),
+    check("Haar interpolation centre", interp_haar(100, 200, 300, 400, 2048, 2048), 64000);
+    check("Haar interpolation low end", interp_haar(-32768, -32768, -32768, -32768, 1237, 3221),
           -8388608);
-    check("Haar interpolation high end", interp_haar(32767, 32767, 32767, 32767, 255, 255),
+    check("Haar interpolation high end", interp_haar(32767, 32767, 32767, 32767, 4095, 4095),
           8388352);
 
     // Rotation of a Haar pair
@@ -306,11 +314,12 @@ module tb_tlm;
     check("length at most 16386", longest <= 16386.0, 1);
   endtask
 
-  // Generated pair against the floating-point model
+  // Generated pairs against the floating-point model. Pair k uses seed + k and turns
+  // rotate_step degrees further than pair k - 1.
   task automatic run_float(string name);
-    string kind = "mixed";
-    int width = 160, height = 120, seed = 1, upright = 0;
-    real rotate = 0.0, scale = 1.0, noise = 0.0;
+    string kind = "mixed", targets = "all";
+    int width = 160, height = 120, seed = 1, upright = 0, pairs = 1, min_corr = 0;
+    real rotate = 0.0, rotate_step = 0.0, scale = 1.0, noise = 0.0;
     longint th = 65536;
     string dir, cmd;
     byte unsigned pix[];
@@ -326,30 +335,14 @@ module tb_tlm;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("upright=%d", upright));
     void'($value$plusargs("rotate=%f", rotate));
+    void'($value$plusargs("rotate_step=%f", rotate_step));
     void'($value$plusargs("scale=%f", scale));
     void'($value$plusargs("noise=%f", noise));
     void'($value$plusargs("th=%d", th));
+    void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("targets=%s", targets));
+    void'($value$plusargs("min_corr=%d", min_corr));
     dir = build_dir(name);
-    cmd = $sformatf(
-        {
-          "mkdir -p %s && python3 dv/model/gen_frames.py --kind %s --width %0d",
-          " --height %0d --seed %0d --rotate %f --scale %f --noise %f --pair --out %s/pair"
-        },
-        dir,
-        kind,
-        width,
-        height,
-        seed,
-        rotate,
-        scale,
-        noise,
-        dir
-    );
-    rc = $system(cmd);
-    if (rc != 0) begin
-      $display("TEST FAILED: frame generator returned %0d", rc);
-      $fatal(1);
-    end
 
     // Threshold held constant so that the float model can use the same one
     cfg.width   = width;
@@ -361,19 +354,44 @@ module tb_tlm;
     cfg.th_min  = th;
     cfg.th_max  = th;
     model.set_cfg(cfg);
-    read_frame({dir, "/pair_ref"}, width, height, pix);
-    model.run_frame(pix, width, height, pts);
-    read_frame({dir, "/pair"}, width, height, pix);
-    model.run_frame(pix, width, height, pts);
+
+    for (int k = 0; k < pairs; k++) begin
+      cmd = $sformatf(
+          {
+            "mkdir -p %s && python3 dv/model/gen_frames.py --kind %s --width %0d",
+            " --height %0d --seed %0d --rotate %f --scale %f --noise %f --pair --out %s/pair%0d"
+          },
+          dir,
+          kind,
+          width,
+          height,
+          seed + k,
+          rotate + k * rotate_step,
+          scale,
+          noise,
+          dir,
+          k
+      );
+      rc = $system(cmd);
+      if (rc != 0) begin
+        $display("TEST FAILED: frame generator returned %0d", rc);
+        $fatal(1);
+      end
+      read_frame($sformatf("%s/pair%0d_ref", dir, k), width, height, pix);
+      model.run_frame(pix, width, height, pts);
+      read_frame($sformatf("%s/pair%0d", dir, k), width, height, pix);
+      model.run_frame(pix, width, height, pts);
+    end
     emitted = 0;
     foreach (pts[i]) begin
       if (pts[i].capped) continue;
       emitted++;
       // Bound the descriptor unit's row window relies on
       trig_sum = labs(pts[i].cos_a) + labs(pts[i].sin_a);
-      check($sformatf("abs(cos) + abs(sin) of %s", pts[i].key()), trig_sum <= 23174, 1);
+      check($sformatf("abs(cos) + abs(sin) of %s", pts[i].key()), trig_sum <= 23173, 1);
     end
     $display("model points: %0d", emitted);
+    check("descriptor reads outside the admission window rows", model.window_misses, 0);
 
     fd = $fopen({dir, "/records.txt"}, "w");
     write_records(fd, pts);
@@ -394,15 +412,22 @@ module tb_tlm;
         );
     $fclose(fd);
     fd = $fopen({dir, "/manifest.txt"}, "w");
-    $fdisplay(fd, "0 0 %s/pair_ref", dir);
-    $fdisplay(fd, "0 1 %s/pair", dir);
+    for (int k = 0; k < pairs; k++) begin
+      $fdisplay(fd, "0 %0d %s/pair%0d_ref", 2 * k, dir, k);
+      $fdisplay(fd, "0 %0d %s/pair%0d", 2 * k + 1, dir, k);
+    end
     $fclose(fd);
     rc = $system(
         $sformatf(
-            "python3 dv/model/compare.py --records %s/records.txt --manifest %s/manifest.txt --threshold %f",
+            {
+              "python3 dv/model/compare.py --records %s/records.txt --manifest %s/manifest.txt",
+              " --threshold %f --targets %s --min-correspondences %0d"
+            },
             dir,
             dir,
-            real'(th) / 65536.0
+            real'(th) / 65536.0,
+            targets,
+            min_corr
         )
     );
     if (rc != 0) begin
