@@ -3,10 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part in it and
 got only the requirements and the plan. They worked concrete cases through it and
-reported faults they could show. A second review of the plan later added the cases
-marked S1 to S5. Each row gives the failing case, its severity, the fix now in the
-design, and the test or run that covers it. A covering test named here that does not
-pass yet is listed in the known issues.
+reported faults they could show. Later reviews of the plan added the cases marked S.
+Each row gives the failing case, its severity, the fix (in the design, or proposed
+where the row is not yet covered), and the test or run that covers it. A covering test
+named here that does not pass yet is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -161,3 +161,66 @@ pass yet is listed in the known issues.
      - Serious
      - The deadline check gives up to three rows per frame boundary no time.
      - ``msr_deadline_eof``, ``sched_deadline``
+   * - S6
+     - Stream k has weight 1 and streams j1 to j3 have weight 40, all 1280x800 at
+       90 fps and well within their shares. While the j streams have no ready head, k
+       is dispatched nine times, which leaves every j at the credit floor, 589,824
+       below k. Each j then wins 361 decisions in a row on its own engine, so the next
+       scale-0 point of k waits 1,083 decisions (about 210,000 cycles) while its
+       deadline leaves it 157,000, and it is dropped as ``DEADLINE``. With weights 1
+       and 15 at the capacity line period of 2,624 cycles the wait is 408 decisions
+       (79,000 cycles) against 77,000.
+     - Serious
+     - Bank service in the stream's own points. The floor of stream j becomes
+       ``V - CREDIT_POINTS * inc(w_j)`` and the bound becomes
+       ``floor(inc(w_k) / inc(w_j)) + CREDIT_POINTS + 1``, which is 49 per stream
+       here (147 decisions, 28,500 cycles). Equal weights keep a bank of eight points.
+     - not yet covered
+   * - S7
+     - Stream k of weight 1 is dispatched at ``V`` and leaves with
+       ``vt[k] = V + 65,536``, and then its output epoch moves to weight 15. Stream j
+       of weight 15 sits at the floor ``V - 524,288`` and wins 136 contested decisions
+       in a row on one engine. ``a_wait_bound`` restarts its count at the weight
+       change and allows ``n(15, 15)`` = 122, so it fires on a scheduler that follows
+       the dispatch specification.
+     - Minor
+     - The bound takes the increment that k was last charged when it is larger than
+       ``inc(w_k)``. Here that gives 136.
+     - not yet covered
+   * - S8
+     - Software stops a stream by arming a set with ``ENABLE`` = 0. The arm is taken
+       and ``in_epoch`` moves on, but a disabled frame sends no token, so no start of
+       frame with the new epoch reaches ``bs_adm`` and ``out_epoch`` never follows.
+       ``arm_pending`` stays low from then on, and the ``ARM`` that enables the stream
+       again is never taken. Only a reset of the whole block recovers it.
+     - Serious
+     - A disabled frame that takes an arm sends a start-of-frame token with the new
+       epoch and no frame. The ledger moves ``out_epoch`` on it as usual, and no
+       frame, threshold update or statistic is counted for it.
+     - not yet covered
+   * - S9
+     - At ``s0`` = 2, H = 800 and a 5,300-cycle line period, a head with
+       ``R = last_seq + 4`` is still queued when the lower margin row completes 13
+       cycles after the end of frame. Its own frame end still counts in ``b`` until
+       ``N = last_seq + 2``, although the three fast rows have passed, so ``rows`` is
+       0 and the head is dropped as ``DEADLINE``. Its top slot is retired at line 7 of
+       the next frame, about 46,000 cycles later. At ``N = last_seq + 3`` the same head
+       gets ``T`` = 10,600, so ``T`` does grow while a head waits.
+     - Minor
+     - Count the point's own frame end only while ``N <= E``, with ``E`` the frame's
+       last row, ``fbase + nrows - 1`` while the frame is open.
+     - not yet covered
+   * - S10
+     - At ``s0`` = 2, W = 1280 and a 1,280-cycle line period, a ``tuser`` at line 201
+       cuts the frame to ``Rf`` = 100. A point at pi/4 with Haar rows 50 to 83 is
+       dispatched with ``T`` = 1,660, 900 cycles after Haar row 98 completed, and its
+       descriptor starts 420 cycles later. The end of frame passes Haar rows 99 and
+       100 about 390 cycles after the dispatch and retires row 50 first, so the point
+       is dropped as ``ROW_LOST``. The store specification says that only points
+       whose window reaches past the cut are affected.
+     - Minor
+     - None in the dispatch, because a cut frame is outside the ingress contract. The
+       store specification must say that a cut retires up to three rows at once, so a
+       point dispatched less than three row periods earlier can be lost, and the model
+       must accept ``ROW_LOST`` for it.
+     - not yet covered
