@@ -6,40 +6,61 @@ YOSYS       ?= yosys
 PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
 
-.PHONY: all lint elab test ci clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test coverage formal mutants ci clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+# Count of the builds that left a stamp in folder $(1)
+count_stamps = passed=0; failed=0; for b in $(BUILDS); do \
+	  if [ -f $(1)/$$b.ok ]; then echo "PASS   $$b"; passed=$$((passed + 1)); \
+	  else echo "FAIL   $$b, see $(1)/$$b.log"; failed=$$((failed + 1)); fi; done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+# Each build's check leaves a stamp, so the count covers every build even with -k
+lint:
+	@mkdir -p build/lint && rm -f build/lint/*.ok
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix lint-,$(BUILDS)) || true
+	@$(call count_stamps,build/lint)
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall --top-module bs_top rtl/lint/waivers.vlt $(wildcard rtl/lint/waivers_$*.vlt) -f rtl/bs_$*.f -f rtl/bs_sva.f
-	$(SLANG) --quiet --top bs_top -Werror -f rtl/bs_$*.f -f rtl/bs_sva.f
+	@mkdir -p build/lint
+	$(VERILATOR) --lint-only -Wall --top-module bs_top rtl/lint/waivers.vlt $(wildcard rtl/lint/waivers_$*.vlt) -f rtl/bs_$*.f -f rtl/bs_sva.f > build/lint/$*.log 2>&1 || { cat build/lint/$*.log; exit 1; }
+	$(SLANG) --quiet --top bs_top -Werror -f rtl/bs_$*.f -f rtl/bs_sva.f >> build/lint/$*.log 2>&1 || { cat build/lint/$*.log; exit 1; }
+	@touch build/lint/$*.ok
 
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	@mkdir -p build/elab && rm -f build/elab/*.ok
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix elab-,$(BUILDS)) || true
+	@$(call count_stamps,build/elab)
 
 $(addprefix elab-,$(BUILDS)): elab-%:
-	mkdir -p build/elab
-	BS_FLIST=rtl/bs_$*.f $(YOSYS) -q -l build/elab/$*.log -c syn/elab.tcl
+	@mkdir -p build/elab
+	BS_FLIST=rtl/bs_$*.f $(YOSYS) -q -l build/elab/$*.log -c syn/elab.tcl > /dev/null || { tail -20 build/elab/$*.log; exit 1; }
+	@touch build/elab/$*.ok
 
+# One coverage build per file list serves both test and coverage: make test leaves a
+# coverage file per test, and make coverage merges those of the tests that passed. Set
+# COVERAGE_BUILD= for a plain build.
+COVERAGE_BUILD ?= --coverage
 test:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) $(COVERAGE_BUILD)
 
-ci: lint elab test
+coverage:
+	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS)
+
+formal:
+	$(PYTHON) dv/scripts/formal.py --jobs $(JOBS)
+
+mutants:
+	$(PYTHON) dv/scripts/mutants.py run --jobs $(JOBS)
+
+# The six CI targets with one closing count
+ci:
+	$(PYTHON) dv/scripts/ci.py --jobs $(JOBS)
 
 clean:
 	rm -rf build
-
-# Formal proofs, one SymbiYosys file per line of dv/formal/proofs.txt
-.PHONY: formal
-formal:
-	@test -s dv/formal/proofs.txt || { echo "no proofs listed in dv/formal/proofs.txt"; exit 1; }
-	@mkdir -p build/formal
-	@fail=0; for p in $$(grep -v '^#' dv/formal/proofs.txt); do \
-	  echo "sby $$p"; \
-	  sby -f --prefix build/formal/$$(basename $$p .sby) $$p > build/formal/$$(basename $$p .sby).log 2>&1 \
-	    && tail -1 build/formal/$$(basename $$p .sby).log || { echo "FAILED $$p"; tail -5 build/formal/$$(basename $$p .sby).log; fail=1; }; \
-	done; exit $$fail
 
 # Layout and synthesis with the OpenROAD flow on ASAP7 (outside the per-landing CI)
 FLOW_HOME     ?= /opt/orfs/flow
@@ -63,8 +84,3 @@ synth:
 pnr-synth:
 	$(ORFS) BS_TOP=bs_top BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" synth
 	syn/synth_report.sh build/pnr/$(PNR_NAME) $(PNR_NAME)
-
-# Line and branch coverage of every test list, with the test plan's cover points
-.PHONY: coverage
-coverage:
-	$(PYTHON) dv/scripts/coverage.py --jobs 4

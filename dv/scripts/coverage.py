@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Run every test list with Verilator line coverage, merge the results and report per RTL unit."""
+"""Merge the coverage files of the passing tests and report lines, branches and cover points per RTL unit.
+
+make test builds with coverage and leaves one file per test, so this normally only reads
+that run. When the last run was not a full run with coverage, the test list is run here
+first."""
 import argparse
 import os
 import re
@@ -9,11 +13,11 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "cov")).resolve()
+BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
 COVDIR = BUILD / "coverage"
+RUN = BUILD / "run.txt"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
-TEST_LISTS = sorted(ROOT.glob("dv/unit/*/tests.txt")) + [ROOT / "dv/top/tests.txt",
-                                                          ROOT / "dv/tlm/tests.txt"]
+TEST_LIST = "dv/tests.txt"
 
 
 def rel(path):
@@ -43,38 +47,31 @@ def line_set(text):
     return lines
 
 
+def run_is_complete():
+    """True when the last test run covered the whole list with coverage on."""
+    if not RUN.exists():
+        return False
+    first = RUN.read_text().splitlines()[0]
+    return first == f"list {TEST_LIST} filter '' coverage True"
+
+
 def run_tests(jobs, timeout):
-    COVDIR.mkdir(parents=True, exist_ok=True)
-    for old in COVDIR.glob("*.dat"):
-        old.unlink()
-    listing = COVDIR / "tests.txt"
-    listing.write_text("".join(f"include {rel(p)}\n" for p in TEST_LISTS if p.exists()))
-    cmd = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--coverage", "--list",
-           str(listing), "--jobs", str(jobs), "--timeout", str(timeout)]
+    cmd = [sys.executable, str(ROOT / "dv/scripts/run_tests.py"), "--coverage", "--list", TEST_LIST,
+           "--jobs", str(jobs), "--timeout", str(timeout)]
     env = dict(os.environ, BS_BUILD=str(BUILD))
-    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, env=env)
-    (COVDIR / "run.txt").write_text(result.stdout + result.stderr)
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, env=env,
+                            stdin=subprocess.DEVNULL)
+    print(result.stdout.strip().splitlines()[-1] if result.stdout.strip() else "test run printed nothing")
     return result.returncode
 
 
 def read_results():
     status = {}
-    path = COVDIR / "run.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
+    if RUN.exists():
+        for line in RUN.read_text().splitlines():
             match = re.match(r"^(PASS|FAIL|KNOWN)\s+([A-Za-z0-9_]+)", line)
             if match:
                 status[match.group(2)] = match.group(1)
-    if status:
-        return status
-
-    # An interrupted run leaves no summary, so judge the tests that wrote coverage by their logs
-    for dat in COVDIR.glob("*.dat"):
-        if dat.name == "merged.dat":
-            continue
-        log = BUILD / (dat.stem + ".log")
-        text = log.read_text(errors="replace") if log.exists() else ""
-        status[dat.stem] = "PASS" if "TEST PASSED" in text and "TEST FAILED" not in text else "FAIL"
     return status
 
 
@@ -196,8 +193,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--skip-run", action="store_true",
-                        help="report from the .dat files and run.txt of an earlier run")
+    parser.add_argument("--run", action="store_true",
+                        help="run the whole test list with coverage even when a complete run is there")
     parser.add_argument("--include-failing", action="store_true",
                         help="also merge the coverage of tests that failed")
     parser.add_argument("--threshold", type=float, default=90.0)
@@ -206,9 +203,11 @@ def main():
     args = parser.parse_args()
 
     errors = []
-    if not args.skip_run:
-        if run_tests(args.jobs, args.timeout) != 0:
-            errors.append(f"test run failed, see {rel(COVDIR / 'run.txt')}")
+    if args.run or not run_is_complete():
+        print("no complete test run with coverage in " + rel(BUILD) + ", running the test list")
+        run_tests(args.jobs, args.timeout)
+    else:
+        print("reporting on the test run of " + rel(RUN))
     status = read_results()
     if not status:
         errors.append("no test results found")
@@ -240,6 +239,7 @@ def main():
         for error in errors:
             print("ERROR " + error)
         print("coverage: FAILED, no figures")
+        print("0 passed, 1 failed")
         return 1
 
     points, user = read_points(merged)
@@ -341,7 +341,8 @@ def main():
 
     print("test plan cover points:")
     missed = 0
-    for point, reached, detail in plan_points(user, [dat.stem for dat in dats]):
+    plan = plan_points(user, [dat.stem for dat in dats])
+    for point, reached, detail in plan:
         mark = "reached" if reached else "MISSED"
         missed += 0 if reached else 1
         print(f"  {mark:8} {point}: {detail}")
@@ -351,11 +352,13 @@ def main():
             print(f"WARNING exclusion matches no coverage point: {region['file']}:{region['first']}")
     for error in errors:
         print("ERROR " + error)
-    below = percent(total_lines) < args.threshold or percent(total_branches) < args.threshold
-    verdict = "FAILED" if errors or below or missed else "PASSED"
+    checks = [percent(total_lines) >= args.threshold, percent(total_branches) >= args.threshold]
+    checks += [reached for _, reached, _ in plan] + [False] * len(errors)
+    verdict = "PASSED" if all(checks) else "FAILED"
     print(f"coverage: {verdict}, lines {percent(total_lines):.1f}%, branches "
           f"{percent(total_branches):.1f}%, threshold {args.threshold:.0f}%, "
           f"{missed} test plan cover points missed, {len(dats)} tests merged, {len(failing)} not passing")
+    print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed")
     return 1 if verdict == "FAILED" else 0
 
 

@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into dv/mutants/table.tsv, and run them against their tests.
+"""Draw one-line RTL faults into dv/mutants/table.tsv, and run each against its catching test.
 
-draw: picks lines with shuf from a fixed seed across the units' RTL, half of them in
-control logic, and gives each the first operator of the fixed list that applies. Rows
-are only ever added. run: applies each row whose unit is in dv/mutants/units.txt to a
-copy of the tree and runs its test; the fault is killed when the test fails."""
+draw: shuffles the candidate lines of the units' RTL with shuf from a fixed seed, keeps the
+table's rows half in control logic, and gives each line the first operator of the fixed
+list that applies. Rows are only ever added. run: finds each row's old text in its file
+(the occurrence nearest the recorded line), applies the fault to a copy of the tree and
+runs the row's test there. The fault is killed when that test fails on a check, an
+assertion or the testbench's cycle watchdog; a build error or a wall-clock time-out is no
+kill."""
 import argparse
 import csv
 import os
@@ -12,13 +15,17 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS_FILE = ROOT / "dv" / "mutants" / "units.txt"
+BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "mutants")).resolve()
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+TABLE_SIZE = 30
+MAX_WAIVED = 2
 UNIT_TESTS = {
     "iig": "dv/unit/fe/tests.txt", "det": "dv/unit/fe/tests.txt", "nms": "dv/unit/fe/tests.txt",
     "msr": "dv/unit/msr/tests.txt", "adm": "dv/unit/sched/tests.txt", "sched": "dv/unit/sched/tests.txt",
@@ -88,98 +95,171 @@ def write_table(rows):
 
 
 def draw(args):
+    """Add rows so that the table holds args.count more, half of all rows in control logic."""
     rows = read_table()
-    taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidate_lines(args.units) if (c[1], str(c[2])) not in taken]
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidate_lines(args.units) if (c[1], c[4].strip()) not in taken]
+    total = len(rows) + args.count
+    want = {"control": max(0, (total + 1) // 2 - sum(r["kind"] == "control" for r in rows))}
+    want["data"] = max(0, args.count - want["control"])
+    want["control"] = args.count - want["data"]
     picked = {"control": [], "data": []}
     for unit, file, number, kind, text in shuffled(pool, args.seed):
         new = mutate(text)
-        if new is None or unit not in args.units:
-            continue
-        if len(picked[kind]) >= args.count // 2 + (kind == "control") * (args.count % 2):
+        if new is None or (file, text.strip()) in taken or len(picked[kind]) >= want[kind]:
             continue
         picked[kind].append((unit, file, number, kind, text, new))
+        taken.add((file, text.strip()))
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for unit, file, number, kind, text, new in picked["control"] + picked["data"]:
         rows.append({"id": next_id, "unit": unit, "file": file, "line": number, "kind": kind,
                      "old": text.strip(), "new": new.strip(), "test": "", "note": ""})
+        print(f"added row {next_id}: {file}:{number} {kind}")
         next_id += 1
     write_table(rows)
-    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}, "
+          f"{sum(r['kind'] == 'control' for r in rows)} in control logic")
+    return 0
 
 
-def run_mutant(row, jobs):
-    """Apply one row to a copy of the tree and run its test, or its unit's whole list when
-    no test is named yet. Returns killed, survived or unbuilt, and the catching test."""
-    work = ROOT / "build" / "mutants" / str(row["id"])
+def locate(row, lines):
+    """Index of the line holding the row's old text, nearest the recorded line, or None."""
+    old = row["old"].strip()
+    hits = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not hits:
+        return None
+    recorded = int(row["line"]) - 1
+    return min(hits, key=lambda index: (abs(index - recorded), index))
+
+
+def unit_tests(unit):
+    return [line.split()[0] for line in (ROOT / UNIT_TESTS[unit]).read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+
+
+def run_mutant(row, timeout):
+    """Apply one row to a copy of the tree and run its test, or its unit's list when no test
+    is named. Returns an outcome (killed, survived, gone, unbuilt, timeout), the test that
+    decided it, the line the text was found on and the seconds taken."""
+    began = time.time()
+    source = ROOT / row["file"]
+    lines = source.read_text().splitlines() if source.exists() else []
+    index = locate(row, lines)
+    if index is None:
+        return "gone", "", 0, 0.0
+    work = BUILD / str(row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv", "doc"):
+        shutil.copytree(ROOT / folder, work / folder)
     target = work / row["file"]
-    lines = target.read_text().splitlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        shutil.rmtree(work, ignore_errors=True)
-        return "gone", ""
-    lines[index] = lines[index].replace(row["old"], row["new"])
+    lines[index] = lines[index].replace(row["old"].strip(), row["new"].strip())
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, BS_BUILD=str(work / "build"))
-    if row["test"]:
-        candidates = [row["test"]]
-    else:
-        candidates = [line.split()[0] for line in (ROOT / UNIT_TESTS[row["unit"]]).read_text().splitlines()
-                      if line.strip() and not line.startswith("#")]
     outcome = ("survived", row["test"])
-    for test in candidates:
-        command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", str(jobs), "--filter", f"^{test}$"]
-        result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True)
+    for test in ([row["test"]] if row["test"] else unit_tests(row["unit"])):
+        command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", "2", "--timeout", str(timeout),
+                   "--filter", f"^{test}$"]
+        result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True,
+                                stdin=subprocess.DEVNULL)
+        (work.parent / f"{row['id']}.log").write_text(result.stdout + result.stderr)
         if "build failed" in result.stdout:
-            outcome = ("unbuilt", "")
+            outcome = ("unbuilt", test)
             break
-        if "0 passed, 1 failed" in result.stdout and "time-out" not in result.stdout:
+        if "wall-clock time-out" in result.stdout:
+            outcome = ("timeout", test)
+            break
+        if "0 passed, 1 failed" in result.stdout or "KNOWN  " in result.stdout:
+            test_log = work / "build" / f"{test}.log"
+            if test_log.exists():
+                shutil.copy(test_log, work.parent / f"{row['id']}.{test}.log")
             outcome = ("killed", test)
             break
+        if "1 passed, 0 failed" not in result.stdout:
+            outcome = ("unbuilt", test)
+            break
     shutil.rmtree(work, ignore_errors=True)
-    return outcome
+    return outcome[0], outcome[1], index + 1, time.time() - began
 
 
 def run(args):
     units = set(UNITS_FILE.read_text().split()) if UNITS_FILE.exists() else set()
     table = read_table()
-    waived = [r for r in table if r.get("note", "").startswith("waived")]
-    for row in waived:
-        print(f"mutant {row['id']} {row['unit']} waived: {row['note']}")
-    rows = [r for r in table if r["unit"] in units and (r["test"] or args.discover) and r not in waived]
-    killed = survived = 0
-    with ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        outcomes = list(pool.map(lambda r: run_mutant(r, args.jobs), rows))
-    for row, (outcome, test) in zip(rows, outcomes):
-        if outcome in ("gone", "unbuilt"):
-            print(f"mutant {row['id']} {row['unit']}: {outcome}, its row leaves the table")
-            table = [r for r in table if r["id"] != row["id"]]
-            continue
-        if args.discover and outcome == "killed":
+    sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+    from run_tests import read_known_failures
+    known = read_known_failures(ROOT / "doc" / "known_issues.rst")
+    rows = [r for r in table if r["unit"] in units and re.search(args.filter, r["id"] + " " + r["unit"])]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    started = time.time()
+
+    # Longest builds first: the top-level list before the unit lists
+    order = sorted(rows, key=lambda r: (not r["test"], r["unit"] not in ("msr", "sched", "adm"), int(r["id"])))
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        outcomes = dict(zip([r["id"] for r in order], pool.map(lambda r: run_mutant(r, args.timeout), order)))
+
+    counts = dict.fromkeys(["killed", "survived", "waived", "gone", "unbuilt", "timeout", "untrusted"], 0)
+    survivors = []
+    for row in rows:
+        outcome, test, found, seconds = outcomes[row["id"]]
+        waived = row.get("note", "").startswith("waived")
+        where = f"{row['file']}:{found or row['line']}"
+        if outcome == "killed" and test in known:
+            outcome = "untrusted"
+            detail = f"{test} is listed as failing without the fault, so its failure proves nothing"
+        elif outcome == "killed":
+            detail = f"by {test}"
+        elif outcome == "survived" and waived:
+            outcome = "waived"
+            detail = f"{row['note']}"
+        elif outcome == "survived":
+            detail = f"{test or 'every test of its unit'} passes with the fault"
+            survivors.append(row)
+        elif outcome == "gone":
+            detail = f"old text no longer in {row['file']}: the row leaves the table and a new one is drawn"
+        elif outcome == "unbuilt":
+            detail = f"does not build with {test}: the row leaves the table and a new one is drawn"
+        else:
+            detail = f"{test} ran past {args.timeout} s of wall clock, which is no kill"
+        counts[outcome] += 1
+        moved = f" (recorded at line {row['line']})" if found and str(found) != row["line"] else ""
+        print(f"mutant {row['id']:>3} {row['unit']:6} {outcome:9} {where}{moved} {seconds:5.0f} s  {detail}")
+        if args.discover and outcome == "killed" and not row["test"]:
             row["test"] = test
-        killed += outcome == "killed"
-        survived += outcome == "survived"
-        print(f"mutant {row['id']} {row['unit']} {outcome} by {test or row['test'] or 'its unit tests'}")
-        sys.stdout.flush()
     if args.discover:
         write_table(table)
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+
+    waived_rows = [r for r in table if r.get("note", "").startswith("waived")]
+    live = len(rows) - counts["gone"] - counts["unbuilt"]
+    problems = []
+    if len(waived_rows) > MAX_WAIVED:
+        problems.append(f"{len(waived_rows)} rows waived, at most {MAX_WAIVED} allowed")
+    if not args.filter and live < TABLE_SIZE:
+        problems.append(f"{live} live rows, the table needs {TABLE_SIZE}: remove gone or unbuilt rows and "
+                        f"add rows with dv/scripts/mutants.py draw --count N UNIT...")
+    for problem in problems:
+        print("ERROR " + problem)
+    if survivors:
+        print("survivors: " + ", ".join(f"{r['id']} ({r['unit']}, {r['file']})" for r in survivors))
+    print(f"mutants: {len(rows)} run in {time.time() - started:.0f} s with {args.jobs} jobs, "
+          + ", ".join(f"{value} {key}" for key, value in counts.items()))
+    failed = sum(counts[k] for k in ("survived", "gone", "unbuilt", "timeout", "untrusted")) + len(problems)
+    print(f"{counts['killed']} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
-    p_draw = sub.add_parser("draw")
-    p_draw.add_argument("--count", type=int, default=30)
+    p_draw = sub.add_parser("draw", help="add rows to the table")
+    p_draw.add_argument("--count", type=int, default=TABLE_SIZE)
     p_draw.add_argument("--seed", default="balasore")
     p_draw.add_argument("units", nargs="+")
-    p_run = sub.add_parser("run")
-    p_run.add_argument("--discover", action="store_true")
-    p_run.add_argument("--jobs", type=int, default=2)
-    p_run.add_argument("--parallel", type=int, default=3)
+    p_run = sub.add_parser("run", help="run every row against its test")
+    p_run.add_argument("--discover", action="store_true",
+                       help="run rows without a test against their unit's list and record the catching test")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
+    p_run.add_argument("--filter", default="", help="regular expression on 'id unit'")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -5,7 +5,8 @@ import os
 import re
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import threading
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -19,7 +20,25 @@ COVERAGE_FLAGS = [
     "--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL", "dv/coverage/coverage.vlt",
     "dv/coverage/cov_fatal.cpp", "-f", "dv/coverage/cover_points.f",
 ]
-COVERAGE = False
+BUILD_JOBS = 2
+CPU = {}
+
+
+def measured(cmd, timeout=None, **kwargs):
+    """subprocess.run with the processor seconds of the command and its children kept in CPU."""
+    process = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               stdin=subprocess.DEVNULL, start_new_session=True, **kwargs)
+    timer = threading.Timer(timeout, lambda: os.killpg(process.pid, 9)) if timeout else None
+    if timer:
+        timer.start()
+    output = process.stdout.read()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    timed_out = bool(timer) and not timer.is_alive() and process.returncode == -9
+    if timer:
+        timer.cancel()
+    CPU[tuple(cmd[:1] + cmd[-1:])] = usage.ru_utime + usage.ru_stime
+    return process.returncode, output, timed_out, usage.ru_utime + usage.ru_stime
 
 
 def read_tests(path):
@@ -53,15 +72,19 @@ def read_known_failures(path):
     return known
 
 
-def build(flist, top, jobs):
-    mdir = BUILD / (Path(flist).stem + "_" + Path(flist).parent.name + ("_cov" if COVERAGE else ""))
+def build_dir(flist, coverage):
+    return BUILD / (Path(flist).stem + "_" + Path(flist).parent.name + ("_cov" if coverage else ""))
+
+
+def build(flist, top, jobs, coverage):
+    mdir = build_dir(flist, coverage)
     cmd = ["verilator"] + VERILATOR_FLAGS + [str(mdir), "--top-module", top]
-    cmd += (COVERAGE_FLAGS if COVERAGE else []) + ["-f", flist, "-j", str(jobs), "-o", "sim"]
-    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    cmd += (COVERAGE_FLAGS if coverage else []) + ["-f", flist, "-j", str(jobs), "-o", "sim"]
     log = mdir.parent / (mdir.name + ".build.log")
     log.parent.mkdir(parents=True, exist_ok=True)
-    log.write_text(result.stdout + result.stderr)
-    return (mdir / "sim") if result.returncode == 0 else None, log
+    returncode, output, _, cpu = measured(cmd, cwd=ROOT)
+    log.write_text(" ".join(cmd) + "\n" + output)
+    return (mdir / "sim") if returncode == 0 else None, log, cpu
 
 
 def run_command(test, timeout):
@@ -69,37 +92,66 @@ def run_command(test, timeout):
     log = BUILD / (test["name"] + ".log")
     command = " ".join([test["top"]] + test["args"])
     env = dict(os.environ, BS_BUILD=str(BUILD))
-    try:
-        result = subprocess.run(["bash", "-c", command], cwd=ROOT, capture_output=True, text=True,
-                                timeout=timeout, env=env)
-        output = result.stdout + result.stderr
-        ok, reason = result.returncode == 0, f"exit {result.returncode}, see {log}"
-    except subprocess.TimeoutExpired:
-        output, ok, reason = "", False, f"wall-clock time-out after {timeout} s"
+    returncode, output, timed_out, cpu = measured(["bash", "-c", command], timeout, cwd=ROOT, env=env)
+    ok = returncode == 0 and not timed_out
+    reason = f"wall-clock time-out after {timeout} s" if timed_out else f"exit {returncode}, see {log}"
     log.write_text(output)
-    return ok, "" if ok else reason
+    return ok, "" if ok else reason, cpu
 
 
-def run_one(test, binary, build_log, timeout):
+def run_one(test, binary, build_log, timeout, coverage):
     log = BUILD / (test["name"] + ".log")
     if test["flist"] == "cmd":
         return run_command(test, timeout)
     if binary is None:
-        return False, f"build failed, see {build_log}"
-    try:
-        args = test["args"]
-        if COVERAGE:
-            args = args + ["+verilator+coverage+file+" + str(BUILD / "coverage" / (test["name"] + ".dat"))]
-        result = subprocess.run([str(binary)] + args, cwd=ROOT, capture_output=True,
-                                text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        ok = result.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
-        reason = "" if ok else f"exit {result.returncode}, see {log}"
-    except subprocess.TimeoutExpired as err:
-        output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        ok, reason = False, f"wall-clock time-out after {timeout} s"
+        return False, f"build failed, see {build_log}", 0.0
+    args = test["args"]
+    if coverage:
+        args = args + ["+verilator+coverage+file+" + str(BUILD / "coverage" / (test["name"] + ".dat"))]
+    returncode, output, timed_out, cpu = measured([str(binary)] + args, timeout, cwd=ROOT)
+    ok = returncode == 0 and not timed_out and "TEST PASSED" in output and "TEST FAILED" not in output
+    reason = "" if ok else (f"wall-clock time-out after {timeout} s" if timed_out
+                            else f"exit {returncode}, see {log}")
     log.write_text(output)
-    return ok, reason
+    return ok, reason, cpu
+
+
+def read_times():
+    """Processor times of an earlier run, used only to start the longest work first."""
+    times = {}
+    path = BUILD / "times.tsv"
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) >= 4:
+                times[(fields[0], fields[1])] = float(fields[3])
+    return times
+
+
+class Scheduler:
+    """Job slots shared by compiles (two slots each) and test runs (one slot each).
+
+    Every build starts as soon as slots are free, largest first, and each test starts as
+    soon as its own build is done, so the short tests of early builds fill the time that
+    the top-level compiles take."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.free = jobs
+        self.lock = threading.Condition()
+
+    def acquire(self, slots):
+        slots = min(slots, self.jobs)
+        with self.lock:
+            while self.free < slots:
+                self.lock.wait()
+            self.free -= slots
+        return slots
+
+    def release(self, slots):
+        with self.lock:
+            self.free += slots
+            self.lock.notify_all()
 
 
 def main():
@@ -111,44 +163,110 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one .dat per test in $BS_BUILD/coverage")
     args = parser.parse_args()
-    global COVERAGE
-    COVERAGE = args.coverage
 
     tests = [t for t in read_tests(ROOT / args.list) if re.search(args.filter, t["name"])]
     known = read_known_failures(ROOT / "doc" / "known_issues.rst")
     BUILD.mkdir(parents=True, exist_ok=True)
-    if COVERAGE:
+    if args.coverage:
         (BUILD / "coverage").mkdir(exist_ok=True)
+        for test in tests:
+            stale = BUILD / "coverage" / (test["name"] + ".dat")
+            if stale.exists():
+                stale.unlink()
     if not tests:
         print("no tests selected")
         print("0 passed, 1 failed")
         return 1
 
-    keys = sorted({(t["flist"], t["top"]) for t in tests if t["flist"] != "cmd"})
-    workers = max(1, args.jobs // 2)
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        built = dict(zip(keys, pool.map(lambda key: build(key[0], key[1], 2), keys)))
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda t: run_one(t, *built.get((t["flist"], t["top"]), (None, None)),
-                                                  args.timeout), tests))
+    # Builds in order of their earlier compile time, top-level builds first on a first run
+    earlier = read_times()
+    keys = sorted({(t["flist"], t["top"]) for t in tests if t["flist"] != "cmd"},
+                  key=lambda key: (-earlier.get(("build", build_dir(key[0], args.coverage).name),
+                                                 1000.0 if key[0].startswith("dv/top/") else 0.0), key))
+    scheduler = Scheduler(args.jobs)
+    results = {}
+    times = {}
+    done = {key: threading.Event() for key in keys}
+    built = {}
+    start = time.time()
+
+    def do_build(key):
+        slots = scheduler.acquire(BUILD_JOBS)
+        began = time.time()
+        cpu = 0.0
+        try:
+            binary, log, cpu = build(key[0], key[1], BUILD_JOBS, args.coverage)
+            built[key] = (binary, log)
+        finally:
+            scheduler.release(slots)
+            times[("build", build_dir(key[0], args.coverage).name)] = (time.time() - began, cpu)
+            done[key].set()
+
+    def do_test(test):
+        key = (test["flist"], test["top"])
+        if key in done:
+            done[key].wait()
+        slots = scheduler.acquire(1)
+        began = time.time()
+        cpu = 0.0
+        try:
+            binary, log = built.get(key, (None, None))
+            ok, reason, cpu = run_one(test, binary, log, args.timeout, args.coverage)
+            results[test["name"]] = (ok, reason)
+        finally:
+            scheduler.release(slots)
+            times[("test", test["name"])] = (time.time() - began, cpu)
+
+    # Tests wait on their build inside their own thread, longest first within a build
+    order = sorted(tests, key=lambda t: (keys.index((t["flist"], t["top"])) if (t["flist"], t["top"]) in keys
+                                         else -1, -earlier.get(("test", t["name"]), 0.0)))
+    threads = [threading.Thread(target=do_build, args=(key,)) for key in keys]
+    threads += [threading.Thread(target=do_test, args=(test,)) for test in order]
+    for thread in threads[:len(keys)]:
+        thread.start()
+        time.sleep(0.05)
+    for thread in threads[len(keys):]:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+    with (BUILD / "times.tsv").open("w") as handle:
+        handle.write("kind\tname\tseconds\tcpu_seconds\n")
+        for (kind, name), (seconds, cpu) in sorted(times.items(), key=lambda item: -item[1][0]):
+            handle.write(f"{kind}\t{name}\t{seconds:.1f}\t{cpu:.1f}\n")
 
     passed, failed, known_failed = [], [], []
-    for test, (ok, reason) in zip(tests, results):
+    lines = []
+    for test in tests:
         name = test["name"]
+        ok, reason = results.get(name, (False, "runner error"))
+        wall, cpu = times.get(("test", name), (0.0, 0.0))
+        took = f"  ({wall:.1f} s, {cpu:.1f} s processor)"
         if ok:
             passed.append(name)
             note = " (listed as a known failure)" if name in known else ""
-            print(f"PASS   {name}{note}")
+            lines.append(f"PASS   {name}{note}{took}")
         elif name in known:
             known_failed.append(name)
-            print(f"KNOWN  {name}: {reason}")
+            lines.append(f"KNOWN  {name}: {reason}{took}")
         else:
             failed.append(name)
-            print(f"FAIL   {name}: {reason}")
+            lines.append(f"FAIL   {name}: {reason}{took}")
 
+    compile_cpu = sum(cpu for (kind, _), (_, cpu) in times.items() if kind == "build")
+    run_cpu = sum(cpu for (kind, _), (_, cpu) in times.items() if kind == "test")
+    lines.append(f"{len(keys)} builds, {compile_cpu:.0f} processor seconds of compiles and {run_cpu:.0f} of "
+                 f"test runs, {time.time() - start:.0f} s elapsed with {args.jobs} jobs"
+                 + (", coverage on" if args.coverage else ""))
     if known_failed:
-        print(f"{len(known_failed)} known failures, listed in doc/known_issues.rst: {' '.join(known_failed)}")
-    print(f"{len(passed)} passed, {len(failed)} failed")
+        lines.append(f"{len(known_failed)} known failures, listed in doc/known_issues.rst: "
+                     f"{' '.join(known_failed)}")
+    lines.append(f"{len(passed)} passed, {len(failed)} failed")
+    print("\n".join(lines))
+
+    # The coverage report merges the files of the tests that passed in this run
+    (BUILD / "run.txt").write_text(f"list {args.list} filter {args.filter!r} coverage {args.coverage}\n"
+                                   + "\n".join(lines) + "\n")
     return 1 if failed else 0
 
 

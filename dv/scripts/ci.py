@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Run the CI targets, keep each one's output in build/ci, and print one closing count."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+LOGS = ROOT / "build" / "ci"
+TARGETS = ["lint", "elab", "test", "coverage", "formal", "mutants"]
+COUNT = re.compile(r"^(\d+) passed, (\d+) failed$")
+
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from run_tests import read_known_failures  # noqa: E402
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def run_target(target, jobs, deadline, results):
+    """Run one make target. Its own closing count is taken when the target printed one;
+    a target that printed none, crashed or ran out of time counts as one failure."""
+    log = LOGS / f"{target}.log"
+    began = time.time()
+    timeout = max(1.0, deadline - began)
+    say(f"{target:8} | started with {jobs} jobs")
+    with log.open("w") as handle:
+        process = subprocess.Popen(["make", "--no-print-directory", target, f"JOBS={jobs}"], cwd=ROOT,
+                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        timer = threading.Timer(timeout, lambda: os.killpg(process.pid, 9))
+        timer.start()
+        count = None
+        for line in process.stdout:
+            handle.write(line)
+            handle.flush()
+            text = line.rstrip("\n")
+            match = COUNT.match(text)
+            if match:
+                count = (int(match.group(1)), int(match.group(2)))
+            if match or re.match(r"^(FAIL|KNOWN|ERROR|sby |FAILED|mutant |coverage:|total |Coverage of|"
+                                 r"formal:|.*\b(MISSED|survived|gone|unbuilt|timeout|untrusted)\b)", text):
+                say(f"{target:8} | {text}")
+        process.wait()
+        timer.cancel()
+    seconds = time.time() - began
+    timed_out = time.time() >= deadline
+    if count is None or timed_out or (process.returncode != 0 and count[1] == 0):
+        reason = (f"stopped at the end of the run's budget after {seconds:.0f} s" if timed_out else
+                  f"exit {process.returncode} without a count" if count is None else
+                  f"exit {process.returncode} with no failure counted")
+        count = (count[0] if count else 0, (count[1] if count else 0) + 1)
+        say(f"{target:8} | could not run to the end: {reason}, see {log.relative_to(ROOT)}")
+    results[target] = {"passed": count[0], "failed": count[1], "seconds": seconds,
+                       "rc": process.returncode, "ran": not timed_out}
+    say(f"{target:8} | finished in {seconds / 60:.1f} min: {count[0]} passed, {count[1]} failed "
+        f"(exit {process.returncode})")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--budget", type=int, default=110 * 60,
+                        help="wall-clock seconds for the whole run; a target still running then fails")
+    parser.add_argument("targets", nargs="*", default=TARGETS)
+    args = parser.parse_args()
+    LOGS.mkdir(parents=True, exist_ok=True)
+    known = read_known_failures(ROOT / "doc" / "known_issues.rst")
+    results = {}
+    began = time.time()
+    deadline = began + args.budget
+
+    # lint and elab are a few single-threaded runs each and go alongside the test builds;
+    # formal goes alongside the tests with one slot, because each proof is one solver
+    # process. coverage reports on the test run's own coverage files, and mutants take
+    # every slot at the end.
+    wanted = [t for t in TARGETS if t in args.targets]
+    side = [t for t in ("lint", "elab", "formal") if t in wanted]
+    main_jobs = max(1, args.jobs - (1 if side else 0))
+    threads = []
+    if side:
+        def side_chain():
+            for target in side:
+                run_target(target, 1 if target != "formal" else max(1, args.jobs // 4), deadline, results)
+        threads.append(threading.Thread(target=side_chain))
+    if "test" in wanted:
+        threads.append(threading.Thread(target=run_target, args=("test", main_jobs, deadline, results)))
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    for target in ("coverage", "mutants"):
+        if target in wanted:
+            run_target(target, args.jobs, deadline, results)
+
+    say("")
+    say(f"{'target':10} {'passed':>7} {'failed':>7} {'minutes':>8}  result")
+    passed = failed = listed = 0
+    blocking = []
+    for target in wanted:
+        result = results[target]
+        if result["failed"] == 0 and result["rc"] == 0:
+            verdict = "pass"
+        elif target in known and result["ran"]:
+            verdict = "known failure, listed in doc/known_issues.rst"
+        else:
+            verdict = "FAIL"
+            blocking.append(target)
+        say(f"{target:10} {result['passed']:7} {result['failed']:7} {result['seconds'] / 60:8.1f}  {verdict}")
+        passed += result["passed"]
+        if verdict.startswith("known"):
+            listed += result["failed"]
+        else:
+            failed += result["failed"]
+    say(f"{len(wanted)} targets in {(time.time() - began) / 60:.1f} min with {args.jobs} jobs; "
+        + (f"failing: {' '.join(blocking)}" if blocking else "no failure outside the known issues"))
+    if listed:
+        say(f"{listed} failures of targets listed in doc/known_issues.rst are not counted below")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if blocking else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
