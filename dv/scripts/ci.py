@@ -78,21 +78,20 @@ def main():
     began = time.time()
     deadline = began + args.budget
 
-    # lint and elab are a few single-threaded runs each and go alongside the test builds;
-    # formal goes alongside the tests with one slot, because each proof is one solver
-    # process. coverage reports on the test run's own coverage files, and mutants take
-    # every slot at the end.
+    # lint, elab and formal are single-threaded runs (one solver process per proof task) and
+    # go alongside the tests, which take every slot: on two cores the tests lose a share of
+    # one core while the proofs run, and no slot idles when the proofs are done. coverage
+    # reports on the test run's own coverage files, and mutants take every slot at the end.
     wanted = [t for t in TARGETS if t in args.targets]
     side = [t for t in ("lint", "elab", "formal") if t in wanted]
-    main_jobs = max(1, args.jobs - (1 if side else 0))
     threads = []
     if side:
         def side_chain():
             for target in side:
-                run_target(target, 1 if target != "formal" else max(1, args.jobs // 4), deadline, results)
+                run_target(target, 1 if target != "formal" else max(1, args.jobs // 2), deadline, results)
         threads.append(threading.Thread(target=side_chain))
     if "test" in wanted:
-        threads.append(threading.Thread(target=run_target, args=("test", main_jobs, deadline, results)))
+        threads.append(threading.Thread(target=run_target, args=("test", args.jobs, deadline, results)))
     for thread in threads:
         thread.start()
     for thread in threads:

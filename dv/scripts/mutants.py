@@ -43,6 +43,7 @@ OPERATORS = [
     (r"\|(?!\|)", "&"), (r"&(?!&)", "|"),
 ]
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|pop|push|full|empty|done|busy|en|last|first|claim|credit)\b")
+GENERATE = re.compile(r"\bbegin\s*:\s*g_")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|logic|typedef|assert|assume|cover|bind|\`|function|endfunction|always|end|begin|genvar|for|else\s*begin)")
 
 
@@ -53,7 +54,8 @@ def candidate_lines(units):
             if path.name.endswith("_sva.sv") or "_pkg" in path.name:
                 continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
-                if SKIP.match(text) or not text.strip():
+                # Generate conditions are elaborated once and are no one-line fault of the logic
+                if SKIP.match(text) or GENERATE.search(text) or not text.strip():
                     continue
                 if any(re.search(op, text.split("//")[0]) for op, _ in OPERATORS):
                     kind = "control" if CONTROL.search(text) else "data"

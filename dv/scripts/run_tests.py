@@ -135,22 +135,25 @@ class Scheduler:
     soon as its own build is done, so the short tests of early builds fill the time that
     the top-level compiles take."""
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, max_runs):
         self.jobs = jobs
         self.free = jobs
+        self.runs = max_runs
         self.lock = threading.Condition()
 
-    def acquire(self, slots):
+    def acquire(self, slots, run=False):
         slots = min(slots, self.jobs)
         with self.lock:
-            while self.free < slots:
+            while self.free < slots or (run and self.runs == 0):
                 self.lock.wait()
             self.free -= slots
+            self.runs -= run
         return slots
 
-    def release(self, slots):
+    def release(self, slots, run=False):
         with self.lock:
             self.free += slots
+            self.runs += run
             self.lock.notify_all()
 
 
@@ -183,7 +186,8 @@ def main():
     keys = sorted({(t["flist"], t["top"]) for t in tests if t["flist"] != "cmd"},
                   key=lambda key: (-earlier.get(("build", build_dir(key[0], args.coverage).name),
                                                  1000.0 if key[0].startswith("dv/top/") else 0.0), key))
-    scheduler = Scheduler(args.jobs)
+    # BS_MAX_RUNS caps the simulations running at once on a shared machine
+    scheduler = Scheduler(args.jobs, int(os.environ.get("BS_MAX_RUNS", args.jobs)))
     results = {}
     times = {}
     done = {key: threading.Event() for key in keys}
@@ -206,7 +210,7 @@ def main():
         key = (test["flist"], test["top"])
         if key in done:
             done[key].wait()
-        slots = scheduler.acquire(1)
+        slots = scheduler.acquire(1, run=True)
         began = time.time()
         cpu = 0.0
         try:
@@ -214,7 +218,7 @@ def main():
             ok, reason, cpu = run_one(test, binary, log, args.timeout, args.coverage)
             results[test["name"]] = (ok, reason)
         finally:
-            scheduler.release(slots)
+            scheduler.release(slots, run=True)
             times[("test", test["name"])] = (time.time() - began, cpu)
 
     # Tests wait on their build inside their own thread, longest first within a build
