@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
 """Build and run the tests listed in dv/tests.txt with Verilator, then print a summary."""
 import argparse
+import hashlib
+import heapq
+import itertools
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -12,7 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-O2", "--Mdir",
 ]
@@ -76,14 +80,55 @@ def build_dir(flist, coverage):
     return BUILD / (Path(flist).stem + "_" + Path(flist).parent.name + ("_cov" if coverage else ""))
 
 
+def runtime_objects(mdir, prefix):
+    """Verilator's runtime objects of one build and a key for the flags they depend on."""
+    classes = (mdir / f"{prefix}_classes.mk").read_text().splitlines()
+    names, settings, listing = [], [], False
+    for line in classes:
+        if re.match(r"^VM_GLOBAL_(FAST|SLOW) \+=", line):
+            listing = True
+            continue
+        if listing and line.startswith("  "):
+            names.append(line.strip(" \\"))
+            continue
+        listing = False
+        if re.match(r"^VM_\w+ = \S", line) and not line.startswith("VM_PARALLEL_BUILDS"):
+            settings.append(line)
+    top_mk = (mdir / f"{prefix}.mk").read_text()
+    flags = re.search(r"^VM_USER_CFLAGS = \\\n((?:  .*\n)*)", top_mk, re.M)
+    settings.append(flags.group(1) if flags else "")
+    return [name for name in names if name], hashlib.sha1("\n".join(settings).encode()).hexdigest()[:16]
+
+
 def build(flist, top, jobs, coverage):
+    """Verilate, then compile with make. Verilator's own runtime objects depend only on the
+    compile flags, so they are compiled once per set of flags and copied into later builds."""
     mdir = build_dir(flist, coverage)
+    prefix = "V" + top
     cmd = ["verilator"] + VERILATOR_FLAGS + [str(mdir), "--top-module", top]
     cmd += (COVERAGE_FLAGS if coverage else []) + ["-f", flist, "-j", str(jobs), "-o", "sim"]
     log = mdir.parent / (mdir.name + ".build.log")
     log.parent.mkdir(parents=True, exist_ok=True)
     returncode, output, _, cpu = measured(cmd, cwd=ROOT)
-    log.write_text(" ".join(cmd) + "\n" + output)
+    text = " ".join(cmd) + "\n" + output
+    if returncode == 0:
+        names, key = runtime_objects(mdir, prefix)
+        cache = BUILD / "runtime" / key
+        for name in names:
+            if (cache / f"{name}.o").exists():
+                shutil.copyfile(cache / f"{name}.o", mdir / f"{name}.o")
+        make = ["make", "-C", str(mdir), "-f", f"{prefix}.mk", "-j", str(jobs)]
+        returncode, output, _, make_cpu = measured(make, cwd=ROOT)
+        text += " ".join(make) + "\n" + output
+        cpu += make_cpu
+        if returncode == 0:
+            cache.mkdir(parents=True, exist_ok=True)
+            for name in names:
+                if not (cache / f"{name}.o").exists():
+                    part = cache / f"{name}.o.{os.getpid()}.{threading.get_ident()}"
+                    shutil.copyfile(mdir / f"{name}.o", part)
+                    part.replace(cache / f"{name}.o")
+    log.write_text(text)
     return (mdir / "sim") if returncode == 0 else None, log, cpu
 
 
@@ -116,6 +161,15 @@ def run_one(test, binary, build_log, timeout, coverage):
     return ok, reason, cpu
 
 
+def guess(test):
+    """Rough processor seconds of a test that has no earlier time: top-level tests with a
+    cycle limit are the longest."""
+    args = " ".join(test["args"])
+    if test["flist"].startswith("dv/top/"):
+        return 600.0 if ("max_cycles" in args or "perf" in args or "share" in args) else 300.0
+    return 100.0 if "cycles" in args else 30.0
+
+
 def read_times():
     """Processor times of an earlier run, used only to start the longest work first."""
     times = {}
@@ -129,25 +183,37 @@ def read_times():
 
 
 class Scheduler:
-    """Job slots shared by compiles (two slots each) and test runs (one slot each).
-
-    Every build starts as soon as slots are free, largest first, and each test starts as
-    soon as its own build is done, so the short tests of early builds fill the time that
-    the top-level compiles take."""
+    """Job slots shared by compiles (two slots each) and test runs (one slot each)."""
 
     def __init__(self, jobs, max_runs):
         self.jobs = jobs
         self.free = jobs
         self.runs = max_runs
+        self.builds_waiting = 0
+        self.waiting = []
+        self.tickets = itertools.count()
         self.lock = threading.Condition()
 
-    def acquire(self, slots, run=False):
+    def acquire(self, slots, run=False, rank=0.0):
+        """Compiles go ahead of waiting test runs, and among the runs the one with the
+        lowest rank goes first, so the longest tests start early."""
         slots = min(slots, self.jobs)
         with self.lock:
-            while self.free < slots or (run and self.runs == 0):
+            if run:
+                entry = (rank, next(self.tickets))
+                heapq.heappush(self.waiting, entry)
+            else:
+                self.builds_waiting += 1
+            while self.free < slots or (run and (self.runs == 0 or self.builds_waiting
+                                                 or self.waiting[0] != entry)):
                 self.lock.wait()
             self.free -= slots
-            self.runs -= run
+            if run:
+                heapq.heappop(self.waiting)
+                self.runs -= 1
+            else:
+                self.builds_waiting -= 1
+            self.lock.notify_all()
         return slots
 
     def release(self, slots, run=False):
@@ -210,7 +276,7 @@ def main():
         key = (test["flist"], test["top"])
         if key in done:
             done[key].wait()
-        slots = scheduler.acquire(1, run=True)
+        slots = scheduler.acquire(1, run=True, rank=-earlier.get(("test", test["name"]), guess(test)))
         began = time.time()
         cpu = 0.0
         try:
