@@ -157,7 +157,7 @@ def run_mutant(row, timeout):
     target = work / row["file"]
     lines[index] = lines[index].replace(row["old"].strip(), row["new"].strip())
     target.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, BS_BUILD=str(work / "build"))
+    env = dict(os.environ, BS_BUILD=str(work / "build"), BS_RUNTIME_CACHE=str(BUILD / "runtime"))
     outcome = ("survived", row["test"])
     for test in ([row["test"]] if row["test"] else unit_tests(row["unit"])):
         command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", "2", "--timeout", str(timeout),
@@ -194,8 +194,8 @@ def run(args):
     BUILD.mkdir(parents=True, exist_ok=True)
     started = time.time()
 
-    # Longest builds first: the top-level list before the unit lists
-    order = sorted(rows, key=lambda r: (not r["test"], r["unit"] not in ("msr", "sched", "adm"), int(r["id"])))
+    # Rows without a named test run their unit's whole list, so they start first
+    order = sorted(rows, key=lambda r: (bool(r["test"]), int(r["id"])))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         outcomes = dict(zip([r["id"] for r in order], pool.map(lambda r: run_mutant(r, args.timeout), order)))
 

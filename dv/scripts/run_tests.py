@@ -113,7 +113,7 @@ def build(flist, top, jobs, coverage):
     text = " ".join(cmd) + "\n" + output
     if returncode == 0:
         names, key = runtime_objects(mdir, prefix)
-        cache = BUILD / "runtime" / key
+        cache = Path(os.environ.get("BS_RUNTIME_CACHE", BUILD / "runtime")) / key
         for name in names:
             if (cache / f"{name}.o").exists():
                 shutil.copyfile(cache / f"{name}.o", mdir / f"{name}.o")
