@@ -14,6 +14,15 @@ LOGS = ROOT / "build" / "ci"
 TARGETS = ["lint", "elab", "test", "coverage", "formal", "mutants"]
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed$")
 
+# Lines of each target's output that the CI log repeats; the whole output is in build/ci
+ECHO = {
+    "test": re.compile(r"^(FAIL|KNOWN|ERROR|\d+ builds|\d+ known)"),
+    "formal": re.compile(r"^(PASS|FAIL|ERROR|formal:)"),
+    "coverage": re.compile(r"^(Coverage of|unit |[a-z]+ +\d+/|total |not measured|user cover|test plan|"
+                           r"  (reached|MISSED)|ERROR|WARNING|coverage:)"),
+    "mutants": re.compile(r"^(mutant|survivors|ERROR)"),
+}
+
 sys.path.insert(0, str(ROOT / "dv" / "scripts"))
 from run_tests import read_known_failures  # noqa: E402
 
@@ -46,8 +55,7 @@ def run_target(target, jobs, deadline, results):
             match = COUNT.match(text)
             if match:
                 count = (int(match.group(1)), int(match.group(2)))
-            if match or re.match(r"^(FAIL|KNOWN|ERROR|sby |FAILED|mutant |coverage:|total |Coverage of|"
-                                 r"formal:|.*\b(MISSED|survived|gone|unbuilt|timeout|untrusted)\b)", text):
+            if match or ECHO.get(target, ECHO["test"]).match(text):
                 say(f"{target:8} | {text}")
         process.wait()
         timer.cancel()
