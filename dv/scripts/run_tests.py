@@ -17,9 +17,13 @@ ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
 VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique",
-    "-CFLAGS", "-O2", "--Mdir",
+    "--x-assign", "unique", "--x-initial", "unique", "--Mdir",
 ]
+# The model's evaluation code and Verilator's runtime get plain -O2. The run-once
+# construction and initial code (Verilator's "slow" files) keeps Verilator's default of no
+# optimization: at -O2 it takes about four processor minutes per top-level build and the
+# test runs no faster.
+MAKE_FLAGS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2", "OPT_SLOW="]
 COVERAGE_FLAGS = [
     "--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL", "dv/coverage/coverage.vlt",
     "dv/coverage/cov_fatal.cpp", "-f", "dv/coverage/cover_points.f",
@@ -97,6 +101,7 @@ def runtime_objects(mdir, prefix):
     top_mk = (mdir / f"{prefix}.mk").read_text()
     flags = re.search(r"^VM_USER_CFLAGS = \\\n((?:  .*\n)*)", top_mk, re.M)
     settings.append(flags.group(1) if flags else "")
+    settings += MAKE_FLAGS
     return [name for name in names if name], hashlib.sha1("\n".join(settings).encode()).hexdigest()[:16]
 
 
@@ -117,7 +122,7 @@ def build(flist, top, jobs, coverage):
         for name in names:
             if (cache / f"{name}.o").exists():
                 shutil.copyfile(cache / f"{name}.o", mdir / f"{name}.o")
-        make = ["make", "-C", str(mdir), "-f", f"{prefix}.mk", "-j", str(jobs)]
+        make = ["make", "-C", str(mdir), "-f", f"{prefix}.mk", "-j", str(jobs)] + MAKE_FLAGS
         returncode, output, _, make_cpu = measured(make, cwd=ROOT)
         text += " ".join(make) + "\n" + output
         cpu += make_cpu
@@ -270,6 +275,7 @@ def main():
         finally:
             scheduler.release(slots)
             times[("build", build_dir(key[0], args.coverage).name)] = (time.time() - began, cpu)
+            progress("build", build_dir(key[0], args.coverage).name, time.time() - began, cpu)
             done[key].set()
 
     def do_test(test):
@@ -286,6 +292,14 @@ def main():
         finally:
             scheduler.release(slots, run=True)
             times[("test", test["name"])] = (time.time() - began, cpu)
+            progress("test", test["name"], time.time() - began, cpu)
+
+    # Times of finished work as it happens, for a run that is stopped early
+    (BUILD / "progress.tsv").write_text("kind\tname\tseconds\tcpu_seconds\n")
+
+    def progress(kind, name, seconds, cpu):
+        with scheduler.lock, (BUILD / "progress.tsv").open("a") as handle:
+            handle.write(f"{kind}\t{name}\t{seconds:.1f}\t{cpu:.1f}\n")
 
     # Tests wait on their build inside their own thread, longest first within a build
     order = sorted(tests, key=lambda t: (keys.index((t["flist"], t["top"])) if (t["flist"], t["top"]) in keys
