@@ -47,7 +47,7 @@ test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) $(COVERAGE_BUILD)
 
 coverage:
-	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS)
+	$(PYTHON) dv/scripts/coverage.py --jobs $(JOBS) $(COVERAGE_ARGS)
 
 formal:
 	$(PYTHON) dv/scripts/formal.py --jobs $(JOBS)

@@ -42,7 +42,9 @@ def run_target(target, jobs, deadline, results):
     timeout = max(1.0, deadline - began)
     say(f"{target:8} | started with {jobs} jobs")
     with log.open("w") as handle:
-        process = subprocess.Popen(["make", "--no-print-directory", target, f"JOBS={jobs}"], cwd=ROOT,
+        # coverage reports on the test target's run and never starts a second one
+        extra = ["COVERAGE_ARGS=--no-run"] if target == "coverage" else []
+        process = subprocess.Popen(["make", "--no-print-directory", target, f"JOBS={jobs}"] + extra, cwd=ROOT,
                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         timer = threading.Timer(timeout, lambda: os.killpg(process.pid, 9))

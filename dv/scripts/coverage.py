@@ -195,6 +195,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--run", action="store_true",
                         help="run the whole test list with coverage even when a complete run is there")
+    parser.add_argument("--no-run", action="store_true",
+                        help="fail rather than run the tests when no complete run is there")
     parser.add_argument("--include-failing", action="store_true",
                         help="also merge the coverage of tests that failed")
     parser.add_argument("--threshold", type=float, default=90.0)
@@ -203,6 +205,11 @@ def main():
     args = parser.parse_args()
 
     errors = []
+    if args.no_run and not run_is_complete():
+        print(f"ERROR no complete test run with coverage in {rel(BUILD)}")
+        print("coverage: FAILED, no figures")
+        print("0 passed, 1 failed")
+        return 1
     if args.run or not run_is_complete():
         print("no complete test run with coverage in " + rel(BUILD) + ", running the test list")
         run_tests(args.jobs, args.timeout)
