@@ -1,4 +1,4 @@
-# Bounded proof from reset, 32 cycles deep, of claim exclusivity, pop accounting and
+# Bounded proof from reset, 40 cycles deep, of claim exclusivity, pop accounting and
 # bounded wait at weights 3 and 1 on bs_adm and bs_sched together; cover traces up to 40
 # cycles. The admission pipeline keeps the wait bound itself beyond this depth, so the
 # bound is proved on bs_sched alone (sched.sby).
@@ -8,12 +8,12 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 32
+bmc: depth 40
 cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
