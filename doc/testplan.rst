@@ -64,9 +64,11 @@ Testbench
        difference is 0, ``STAT_EMITTED`` equals the acknowledged records, and
        ``STAT_FRAMES`` the frames sent, and a stream that admitted points must have
        emitted records and found candidates. Drops of a reason the test does not provoke
-       are errors, and a test that provokes a reason fails if it never happens. With the
-       model, the candidate count matches the model's, and without queue-full
-       rejections the admitted count and the drops match too.
+       are errors, and a test that provokes a reason fails if it never happens. A
+       ``ROW_LOST`` drop fails every test whose traffic keeps the ingress contract, and
+       the count is also read before every reset, which clears it. With the model, the
+       candidate count matches the model's, and without queue-full rejections the
+       admitted count and the drops match too.
    * - Watchdog
      - Every test stops with ``TEST FAILED`` after ``+max_cycles`` cycles (2,000,000 by
        default), and the end-of-test drain has its own time-out.
@@ -197,20 +199,60 @@ reach the block whole.
    * - 214 cycles per descriptor across the pool, four streams saturated, B latency 300
      - ``top_perf_pool``
      - Record interval at most 214 cycles
-   * - One stream at five times its share, the others at their shares
-     - ``top_share``
-     - No drop on the other streams, engine utilization at least 0.90
+   * - One stream at five times its weighted share, the others up to their shares, weights
+       3, 1, 2 and 2, the overloaded stream at the highest and at the lowest weight
+     - ``top_share_high``, ``top_share_low``
+     - No drop and no queue-full rejection on the other streams, pool utilization at
+       least 0.90
+   * - Frames cut by an early ``tuser`` or a short line while points near the cut are
+       queued, the next frame right behind
+     - ``top_cut_frames``
+     - Records match the model of the lines received, points without a record are
+       dropped with a reason, one ingress error per cut
+   * - Four streams loading the detector to its capacity with three empty line periods
+       between frames, at 320 pixels, at mixed widths and at 1,280 pixels
+     - ``top_limits``, ``top_limits_mixed``, ``top_limits_wide``
+     - Records match the model, no drop, no ingress, timing or overrun error
+   * - Every drop reason but ``ROW_LOST``, every scale index and angle octant, eight
+       bursts outstanding
+     - ``top_cover``
+     - Records match the model, each provoked reason counted, every scale and octant
+       seen, eight bursts outstanding
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per
 engine, which is the steady state once the queues are backlogged. They also print the
 average over the whole run and the engine utilization from ``ENG_BUSY`` and ``CYCLES``.
 
+The share tests run four 320 x 128 streams on dense texture for five frames each, with the
+line period of the other tests and 16 line periods between frames. A stream's share is
+its part of the pool by weight over one frame period, counting 640 cycles per point and
+engine. The pool then takes 604 points per frame period, and a share at weight 1 of the
+total 8 is 75 points.
+Every stream has a grid of 4 x 8 cells, and the streams within their shares are offered
+their share rounded down to whole points per cell, so that their points are spread over
+eight bands of rows as the cell cap spreads them. The overloaded stream has a lower
+threshold and is offered five shares rounded up, and the test fails if fewer than five
+shares per frame pass its caps. Utilization is the mean over the engines of the change of
+``ENG_BUSY`` over the change of ``CYCLES``, read when the overloaded stream starts its
+second frame and when it has sent its last line.
+
+The limit tests give each of the four streams the line period ``4 * ROW_CYCLES(W)``, so
+that the streams together load the detector to exactly its stated capacity, raised only
+where the lag-row rule of the front end asks for more. Frames are 64 lines high and the
+next frame starts four line periods after the last line of the previous one started.
+
 Cover points
 ------------
 
 Verilator reports no covergroup figures, so the tests count their cover points and
-fail or print them.
+fail or print them. The coverage run also counts them as cover properties, bound by
+``dv/coverage/cover_points.f``: ``bs_cov_ring`` and ``bs_cov_wr`` inside the writer, and
+``bs_cov_top`` at the ports of ``bs_top``, which decodes the scale and angle of every record
+header on the write channel, counts bursts between address and response, and sees the
+drop counters read nonzero over APB (``cp_scale_0`` to ``cp_scale_3``, ``cp_octant_0`` to
+``cp_octant_7``, ``cp_outstanding_8``, ``cp_drop_deadline``, ``cp_drop_ring_full``,
+``cp_drop_stale``, ``cp_drop_window``, ``cp_drop_bus_error``).
 
 .. list-table::
    :header-rows: 1
@@ -218,15 +260,15 @@ fail or print them.
    * - Cover point
      - Where it is reached
    * - Every scale index, every angle octant
-     - Histograms printed at the end of every test
+     - ``top_cover``, and histograms printed at the end of every test
    * - Record split into two bursts at a 4 KB boundary
      - ``top_rings`` (ring bases below a 4 KB boundary)
    * - Ring wrap, ring full, consumer write of a stale epoch
      - ``top_rings``, ``top_ring_full``, ``top_reg_reset``
    * - Drop reasons ``DEADLINE``, ``RING_FULL``, ``WINDOW``, ``BUS_ERROR``, ``STALE``
-     - ``top_accounting``, ``top_window``, ``top_bus_error``, random runs
+     - ``top_cover``, also ``top_accounting``, ``top_window``, ``top_bus_error``
    * - Eight bursts outstanding
-     - Largest count printed at the end of every test
+     - ``top_cover``, and the largest count printed at the end of every test
    * - Ring moved by a re-arm, ring kept by a re-arm
      - ``top_reconfig``
 
@@ -242,6 +284,11 @@ Where the specification leaves a point open, the testbench assumes the following
   values with bits 3:0 clear are checked.
 - The AXI write latency of the performance targets is taken as the cycles from a
   burst's last W beat to its B response.
-- The capacity rule of the detector and the deadline check both hold when the line
-  period keeps the detector at about half load and frames are separated by 16 line
-  periods, which is how every test programs them.
+- Most tests keep the detector at about 80% load and separate frames by 16 line
+  periods. The interface does not yet state the smallest gap between frames, so the limit
+  tests take three empty line periods.
+- A frame cut at a line that is a multiple of 60, with its last five lines black, is
+  processed exactly as a whole frame of the lines received, because every cell size then
+  samples the same last line and the last Haar row, which a cut frame reads as zero, is
+  zero over black lines. ``top_cut_frames`` relies on this to use the model of whole
+  frames.

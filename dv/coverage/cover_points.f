@@ -1,2 +1,3 @@
 dv/coverage/bs_cov_ring.sv
 dv/coverage/bs_cov_wr.sv
+dv/coverage/bs_cov_top.sv

@@ -111,6 +111,9 @@ class bs_tb_env;
   // Block reset, with the interconnect when asked
   task reset_dut(int cycles = 8, bit with_interconnect = 1'b1);
     read_rej_queue();
+    if (sys.rst_n === 1'b1) begin
+      for (int k = 0; k < build.num_streams; k++) check_row_lost(k);
+    end
     @(negedge sys.clk);
     sys.rst_n = 1'b0;
     if (with_interconnect) mem.reset();
@@ -206,6 +209,20 @@ class bs_tb_env;
     foreach (cameras[k]) cameras[k].wait_idle();
   endtask
 
+  // The statistics go with a reset, so ROW_LOST is looked at before each one
+  task check_row_lost(int stream);
+    bs_tb_stats stats;
+    if (allow_drop[stream][DROP_ROW_LOST]) return;
+    regs.bs_stream_stats(stream, stats);
+    if (stats.drop[DROP_ROW_LOST] != 0)
+      bs_tb_log::error($sformatf(
+                       "stream %0d dropped %0d points as ROW_LOST before the reset: %s",
+                       stream,
+                       stats.drop[DROP_ROW_LOST],
+                       stats.sprint()
+                       ));
+  endtask
+
   // Accounting from the statistics registers
   task check_accounting(int stream, bit final_check);
     bs_tb_stats stats;
@@ -232,7 +249,14 @@ class bs_tb_env;
                        bound,
                        stats.sprint()
                        ));
+    if (stats.drop[DROP_ROW_LOST] != 0 && !allow_drop[stream][DROP_ROW_LOST])
+      bs_tb_log::error($sformatf(
+                       "stream %0d dropped %0d points as ROW_LOST in traffic inside the ingress contract",
+                       stream,
+                       stats.drop[DROP_ROW_LOST]
+                       ));
     for (int r = 0; r < NUM_DROPS; r++) begin
+      if (r == DROP_ROW_LOST) continue;
       if (stats.drop[r] != 0 && !allow_drop[stream][r])
         bs_tb_log::error(
             $sformatf(

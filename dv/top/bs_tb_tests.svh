@@ -577,10 +577,7 @@ task automatic test_width_change(bs_tb_env env);
   bs_tb_stream_cfg narrow;
   int width = env.build.max_width < 320 ? env.build.max_width : 320;
   env.reset_dut();
-  foreach (env.allow_drop[k]) begin
-    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
-    env.allow_drop[k][DROP_ROW_LOST] = 1'b1;
-  end
+  foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
   wide = std_cfg(env, 0, width, 64, 2);
   narrow = std_cfg(env, 0, 128, 64, 2);
   narrow.line_period = wide.line_period;
@@ -816,6 +813,8 @@ task automatic test_ingress_errors(bs_tb_env env);
   int width = 96;
   env.reset_dut();
   env.irq_monitor.check_on_frame_done = 1'b1;
+  // The early line start breaks the ingress contract
+  env.allow_drop[0][DROP_ROW_LOST] = 1'b1;
   cfg = std_cfg(env, 0, width, 48, 2);
   env.configure(0, cfg);
   env.configure(1, std_cfg(env, 1, 64, 48, 2));
@@ -1153,88 +1152,4 @@ task automatic test_perf(bs_tb_env env);
   else if (interval > target)
     bs_tb_log::error($sformatf("%0.1f cycles per record, target %0.1f", interval, target));
   env.end_test();
-endtask
-
-// One stream offered five times its weighted share, the others their full shares
-task automatic test_share(bs_tb_env env);
-  int width = env.build.max_width < 320 ? env.build.max_width : 320;
-  longint cycles0;
-  longint cycles1;
-  longint busy0[4];
-  longint busy1[4];
-  real utilization = 0.0;
-  env.reset_dut();
-  env.mem.b_lat_min = 300;
-  env.mem.b_lat_max = 300;
-  env.allow_drop[0][DROP_DEADLINE] = 1'b1;
-  env.allow_drop[0][DROP_RING_FULL] = 1'b1;
-  for (int k = 0; k < env.build.num_streams; k++) begin
-    bs_tb_stream_cfg cfg = std_cfg(env, k, width, 128, env.build.num_streams);
-    cfg.weight = 1;
-    cfg.ring_size = 1024;
-    cfg.max_pts = (k == 0) ? 4000 : 0;
-    cfg.fit_window();
-    env.configure(k, cfg);
-  end
-  // A share is 1/4 of the pool: about one point per 856 cycles at 214 cycles per point
-  begin
-    int frame_cycles = env.cfg[0].line_period * 128;
-    int share = frame_cycles / 856;
-    for (int k = 0; k < env.build.num_streams; k++) begin
-      bs_tb_stream_cfg cfg = env.cfg[k].copy();
-      cfg.max_pts = (k == 0) ? 5 * share : share * 9 / 10;
-      env.configure(k, cfg);
-      bs_tb_log::info(
-          $sformatf(
-          "stream %0d offered up to %0d points per frame, share %0d", k, cfg.max_pts, share));
-    end
-  end
-  for (int k = 0; k < env.build.num_streams; k++) begin
-    for (int f = 0; f < 2; f++)
-    env.send_frame(k, bs_tb_frame::texture(width, 128), frame_gap(env.cfg[k]));
-  end
-  env.wait_cycles(env.cfg[0].line_period * 60);
-  read_busy(env, cycles0, busy0);
-  env.wait_cycles(env.cfg[0].line_period * 150);
-  read_busy(env, cycles1, busy1);
-  for (int e = 0; e < env.build.num_engines; e++)
-    utilization += real'(busy1[e] - busy0[e]) / real'(cycles1 - cycles0);
-  utilization /= real'(env.build.num_engines);
-  env.finish_checks();
-  bs_tb_log::info($sformatf("PERF share: pool utilization %0.3f (target 0.90)", utilization));
-  if (utilization < 0.90)
-    bs_tb_log::error($sformatf("pool utilization %0.3f below 0.90", utilization));
-  env.end_test();
-endtask
-
-task automatic bs_tb_run_test(bs_tb_env env);
-  env.start();
-  case (env.test_name)
-    "top_reg_reset": test_reg_reset(env);
-    "top_first_cycle": test_first_cycle(env);
-    "top_shadow_active": test_shadow_active(env);
-    "top_arm_sof": test_arm_sof(env);
-    "top_smoke": test_smoke(env);
-    "top_streams": test_streams(env);
-    "top_rings": test_rings(env);
-    "top_border": test_border(env);
-    "top_diag": test_diag(env);
-    "top_accuracy": test_accuracy(env);
-    "top_accounting": test_accounting(env);
-    "top_eof_queued": test_eof_queued(env);
-    "top_width_change": test_width_change(env);
-    "top_busy_deadline": test_busy_deadline(env);
-    "top_threshold_loop": test_threshold_loop(env);
-    "top_reconfig": test_reconfig(env);
-    "top_ingress_errors": test_ingress_errors(env);
-    "top_window": test_window(env);
-    "top_bus_error": test_bus_error(env);
-    "top_ring_full": test_ring_full(env);
-    "top_reset_mid_frame": test_reset_mid_frame(env);
-    "top_halt_reset": test_halt_reset(env);
-    "top_random": test_random(env);
-    "top_perf": test_perf(env);
-    "top_share": test_share(env);
-    default: bs_tb_log::fatal({"unknown test ", env.test_name});
-  endcase
 endtask

@@ -1,0 +1,36 @@
+// Test selection by +test=NAME
+
+task automatic bs_tb_run_test(bs_tb_env env);
+  env.start();
+  case (env.test_name)
+    "top_reg_reset": test_reg_reset(env);
+    "top_first_cycle": test_first_cycle(env);
+    "top_shadow_active": test_shadow_active(env);
+    "top_arm_sof": test_arm_sof(env);
+    "top_smoke": test_smoke(env);
+    "top_streams": test_streams(env);
+    "top_rings": test_rings(env);
+    "top_border": test_border(env);
+    "top_diag": test_diag(env);
+    "top_accuracy": test_accuracy(env);
+    "top_accounting": test_accounting(env);
+    "top_eof_queued": test_eof_queued(env);
+    "top_width_change": test_width_change(env);
+    "top_busy_deadline": test_busy_deadline(env);
+    "top_threshold_loop": test_threshold_loop(env);
+    "top_reconfig": test_reconfig(env);
+    "top_ingress_errors": test_ingress_errors(env);
+    "top_window": test_window(env);
+    "top_bus_error": test_bus_error(env);
+    "top_ring_full": test_ring_full(env);
+    "top_reset_mid_frame": test_reset_mid_frame(env);
+    "top_halt_reset": test_halt_reset(env);
+    "top_random": test_random(env);
+    "top_perf": test_perf(env);
+    "top_share": test_share(env);
+    "top_cut_frames": test_cut_frames(env);
+    "top_limits": test_limits(env);
+    "top_cover": test_cover(env);
+    default: bs_tb_log::fatal({"unknown test ", env.test_name});
+  endcase
+endtask
