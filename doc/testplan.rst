@@ -224,18 +224,19 @@ cycles and report the record interval as the best average over any run of 20 rec
 engine, which is the steady state once the queues are backlogged. They also print the
 average over the whole run and the engine utilization from ``ENG_BUSY`` and ``CYCLES``.
 
-The share tests run four 320 x 128 streams on dense texture for five frames each, with the
-line period of the other tests and 16 line periods between frames. A stream's share is
-its part of the pool by weight over one frame period, counting 640 cycles per point and
-engine. The pool then takes 604 points per frame period, and a share at weight 1 of the
-total 8 is 75 points.
-Every stream has a grid of 4 x 8 cells, and the streams within their shares are offered
-their share rounded down to whole points per cell, so that their points are spread over
-eight bands of rows as the cell cap spreads them. The overloaded stream has a lower
-threshold and is offered five shares rounded up, and the test fails if fewer than five
-shares per frame pass its caps. Utilization is the mean over the engines of the change of
-``ENG_BUSY`` over the change of ``CYCLES``, read when the overloaded stream starts its
-second frame and when it has sent its last line.
+The share tests run four 320 x 128 streams of dense texture with 16 line periods between
+frames. A stream's share is its part of the pool by weight, counting 640 cycles per point
+and engine, over one of its own frame periods. The three streams within their shares have
+the line period of the other tests (960 cycles), five frames each and ``MAX_PTS`` equal to
+their share, which at weight 1 of the total 8 is 81 points. Every stream has a grid of
+4 x 8 cells, so the cell cap spreads its points over eight bands of rows. The texture
+yields only about one candidate per 150 pixels, so the overloaded stream runs on the
+shortest line period that keeps the detector within 95% of its capacity, with more frames
+over the same time, a lower threshold and ``MAX_PTS`` of five shares. It must lose points
+(drops or queue-full rejections), which shows that it was backlogged, and the test prints
+the shares it was actually offered. Utilization is the mean over the engines of the change
+of ``ENG_BUSY`` over the change of ``CYCLES``, read when the streams within their shares
+start their second frame and when they have sent their last line.
 
 The limit tests give each of the four streams the line period ``4 * ROW_CYCLES(W)``, so
 that the streams together load the detector to exactly its stated capacity, raised only

@@ -14,9 +14,9 @@ package bs_tb_pkg;
   `include "bs_tb_monitors.svh"
   `include "bs_tb_env.svh"
   `include "bs_tb_tests.svh"
+  `include "bs_tb_limits.svh"
   `include "bs_tb_share.svh"
   `include "bs_tb_cut.svh"
-  `include "bs_tb_limits.svh"
   `include "bs_tb_cover.svh"
   `include "bs_tb_run.svh"
 
