@@ -12,20 +12,29 @@ function automatic bs_tb_frame cover_frame(int width, int height);
   return frame;
 endfunction
 
-// Every drop reason but ROW_LOST, at once, with long write responses so that eight bursts
-// are outstanding. Stream 0 stops reading a small ring over three short frames (RING_FULL,
-// and STALE for points still waiting for ring space two frames later), stream 1 has a
-// window of six records (WINDOW), stream 2 gets an error response (BUS_ERROR) and stream 3
-// is offered more points than the pool can take (DEADLINE).
+// Every drop reason but ROW_LOST at once, and eight bursts outstanding. Stream 0 stops
+// reading a small ring over three short frames (RING_FULL, and STALE for points still
+// waiting for ring space two frames later), stream 1 has a window of six records (WINDOW)
+// and stream 2 gets an error response (BUS_ERROR). The memory then holds wready low for
+// +wstall cycles while stream 3 sends dense texture: the engines keep their record slots,
+// points wait past their deadline (DEADLINE), and the records held back leave in a burst
+// of writes. +blank sets the empty line periods between the frames of stream 0 and
+// +b_latency the write response latency.
 task automatic test_cover(bs_tb_env env);
   int widths[4] = '{320, 128, 128, 320};
   int heights[4] = '{64, 64, 64, 96};
   int frames[4] = '{4, 3, 3, 3};
-  int latency = 2500;
+  int latency = 300;
+  int blank_lines = 16;
+  int stall = 40000;
   void'($value$plusargs("b_latency=%d", latency));
+  void'($value$plusargs("blank=%d", blank_lines));
+  void'($value$plusargs("wstall=%d", stall));
   env.reset_dut();
   env.mem.b_lat_min = latency;
   env.mem.b_lat_max = latency;
+  env.mem.aw_ready_pct = 100;
+  env.mem.w_ready_pct = 100;
   env.allow_drop[0][DROP_RING_FULL] = 1'b1;
   env.allow_drop[0][DROP_STALE] = 1'b1;
   env.allow_drop[1][DROP_WINDOW] = 1'b1;
@@ -42,14 +51,23 @@ task automatic test_cover(bs_tb_env env);
   env.mem.inject_errors(2, 4, 1);
   env.ring_monitor.drain[0] = 1'b0;
 
-  // Short frames back to back on stream 0, so that two starts of frame pass its waiting points
   for (int f = 0; f < 4; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
-      int gap = (k == 0) ? 4 * env.cfg[k].line_period - widths[k] - 2 : frame_gap(env.cfg[k]);
+      int gap = (k == 0) ? blanking_gap(env.cfg[k], blank_lines) : frame_gap(env.cfg[k]);
       if (f >= frames[k]) continue;
       if (k == 3) env.send_frame(k, bs_tb_frame::texture(widths[k], heights[k]), gap);
       else env.send_frame(k, cover_frame(widths[k], heights[k]), gap);
     end
+  end
+
+  // Write data held back in the middle of the second frame of stream 3
+  if (stall > 0) begin
+    while (env.cameras[3].frames_started < 2) env.wait_cycles(100);
+    env.wait_cycles(heights[3] / 2 * env.cfg[3].line_period);
+    bs_tb_log::info($sformatf("wready held low for %0d cycles", stall));
+    env.mem.w_ready_pct = 0;
+    env.wait_cycles(stall);
+    env.mem.w_ready_pct = 100;
   end
   while (env.cameras[0].history.size() < 3) env.wait_cycles(500);
   env.wait_cycles(20000);
@@ -65,7 +83,7 @@ task automatic test_cover(bs_tb_env env);
     wanted[0][DROP_STALE] = 1'b1;
     wanted[1][DROP_WINDOW] = 1'b1;
     wanted[2][DROP_BUS_ERROR] = 1'b1;
-    wanted[3][DROP_DEADLINE] = 1'b1;
+    wanted[3][DROP_DEADLINE] = stall > 0;
     for (int k = 0; k < env.build.num_streams; k++) begin
       if (env.last_stats[k] == null) continue;
       for (int r = 0; r < NUM_DROPS; r++) begin

@@ -130,6 +130,7 @@ class bs_tb_env;
       scoreboard.acked[k] = 0;
       scoreboard.completed[k] = 0;
       scoreboard.popped[k] = 0;
+      scoreboard.failed_records[k] = 0;
       frames_expected[k] = 0;
       irq_monitor.enable[k] = 3'b000;
       ring_monitor.enabled[k] = 1'b0;
@@ -322,11 +323,14 @@ class bs_tb_env;
                          stats.admitted,
                          scoreboard.expected_admitted[stream]
                          ));
-      if (unmatched != stats.dropped())
+      // A record written whole but answered with an error, or after the output halted, is
+      // matched by the scoreboard and still dropped as BUS_ERROR
+      if (unmatched + scoreboard.failed_records[stream] != stats.dropped())
         bs_tb_log::error($sformatf(
-                         "stream %0d: %0d admitted points of the model without a record, %0d dropped",
+                         "stream %0d: %0d admitted points of the model without a record and %0d records failed, %0d dropped",
                          stream,
                          unmatched,
+                         scoreboard.failed_records[stream],
                          stats.dropped()
                          ));
     end
