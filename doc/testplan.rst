@@ -214,10 +214,16 @@ reach the block whole.
      - ``top_limits``, ``top_limits_mixed``, ``top_limits_wide``
      - Records match the model, no drop, no ingress, timing or overrun error
    * - Every drop reason but ``ROW_LOST``, every scale index and angle octant, eight
-       bursts outstanding
+       bursts outstanding: a small ring left unread over three short frames, a window of
+       six records, an error response, and ``wready`` held low for 40,000 cycles under
+       dense texture
      - ``top_cover``
      - Records match the model, each provoked reason counted, every scale and octant
        seen, eight bursts outstanding
+   * - The same with a write response latency of 2,500 cycles, three empty line periods
+       between the short frames and no ``wready`` stall
+     - ``top_cover_latency``
+     - As ``top_cover``, without the ``DEADLINE`` requirement
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per
