@@ -220,6 +220,9 @@ reach the block whole.
      - ``top_cover``
      - Records match the model, each provoked reason counted, every scale and octant
        seen, eight bursts outstanding
+   * - The same without the ``wready`` stall
+     - ``top_cover_stale``
+     - As ``top_cover``, without the ``DEADLINE`` and burst requirements
    * - The same with a write response latency of 2,500 cycles, three empty line periods
        between the short frames and no ``wready`` stall
      - ``top_cover_latency``
@@ -274,7 +277,8 @@ drop counters read nonzero over APB (``cp_scale_0`` to ``cp_scale_3``, ``cp_octa
    * - Ring wrap, ring full, consumer write of a stale epoch
      - ``top_rings``, ``top_ring_full``, ``top_reg_reset``
    * - Drop reasons ``DEADLINE``, ``RING_FULL``, ``WINDOW``, ``BUS_ERROR``, ``STALE``
-     - ``top_cover``, also ``top_accounting``, ``top_window``, ``top_bus_error``
+     - ``top_cover``, ``top_cover_stale`` (no ``DEADLINE``), ``top_accounting`` (no
+       ``DEADLINE`` or ``STALE``)
    * - Eight bursts outstanding
      - ``top_cover``, and the largest count printed at the end of every test
    * - Ring moved by a re-arm, ring kept by a re-arm
