@@ -241,8 +241,8 @@ their share, which at weight 1 of the total 8 is 81 points. Every stream has a g
 4 x 8 cells, so the cell cap spreads its points over eight bands of rows. The texture
 yields only about one candidate per 150 pixels, so the overloaded stream runs on the
 shortest line period that keeps the detector within 95% of its capacity, with more frames
-over the same time, a lower threshold, a grid of 1 x 8 cells so that sparse cells do not
-cap its offer, and ``MAX_PTS`` of five shares. It must lose points
+over the same time, a lower threshold, no grid, so that sparse cells and the border bands
+do not cap its offer, and ``MAX_PTS`` of five shares. It must lose points
 (drops or queue-full rejections), which shows that it was backlogged, and the test prints
 the shares it was actually offered. Utilization is the mean over the engines of the change
 of ``ENG_BUSY`` over the change of ``CYCLES``, read when the streams within their shares

@@ -67,9 +67,11 @@ task automatic test_share(bs_tb_env env);
     cfg.grid_y = SHARE_GRID_Y;
     cfg.ring_size = 1024;
     cfg.fit_window();
-    // Row bands only on the overloaded stream, so that sparse cells do not cap its offer
+    // No grid on the overloaded stream, so that sparse cells and the border bands do not cap
+    // its offer
     if (k == overload) begin
       cfg.grid_x  = 1;
+      cfg.grid_y  = 1;
       cfg.th_init = 32'h1_0000;
       cfg.th_min  = cfg.th_init;
       cfg.th_max  = cfg.th_init;
