@@ -152,19 +152,32 @@ def plan_points(user, merged_tests):
             if match:
                 for key, value in zip(drops, match.groups()):
                     drops[key] += int(value)
-    rows = [
-        ("every scale index", all(scales), "records per scale " + " ".join(map(str, scales))),
-        ("every angle octant", all(octants), "records per octant " + " ".join(map(str, octants))),
-        ("eight bursts outstanding", outstanding >= 8, f"largest count {outstanding}"),
-    ]
-    for key, reason in [("dl", "DEADLINE"), ("rf", "RING_FULL"), ("win", "WINDOW"),
-                        ("bus", "BUS_ERROR"), ("st", "STALE")]:
-        rows.append((f"drop reason {reason}", drops[key] > 0, f"{drops[key]} drops counted"))
     # Cover properties bound by dv/coverage/cover_points.f
     bound = defaultdict(int)
     for (path, _, _, name), count in user.items():
         if path.startswith("dv/coverage/"):
             bound[name] += count
+
+    def from_bound(point, names, summary):
+        missing = [name for name in names if name not in bound]
+        if missing:
+            return (point, False, f"{' '.join(missing)} not in the coverage database")
+        hits = [bound[name] for name in names]
+        return (point, all(hits), f"{' '.join(map(str, hits))} hits; test summaries: {summary}")
+
+    rows = [
+        from_bound("every scale index", [f"cp_scale_{i}" for i in range(4)],
+                   "records per scale " + " ".join(map(str, scales))),
+        from_bound("every angle octant", [f"cp_octant_{i}" for i in range(8)],
+                   "records per octant " + " ".join(map(str, octants))),
+        from_bound("eight bursts outstanding", ["cp_outstanding_8"], f"largest count {outstanding}"),
+    ]
+    for key, reason, name in [("dl", "DEADLINE", "cp_drop_deadline"),
+                              ("rf", "RING_FULL", "cp_drop_ring_full"),
+                              ("win", "WINDOW", "cp_drop_window"),
+                              ("bus", "BUS_ERROR", "cp_drop_bus_error"),
+                              ("st", "STALE", "cp_drop_stale")]:
+        rows.append(from_bound(f"drop reason {reason}", [name], f"{drops[key]} drops counted"))
     for point, name in [("record split at a 4 KB boundary", "cp_split_4k"),
                         ("ring wrap", "cp_ring_wrap"), ("ring full", "cp_ring_full"),
                         ("consumer write of a stale epoch", "cp_stale_epoch"),
