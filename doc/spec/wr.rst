@@ -229,3 +229,32 @@ therefore only legal when the interconnect is reset with it. To reset the block 
 software sets ``HALT`` and waits until ``STATUS.IDLE`` reads 1. ``awvalid``, ``wvalid`` and
 ``bready`` are low in every cycle in which ``rst_n`` is low, and the reset returns all
 indices, epochs and halts to 0.
+
+Modules
+-------
+
+The writer is split by function. ``bs_wr`` holds the rings, the issue pipeline, the
+address check and the AW queue, and instantiates the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``bs_wr_slots``
+     - Record RAMs, slot held and complete flags, slot metadata and age order
+   * - ``bs_wr_arb``
+     - Oldest complete record per stream, weighted round robin, one record per stream
+       in the issue path
+   * - ``bs_wr_ring``
+     - Ring indices, fill level, room and ring events of one stream
+   * - ``bs_wr_wch``
+     - W channel: burst commands, RAM reads ahead of the W handshake, slot release at
+       the last beat
+   * - ``bs_wr_resp``
+     - B queues per stream, record resolve, bus error and slot release outputs
+   * - ``bs_wr_fifo``
+     - Small FIFO of the AW and B queues
+   * - ``bs_wr_pkg``
+     - Slot numbering, record tags and queue entries

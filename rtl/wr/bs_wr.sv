@@ -5,6 +5,7 @@
 // producer index advances when a record's responses are all OKAY.
 module bs_wr
   import bs_pkg::*;
+  import bs_wr_pkg::*;
 #(
     parameter int NUM_STREAMS = 4,
     parameter int NUM_ENGINES = 3,
@@ -51,187 +52,117 @@ module bs_wr
     input  logic            [            1:0]                 bresp
 );
 
-  // Internal arrays cover every stream and slot number, so that any index is in range
-  localparam int GSLOT_W = ENGINE_W + SLOT_W;
-  localparam int NUM_SLOTS = 1 << GSLOT_W;
-  localparam int RAM_ADDR_W = SLOT_W + BEAT_W;
-  localparam int RAM_DEPTH = 1 << RAM_ADDR_W;
-  localparam int MAX_BURSTS = 8;
   localparam int BURST_CNT_W = 4;
   localparam int AW_DEPTH = 4;
   localparam int OFFSET_W = RING_IDX_W + 7;
   localparam int PAGE_W = ADDR_W - 12;
-  localparam int RESOLVE_LAT = 3;
   localparam logic [7:0] LAST_SINGLE_PAGE_BEAT = 8'd247;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-
-  typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-    logic [ENGINE_W-1:0] engine;
-    logic [SLOT_W-1:0]   slot;
-    logic [FTAG_W-1:0]   frame;
-    logic [EPOCH_W-1:0]  epoch;
-    logic                no_room;
-  } rec_tag_t;
-
-  typedef struct packed {
-    logic [STREAM_W-1:0] stream;
-    logic [FTAG_W-1:0]   frame;
-    logic [EPOCH_W-1:0]  epoch;
-  } rec_meta_t;
-
-  typedef struct packed {
-    rec_tag_t          tag;
-    logic [ADDR_W-1:0] addr;
-    logic [ADDR_W-1:0] page_next;
-    logic              split;
-    logic [BEAT_W-1:0] first_beats;
-  } aw_entry_t;
-
-  typedef struct packed {
-    logic               rec_last;
-    logic [FTAG_W-1:0]  frame;
-    logic [EPOCH_W-1:0] epoch;
-  } b_entry_t;
 
   // Record intake
-  logic        [MAX_ENGINES-1:0]                 rec_valid;
-  logic        [MAX_ENGINES-1:0][    BEAT_W-1:0] rec_beat;
-  logic        [MAX_ENGINES-1:0][    SLOT_W-1:0] rec_slot;
-  rec_meta_t   [MAX_ENGINES-1:0]                 rec_meta;
-  logic        [NUM_ENGINES-1:0]                 ram_rd_en;
-  logic        [ RAM_ADDR_W-1:0]                 ram_rd_addr;
-  logic        [NUM_ENGINES-1:0][AXI_DATA_W-1:0] ram_rd_data;
+  logic       [MAX_ENGINES-1:0]                 rec_valid;
+  logic       [MAX_ENGINES-1:0][    BEAT_W-1:0] rec_beat;
+  logic       [MAX_ENGINES-1:0][    SLOT_W-1:0] rec_slot;
+  rec_meta_t  [MAX_ENGINES-1:0]                 rec_meta;
+  logic       [NUM_ENGINES-1:0][AXI_DATA_W-1:0] rec_data;
+  logic       [NUM_ENGINES-1:0]                 ram_rd_en;
+  logic       [ RAM_ADDR_W-1:0]                 ram_rd_addr;
+  logic       [NUM_ENGINES-1:0][AXI_DATA_W-1:0] ram_rd_data;
 
   // Slot state
-  logic        [  NUM_SLOTS-1:0]                 held;
-  logic        [  NUM_SLOTS-1:0]                 complete;
-  logic        [  NUM_SLOTS-1:0]                 completing;
-  rec_meta_t   [  NUM_SLOTS-1:0]                 slot_meta;
-  logic        [  NUM_SLOTS-1:0][ NUM_SLOTS-1:0] older;
-  logic        [  NUM_SLOTS-1:0]                 slot_free;
+  logic       [  NUM_SLOTS-1:0]                 held;
+  logic       [  NUM_SLOTS-1:0]                 complete;
+  rec_meta_t  [  NUM_SLOTS-1:0]                 slot_meta;
+  logic       [  NUM_SLOTS-1:0][ NUM_SLOTS-1:0] older;
+  logic       [  NUM_SLOTS-1:0]                 slot_free;
 
   // Rings
-  bs_cfg_t     [MAX_STREAMS-1:0]                 out_cfg;
-  logic        [MAX_STREAMS-1:0]                 ring_issue;
-  logic        [NUM_STREAMS-1:0]                 ring_commit;
-  logic        [NUM_STREAMS-1:0]                 ring_bus_error;
-  logic        [MAX_STREAMS-1:0][RING_IDX_W-1:0] alloc_slot;
-  logic        [MAX_STREAMS-1:0][    ADDR_W-1:0] ring_base;
-  logic        [NUM_STREAMS-1:0][  RING_IDX_W:0] ring_fill;
-  logic        [MAX_STREAMS-1:0]                 room;
-  logic        [MAX_STREAMS-1:0]                 halted;
+  bs_cfg_t    [MAX_STREAMS-1:0]                 out_cfg;
+  logic       [MAX_STREAMS-1:0][  WEIGHT_W-1:0] weight;
+  logic       [MAX_STREAMS-1:0]                 ring_issue;
+  logic       [NUM_STREAMS-1:0]                 ring_commit;
+  logic       [NUM_STREAMS-1:0]                 ring_bus_error;
+  logic       [MAX_STREAMS-1:0][RING_IDX_W-1:0] alloc_slot;
+  logic       [MAX_STREAMS-1:0][    ADDR_W-1:0] ring_base;
+  logic       [NUM_STREAMS-1:0][  RING_IDX_W:0] ring_fill;
+  logic       [MAX_STREAMS-1:0]                 room;
+  logic       [MAX_STREAMS-1:0]                 halted;
 
   // Arbitration
-  logic        [MAX_STREAMS-1:0][ NUM_SLOTS-1:0] candidate;
-  logic        [MAX_STREAMS-1:0][ NUM_SLOTS-1:0] oldest;
-  logic        [MAX_STREAMS-1:0]                 available;
-  logic        [MAX_STREAMS-1:0]                 eligible;
-  logic        [MAX_STREAMS-1:0]                 in_issue;
-  logic        [MAX_STREAMS-1:0][           1:0] settle;
-  logic        [   STREAM_W-1:0]                 turn;
-  logic        [   WEIGHT_W-1:0]                 turn_used;
-  logic        [   WEIGHT_W-1:0]                 turn_weight;
-  logic                                          stay;
-  logic        [     STREAM_W:0]                 next;
-  logic                                          pick_valid;
-  logic        [   STREAM_W-1:0]                 pick_stream;
-  logic        [  NUM_SLOTS-1:0]                 pick_onehot;
-  logic        [    GSLOT_W-1:0]                 pick_slot;
+  logic       [MAX_STREAMS-1:0][ NUM_SLOTS-1:0] candidate;
+  logic       [MAX_STREAMS-1:0]                 in_issue;
+  logic                                         pick_valid;
+  logic       [   STREAM_W-1:0]                 pick_stream;
+  logic       [  NUM_SLOTS-1:0]                 pick_onehot;
+  logic       [    GSLOT_W-1:0]                 pick_slot;
 
   // Issue pipeline
-  logic                                          advance;
-  logic                                          s1_valid;
-  rec_tag_t                                      s1_tag;
-  logic        [ RING_IDX_W-1:0]                 s1_slot;
-  logic                                          s2_valid;
-  rec_tag_t                                      s2_tag;
-  logic        [   OFFSET_W-1:0]                 s2_offset;
-  logic                                          s3_valid;
-  rec_tag_t                                      s3_tag;
-  logic        [     ADDR_W-1:0]                 s3_addr;
-  logic                                          s4_valid;
-  rec_tag_t                                      s4_tag;
-  logic        [     ADDR_W-1:0]                 s4_addr;
-  logic        [       ADDR_W:0]                 s4_end;
-  logic                                          s4_low_ok;
-  logic                                          s4_split;
-  logic        [     BEAT_W-1:0]                 s4_first_beats;
-  logic        [     ADDR_W-1:0]                 s4_page_next;
-  logic                                          s5_valid;
-  rec_tag_t                                      s5_tag;
-  logic        [     ADDR_W-1:0]                 s5_addr;
-  logic                                          s5_low_ok;
-  logic                                          s5_high_ok;
-  logic                                          s5_split;
-  logic        [     BEAT_W-1:0]                 s5_first_beats;
-  logic        [     ADDR_W-1:0]                 s5_page_next;
+  logic                                         advance;
+  logic                                         s1_valid;
+  rec_tag_t                                     s1_tag;
+  logic       [ RING_IDX_W-1:0]                 s1_slot;
+  logic                                         s2_valid;
+  rec_tag_t                                     s2_tag;
+  logic       [   OFFSET_W-1:0]                 s2_offset;
+  logic                                         s3_valid;
+  rec_tag_t                                     s3_tag;
+  logic       [     ADDR_W-1:0]                 s3_addr;
+  logic                                         s4_valid;
+  rec_tag_t                                     s4_tag;
+  logic       [     ADDR_W-1:0]                 s4_addr;
+  logic       [       ADDR_W:0]                 s4_end;
+  logic                                         s4_low_ok;
+  logic                                         s4_split;
+  logic       [     BEAT_W-1:0]                 s4_first_beats;
+  logic       [     ADDR_W-1:0]                 s4_page_next;
+  logic                                         s5_valid;
+  rec_tag_t                                     s5_tag;
+  logic       [     ADDR_W-1:0]                 s5_addr;
+  logic                                         s5_low_ok;
+  logic                                         s5_high_ok;
+  logic                                         s5_split;
+  logic       [     BEAT_W-1:0]                 s5_first_beats;
+  logic       [     ADDR_W-1:0]                 s5_page_next;
 
   // Decision
-  logic                                          drop;
-  bs_reason_e                                    drop_reason;
-  logic                                          decide_blocked;
-  logic                                          decide_go;
-  logic                                          drop_go;
+  logic                                         drop;
+  bs_reason_e                                   drop_reason;
+  logic                                         decide_blocked;
+  logic                                         decide_go;
+  logic                                         drop_go;
 
   // Address and write channels
-  aw_entry_t                                     aw_in;
-  aw_entry_t                                     aw_head;
-  logic                                          aw_empty;
-  logic                                          aw_full;
-  logic                                          aw_pop;
-  logic                                          aw_second;
-  logic                                          aw_hs;
-  logic                                          aw_rec_last;
-  logic        [     BEAT_W-1:0]                 aw_beats;
-  logic        [     BEAT_W-1:0]                 aw_first;
-  logic        [BURST_CNT_W-1:0]                 outstanding;
-  logic                                          w_release;
-  logic        [   ENGINE_W-1:0]                 w_release_engine;
-  logic        [     SLOT_W-1:0]                 w_release_slot;
-  logic                                          wch_empty;
+  aw_entry_t                                    aw_in;
+  aw_entry_t                                    aw_head;
+  logic                                         aw_empty;
+  logic                                         aw_full;
+  logic                                         aw_pop;
+  logic                                         aw_second;
+  logic                                         aw_hs;
+  logic                                         aw_rec_last;
+  logic       [     BEAT_W-1:0]                 aw_beats;
+  logic       [     BEAT_W-1:0]                 aw_first;
+  logic       [BURST_CNT_W-1:0]                 outstanding;
+  logic                                         w_release;
+  logic       [   ENGINE_W-1:0]                 w_release_engine;
+  logic       [     SLOT_W-1:0]                 w_release_slot;
+  logic                                         wch_empty;
 
   // Responses
-  logic                                          bready_q;
-  logic                                          b_hs;
-  logic        [   STREAM_W-1:0]                 b_stream;
-  logic                                          b_error;
-  b_entry_t                                      b_in;
-  b_entry_t                                      b_entry;
-  b_entry_t    [MAX_STREAMS-1:0]                 b_head;
-  logic        [NUM_STREAMS-1:0]                 b_push;
-  logic        [NUM_STREAMS-1:0]                 b_pop;
-  logic        [MAX_STREAMS-1:0]                 b_empty;
-  logic        [MAX_STREAMS-1:0]                 rec_error;
-  logic                                          b_resolve;
-  logic                                          b_emitted;
-  bs_resolve_t                                   resolve_in;
-  bs_resolve_t [RESOLVE_LAT-1:0]                 resolve_pipe;
+  b_entry_t                                     b_in;
+  logic                                         b_hs;
+  logic                                         b_resolve;
+  logic       [MAX_STREAMS-1:0]                 b_empty;
+  logic                                         resolve_busy;
+  logic       [NUM_ENGINES-1:0]                 release_valid;
+  logic       [NUM_ENGINES-1:0][    SLOT_W-1:0] release_slot;
 
-  // Slot release
-  logic        [NUM_ENGINES-1:0]                 release_valid;
-  logic        [NUM_ENGINES-1:0][    SLOT_W-1:0] release_slot;
-
-  // Record RAMs, one per engine
+  // Record intake
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     assign rec_valid[e] = rec[e].valid;
     assign rec_beat[e]  = rec[e].beat;
     assign rec_slot[e]  = rec[e].slot;
     assign rec_meta[e]  = '{stream: rec[e].stream, frame: rec[e].frame, epoch: rec[e].epoch};
-
-    bs_ram_1r1w #(
-        .DEPTH (RAM_DEPTH),
-        .WIDTH (AXI_DATA_W),
-        .RD_LAT(2)
-    ) u_ram (
-        .clk    (clk),
-        .wr_en  (rec[e].valid),
-        .wr_addr({rec[e].slot, rec[e].beat}),
-        .wr_data(rec[e].data),
-        .rd_en  (ram_rd_en[e]),
-        .rd_addr(ram_rd_addr),
-        .rd_data(ram_rd_data[e])
-    );
+    assign rec_data[e]  = rec[e].data;
   end
 
   for (genvar e = NUM_ENGINES; e < MAX_ENGINES; e++) begin : g_no_engine
@@ -241,66 +172,36 @@ module bs_wr
     assign rec_meta[e]  = '0;
   end
 
-  // Slot state
-  always_comb begin
-    for (int g = 0; g < NUM_SLOTS; g++) begin
-      completing[g] = rec_valid[g/CREDITS_PER_ENGINE]
-          && (32'(rec_slot[g/CREDITS_PER_ENGINE]) == g % CREDITS_PER_ENGINE)
-          && (32'(rec_beat[g/CREDITS_PER_ENGINE]) == REC_BEATS - 1);
-    end
-  end
-
-  always_comb begin
-    slot_free = '0;
-    if (w_release) begin
-      slot_free[{w_release_engine, w_release_slot}] = 1'b1;
-    end
-    if (drop_go) begin
-      slot_free[{s5_tag.engine, s5_tag.slot}] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held     <= '0;
-      complete <= '0;
-    end else begin
-      for (int g = 0; g < NUM_SLOTS; g++) begin
-        if (rec_valid[g/CREDITS_PER_ENGINE]
-            && (32'(rec_slot[g/CREDITS_PER_ENGINE]) == g % CREDITS_PER_ENGINE)
-            && (rec_beat[g/CREDITS_PER_ENGINE] == '0)) begin
-          held[g] <= 1'b1;
-        end else if (slot_free[g]) begin
-          held[g] <= 1'b0;
-        end
-
-        if (completing[g]) begin
-          complete[g] <= 1'b1;
-        end else if (pick_valid && pick_onehot[g]) begin
-          complete[g] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Age order: older[g][j] is set while j completed before g
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < NUM_SLOTS; g++) begin
-      if (completing[g]) begin
-        slot_meta[g] <= rec_meta[g/CREDITS_PER_ENGINE];
-        for (int j = 0; j < NUM_SLOTS; j++) begin
-          older[g][j] <= complete[j]
-              || (completing[j] && (j / CREDITS_PER_ENGINE < g / CREDITS_PER_ENGINE));
-        end
-      end else begin
-        older[g] <= older[g] & ~completing;
-      end
-    end
-  end
+  bs_wr_slots #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rec_valid     (rec_valid),
+      .rec_beat      (rec_beat),
+      .rec_slot      (rec_slot),
+      .rec_meta      (rec_meta),
+      .rec_data      (rec_data),
+      .rd_en         (ram_rd_en),
+      .rd_addr       (ram_rd_addr),
+      .rd_data       (ram_rd_data),
+      .w_release     (w_release),
+      .w_release_slot({w_release_engine, w_release_slot}),
+      .drop          (drop_go),
+      .drop_slot     ({s5_tag.engine, s5_tag.slot}),
+      .pick_valid    (pick_valid),
+      .pick_onehot   (pick_onehot),
+      .held          (held),
+      .complete      (complete),
+      .slot_free     (slot_free),
+      .slot_meta     (slot_meta),
+      .older         (older)
+  );
 
   // Rings
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_ring
     assign out_cfg[k] = cfg[k][out_epoch[k][0]];
+    assign weight[k]  = out_cfg[k].weight;
 
     bs_wr_ring u_ring (
         .clk          (clk),
@@ -333,6 +234,7 @@ module bs_wr
 
   for (genvar k = NUM_STREAMS; k < MAX_STREAMS; k++) begin : g_no_ring
     assign out_cfg[k]           = '0;
+    assign weight[k]            = '0;
     assign alloc_slot[k]        = '0;
     assign ring_base[k]         = '0;
     assign room[k]              = 1'b0;
@@ -341,84 +243,30 @@ module bs_wr
     assign credit.out_halted[k] = 1'b0;
   end
 
-  // Oldest complete record of each stream
-  always_comb begin
-    for (int k = 0; k < MAX_STREAMS; k++) begin
-      for (int g = 0; g < NUM_SLOTS; g++) begin
-        candidate[k][g] = complete[g] && (32'(slot_meta[g].stream) == k);
-      end
-      for (int g = 0; g < NUM_SLOTS; g++) begin
-        oldest[k][g] = candidate[k][g] && ((older[g] & candidate[k]) == '0);
-      end
-      available[k] = (candidate[k] != '0) && (room[k] || halt || halted[k]);
-      eligible[k]  = available[k] && !in_issue[k] && (settle[k] == '0);
-    end
-  end
-
-  // Weighted round robin between streams
-  assign turn_weight = (out_cfg[turn].weight == '0) ? WEIGHT_W'(1) : out_cfg[turn].weight;
-  assign stay = available[turn] && (turn_used < turn_weight);
-
-  always_comb begin
-    pick_stream = turn;
-    pick_valid  = 1'b0;
-    next        = '0;
-    if (stay) begin
-      pick_valid = advance && eligible[turn];
-    end else begin
-      for (int i = NUM_STREAMS; i >= 1; i--) begin
-        next = (STREAM_W + 1)'(turn) + (STREAM_W + 1)'(i);
-        if (32'(next) >= NUM_STREAMS) begin
-          next = next - (STREAM_W + 1)'(NUM_STREAMS);
-        end
-        if (eligible[next[STREAM_W-1:0]]) begin
-          pick_stream = next[STREAM_W-1:0];
-          pick_valid  = advance;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    pick_onehot = oldest[pick_stream];
-    pick_slot   = '0;
-    for (int g = 0; g < NUM_SLOTS; g++) begin
-      if (pick_onehot[g]) begin
-        pick_slot = GSLOT_W'(g);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      turn      <= '0;
-      turn_used <= '0;
-    end else if (pick_valid) begin
-      turn      <= pick_stream;
-      turn_used <= stay ? turn_used + 1'b1 : WEIGHT_W'(1);
-    end
-  end
-
-  // One record per stream in the issue path, and two more cycles for its room to settle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_issue <= '0;
-      settle   <= '0;
-    end else begin
-      for (int k = 0; k < MAX_STREAMS; k++) begin
-        if (pick_valid && (32'(pick_stream) == k)) begin
-          in_issue[k] <= 1'b1;
-        end else if (decide_go && (32'(s5_tag.stream) == k)) begin
-          in_issue[k] <= 1'b0;
-        end
-        if (ring_issue[k]) begin
-          settle[k] <= 2'd2;
-        end else if (settle[k] != '0) begin
-          settle[k] <= settle[k] - 1'b1;
-        end
-      end
-    end
-  end
+  // Next record
+  bs_wr_arb #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .complete   (complete),
+      .slot_meta  (slot_meta),
+      .older      (older),
+      .weight     (weight),
+      .room       (room),
+      .halted     (halted),
+      .halt       (halt),
+      .ring_issue (ring_issue),
+      .advance    (advance),
+      .done       (decide_go),
+      .done_stream(s5_tag.stream),
+      .candidate  (candidate),
+      .pick_valid (pick_valid),
+      .pick_stream(pick_stream),
+      .pick_onehot(pick_onehot),
+      .pick_slot  (pick_slot),
+      .in_issue   (in_issue)
+  );
 
   // Issue pipeline
   assign advance = !s5_valid || decide_go;
@@ -594,131 +442,41 @@ module bs_wr
 
   assign wstrb = '1;
 
-  // Outstanding bursts per stream, in AW order
-  // Handshakes stop as soon as rst_n falls, before the reset edge
-  assign bready = bready_q && rst_n;
-  assign b_hs = bvalid && bready;
-  assign b_stream = STREAM_W'(bid);
-  assign b_error = (bresp != RESP_OKAY);
+  // Responses, resolves and slot release
+  assign b_in  = '{rec_last: aw_rec_last, frame: aw_head.tag.frame, epoch: aw_head.tag.epoch};
 
-  assign b_in = '{rec_last: aw_rec_last, frame: aw_head.tag.frame, epoch: aw_head.tag.epoch};
-
-  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_bq
-    assign b_push[k] = aw_hs && (32'(aw_head.tag.stream) == k);
-    assign b_pop[k]  = b_hs && (32'(b_stream) == k);
-
-    // Unused status outputs of the FIFO are left open
-    /* verilator lint_off PINCONNECTEMPTY */
-    bs_wr_fifo #(
-        .WIDTH($bits(b_entry_t)),
-        .DEPTH(MAX_BURSTS)
-    ) u_b_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (b_push[k]),
-        .push_data(b_in),
-        .pop      (b_pop[k]),
-        .head     (b_head[k]),
-        .empty    (b_empty[k]),
-        .full     (),
-        .count    ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-  end
-
-  for (genvar k = NUM_STREAMS; k < MAX_STREAMS; k++) begin : g_no_bq
-    assign b_head[k]  = '0;
-    assign b_empty[k] = 1'b1;
-  end
-
-  always_comb begin
-    b_entry = b_head[0];
-    for (int k = 0; k < MAX_STREAMS; k++) begin
-      if (32'(b_stream) == k) begin
-        b_entry = b_head[k];
-      end
-    end
-  end
-
-  assign b_resolve = b_hs && b_entry.rec_last;
-  assign b_emitted = !(rec_error[b_stream] || b_error || halted[b_stream]);
-
-  always_comb begin
-    for (int k = 0; k < NUM_STREAMS; k++) begin
-      ring_commit[k] = b_resolve && b_emitted && (32'(b_stream) == k);
-      ring_bus_error[k] = b_hs && b_error && (32'(b_stream) == k);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec_error <= '0;
-      bready_q  <= 1'b0;
-    end else begin
-      bready_q <= 1'b1;
-      if (b_hs) begin
-        rec_error[b_stream] <= b_entry.rec_last ? 1'b0 : (rec_error[b_stream] || b_error);
-      end
-    end
-  end
-
-  // Record end, three cycles late to line up with the ring fill
-  always_comb begin
-    resolve_in = '0;
-    if (b_resolve) begin
-      resolve_in = '{
-          valid: 1'b1,
-          stream: b_stream,
-          frame: b_entry.frame,
-          epoch: b_entry.epoch,
-          reason: b_emitted ? RSN_EMITTED : RSN_BUS_ERROR
-      };
-    end else if (drop_go) begin
-      resolve_in = '{
-          valid: 1'b1,
-          stream: s5_tag.stream,
-          frame: s5_tag.frame,
-          epoch: s5_tag.epoch,
-          reason: drop_reason
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      resolve_pipe <= '0;
-    end else begin
-      resolve_pipe <= {resolve_pipe[RESOLVE_LAT-2:0], resolve_in};
-    end
-  end
-
-  assign resolve = resolve_pipe[RESOLVE_LAT-1];
-
-  always_comb begin
-    for (int k = 0; k < NUM_STREAMS; k++) begin
-      out_error[k] = resolve.valid && (32'(resolve.stream) == k)
-          && ((resolve.reason == RSN_WINDOW) || (resolve.reason == RSN_BUS_ERROR));
-    end
-  end
-
-  // Slot release
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_valid <= '0;
-      release_slot  <= '0;
-    end else begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        release_valid[e] <= 1'b0;
-        if (w_release && (32'(w_release_engine) == e)) begin
-          release_valid[e] <= 1'b1;
-          release_slot[e]  <= w_release_slot;
-        end else if (drop_go && (32'(s5_tag.engine) == e)) begin
-          release_valid[e] <= 1'b1;
-          release_slot[e]  <= s5_tag.slot;
-        end
-      end
-    end
-  end
+  bs_wr_resp #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_ENGINES(NUM_ENGINES),
+      .AXI_ID_W   (AXI_ID_W)
+  ) u_resp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .aw_hs           (aw_hs),
+      .aw_stream       (aw_head.tag.stream),
+      .aw_entry        (b_in),
+      .bvalid          (bvalid),
+      .bready          (bready),
+      .bid             (bid),
+      .bresp           (bresp),
+      .drop            (drop_go),
+      .drop_tag        (s5_tag),
+      .drop_reason     (drop_reason),
+      .w_release       (w_release),
+      .w_release_engine(w_release_engine),
+      .w_release_slot  (w_release_slot),
+      .halted          (halted),
+      .b_hs            (b_hs),
+      .b_resolve       (b_resolve),
+      .ring_commit     (ring_commit),
+      .ring_bus_error  (ring_bus_error),
+      .b_empty         (b_empty),
+      .resolve         (resolve),
+      .resolve_busy    (resolve_busy),
+      .out_error       (out_error),
+      .release_valid   (release_valid),
+      .release_slot    (release_slot)
+  );
 
   for (genvar e = 0; e < MAX_ENGINES; e++) begin : g_release
     if (e < NUM_ENGINES) begin : g_used
@@ -737,7 +495,7 @@ module bs_wr
     end else begin
       idle <= (held == '0) && (outstanding == '0) && aw_empty && wch_empty
           && !(s1_valid || s2_valid || s3_valid || s4_valid || s5_valid)
-          && (resolve_pipe == '0) && !resolve_in.valid && (&b_empty);
+          && !resolve_busy && (&b_empty);
     end
   end
 
