@@ -266,11 +266,16 @@ module bs_nms_solve
 
   // Stage 13: acceptance and quotient scale
   logic                    accept13;
-  logic [K_W-1:0]          len13;
+  logic                    down13;
+  logic [K_W-1:0]          rshift13;
+  logic [K_W-1:0]          lshift13;
   logic [S_W-1:0]          det13;
   logic [    2:0][S_W-1:0] num13;
   logic [    2:0]          pos13;
 
+  // Register the shift amounts rather than the bit length. A register loaded only from a
+  // chain of constants is taken by Yosys for a state machine, and extracting it twice in
+  // the hierarchical flow leaves cells that crash opt_clean.
   always_ff @(posedge clk) begin
     logic ok;
     logic [K_W-1:0] len;
@@ -285,7 +290,9 @@ module bs_nms_solve
       end
     end
     accept13 <= ok;
-    len13 <= len;
+    down13 <= len >= K_W'(V_W);
+    rshift13 <= len - K_W'(V_W);
+    lshift13 <= K_W'(V_W) - len;
     det13 <= det_mag;
     num13 <= num_mag;
     pos13 <= num_pos;
@@ -296,15 +303,15 @@ module bs_nms_solve
   logic [    2:0][V_W-1:0] nn;
 
   always_ff @(posedge clk) begin
-    if (len13 >= K_W'(V_W)) begin
-      dn <= V_W'(det13 >> (len13 - K_W'(V_W)));
+    if (down13) begin
+      dn <= V_W'(det13 >> rshift13);
       for (int i = 0; i < 3; i++) begin
-        nn[i] <= V_W'(num13[i] >> (len13 - K_W'(V_W)));
+        nn[i] <= V_W'(num13[i] >> rshift13);
       end
     end else begin
-      dn <= V_W'(det13 << (K_W'(V_W) - len13));
+      dn <= V_W'(det13 << lshift13);
       for (int i = 0; i < 3; i++) begin
-        nn[i] <= V_W'(num13[i] << (K_W'(V_W) - len13));
+        nn[i] <= V_W'(num13[i] << lshift13);
       end
     end
   end
