@@ -138,13 +138,18 @@ bytes cross a 4 KB boundary. The AXI ID is the stream number. Slot i of a ring i
 ``RING_BASE + 144 * i``. The producer index advances, in ring order, when every
 response of the record has returned OKAY. A record whose bursts would leave the
 stream's window ``[WIN_BASE, WIN_LIMIT)`` is not written and is dropped as
-``WINDOW``. An error response stops the stream's output until the stream is armed
+``WINDOW``. Both bounds are full byte addresses and are compared as written. Every
+burst starts and ends on a 16-byte boundary, so a ``WIN_BASE`` of ``0x1008`` admits
+records from ``0x1010`` on, and a ``WIN_LIMIT`` of ``0x20A8`` admits records that end by
+``0x20A0``. An error response stops the stream's output until the stream is armed
 again, and the stream's later records are dropped as ``BUS_ERROR``.
 
-The ring is full when its fill level, the producer index minus the consumer index as
-described with ``RING_PROD``, equals ``RING_SIZE``. A stream whose ring is full keeps its points queued until they
-can no longer meet their deadline, and then drops them as ``RING_FULL``. Other streams
-are not affected.
+Ring indices count records modulo 2N, where N is ``RING_SIZE``, not modulo 65536
+(unless N is 32768). The ring is full when its fill level, the producer index minus the
+consumer index modulo 2N, equals N. For example, with N = 100, a producer index of 30
+and a consumer index of 130 give a fill level of 100, and the ring is full. A stream
+whose ring is full keeps its points queued until they can no longer meet their
+deadline, and then drops them as ``RING_FULL``. Other streams are not affected.
 
 Reset and HALT
 --------------
@@ -313,11 +318,12 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x38``, ``0x3C``
      - ``WIN_BASE_LO``, ``_HI``
      - RW shadow
-     - First byte address the stream may write
+     - First byte address the stream may write, bits 31:0 and 39:32 (every bit of
+       ``_LO`` is writable, bits 31:8 of ``_HI`` read zero)
    * - ``0x40``, ``0x44``
      - ``WIN_LIMIT_LO``, ``_HI``
      - RW shadow
-     - First byte address past the stream's window
+     - First byte address past the stream's window, laid out as ``WIN_BASE``
    * - ``0x48``
      - ``ARM``
      - RW
@@ -363,7 +369,8 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x7C``
      - ``STAT_CLEAR``
      - WO
-     - Write [0] = 1 to clear the statistics of the stream. Reads zero.
+     - Write [0] = 1 to clear the statistics of the stream. A read returns zero and
+       completes without ``pslverr``.
    * - ``0x80``
      - ``STAT_CANDIDATES``
      - RO
