@@ -56,8 +56,30 @@ pnr:
 	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)"
 	python3 syn/pnr_check.py build/pnr/$(PNR_NAME) $(PNR_NAME)
 
+# The full-size build is synthesized unit by unit, because one flat run is several
+# million cells. Memory is capped per run.
+SYNTH_MEM_KB ?= 10000000
 synth:
-	$(MAKE) PNR_NAME=bs_full PNR_PARAMS= ORFS_TARGET=synth pnr-synth
+	ulimit -v $(SYNTH_MEM_KB) && NUM_CORES=$(PNR_JOBS) syn/synth_units.sh $(SYNTH_UNITS)
+
+# Gate-level runs of unit netlists from make synth, in Icarus with the ASAP7 cell models.
+# Each unit has a directed testbench in dv/gate that also checks its outputs after reset.
+GATE_UNITS ?= bs_wr bs_regs
+STDCELL_V   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+.PHONY: gate
+gate:
+	@mkdir -p build/gate
+	@fail=0; for unit in $(GATE_UNITS); do \
+	  net=build/synth/$$unit/results/asap7/$$unit/base/1_2_yosys.v; \
+	  tb=tb_$${unit#bs_}_gate; \
+	  if [ ! -s $$net ]; then echo "FAILED $$unit: no netlist $$net (make synth)"; fail=1; continue; fi; \
+	  iverilog -g2012 -o build/gate/$$unit.vvp -s $$tb rtl/pkg/bs_pkg.sv $(STDCELL_V) \
+	    syn/models/asap7_fakeram_models.sv $$net dv/gate/$$tb.sv > build/gate/$$unit.log 2>&1 \
+	    && vvp -n build/gate/$$unit.vvp >> build/gate/$$unit.log 2>&1; \
+	  if grep -q "^PASS $$tb" build/gate/$$unit.log; then echo "PASS   $$unit"; \
+	  else echo "FAILED $$unit, see build/gate/$$unit.log"; tail -5 build/gate/$$unit.log; fail=1; fi; \
+	done; exit $$fail
 
 .PHONY: pnr-synth
 pnr-synth:

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Synthesize one unit of the layout build on its own and time it after floorplan.
+# Synthesize one unit of the layout build (or, with BS_SIZE=full, of the full-size build)
+# on its own and time it after floorplan.
 # Usage: syn/unit.sh <module> [orfs-target]   (run from the repository, or set BS_ROOT)
 set -euo pipefail
 top=$1
@@ -8,14 +9,21 @@ root=${BS_ROOT:-$PWD}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 work=${BS_WORK:-$root/build/pnr}/$top
 
-# Layout-build parameters, only those each unit declares
-case $top in
-  bs_regs) params="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1" ;;
-  bs_det | bs_nms) params="NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1" ;;
-  bs_iig | bs_msr | bs_adm) params="MAX_WIDTH 320" ;;
-  bs_sched | bs_sri | bs_wr) params="NUM_STREAMS 2 NUM_ENGINES 1" ;;
-  *) params="" ;;
-esac
+# Parameters of the build, only those each unit declares
+if [ "${BS_SIZE:-layout}" = full ]; then
+  case $top in
+    bs_regs | bs_adm) params="QUEUE_DEPTH 64" ;;
+    *) params="" ;;
+  esac
+else
+  case $top in
+    bs_regs) params="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1" ;;
+    bs_det | bs_nms) params="NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1" ;;
+    bs_iig | bs_msr | bs_adm) params="MAX_WIDTH 320" ;;
+    bs_sched | bs_sri | bs_wr) params="NUM_STREAMS 2 NUM_ENGINES 1" ;;
+    *) params="" ;;
+  esac
+fi
 
 make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" BS_ROOT="$root" WORK_HOME="$work" \
   NUM_CORES="${NUM_CORES:-2}" BS_TOP="$top" BS_NICKNAME="$top" BS_PARAMS="$params" \
