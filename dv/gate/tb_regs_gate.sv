@@ -96,8 +96,17 @@ module tb_regs_gate;
     errors++;
   endtask
 
-  function automatic logic control_known();
-    return !$isunknown({pready, pslverr, cfg, arm_pending, halt, cons_wr, irq});
+  // Control outputs, which must be known whenever reset is not asserted
+  function automatic string unknown_outputs();
+    string names = "";
+    if ($isunknown(pready)) names = {names, " pready"};
+    if ($isunknown(pslverr)) names = {names, " pslverr"};
+    if ($isunknown(cfg)) names = {names, " cfg"};
+    if ($isunknown(arm_pending)) names = {names, " arm_pending"};
+    if ($isunknown(halt)) names = {names, " halt"};
+    if ($isunknown(cons_wr)) names = {names, " cons_wr"};
+    if ($isunknown(irq)) names = {names, " irq"};
+    return names;
   endfunction
 
   // One APB4 transfer, with the read data and error of its completion
@@ -179,8 +188,8 @@ module tb_regs_gate;
     for (int cycle = 0; cycle < 20; cycle++) begin
       @(posedge clk);
       #0.1;
-      if (!control_known()) begin
-        fail($sformatf("control output unknown %0d cycles after reset", cycle));
+      if (unknown_outputs() != "") begin
+        fail($sformatf("unknown %0d cycles after reset:%s", cycle, unknown_outputs()));
       end
     end
 
@@ -218,8 +227,8 @@ module tb_regs_gate;
       fail($sformatf("bank 1 of stream 2: window %h to %h, ring %h", cfg[2][1].win_base,
                      cfg[2][1].win_limit, cfg[2][1].ring_base));
     end
-    if (!control_known()) begin
-      fail("control output unknown at the end");
+    if (unknown_outputs() != "") begin
+      fail({"unknown at the end:", unknown_outputs()});
     end
 
     if (errors == 0) begin

@@ -132,11 +132,23 @@ module tb_wr_gate;
   endtask
 
   // Control outputs, which must be known whenever reset is not asserted
-  function automatic logic control_known();
-    return !$isunknown(
-        {idle, awvalid, wvalid, bready, release_valid, ring_fill, out_halted, prod_idx, cons_idx,
-         ring_epoch, resolve.valid, ring_full_evt, ring_thresh, out_error}
-    );
+  function automatic string unknown_outputs();
+    string names = "";
+    if ($isunknown(idle)) names = {names, " idle"};
+    if ($isunknown(awvalid)) names = {names, " awvalid"};
+    if ($isunknown(wvalid)) names = {names, " wvalid"};
+    if ($isunknown(bready)) names = {names, " bready"};
+    if ($isunknown(release_valid)) names = {names, " release_valid"};
+    if ($isunknown(ring_fill)) names = {names, " ring_fill"};
+    if ($isunknown(out_halted)) names = {names, " out_halted"};
+    if ($isunknown(prod_idx)) names = {names, " prod_idx"};
+    if ($isunknown(cons_idx)) names = {names, " cons_idx"};
+    if ($isunknown(ring_epoch)) names = {names, " ring_epoch"};
+    if ($isunknown(resolve.valid)) names = {names, " resolve.valid"};
+    if ($isunknown(ring_full_evt)) names = {names, " ring_full_evt"};
+    if ($isunknown(ring_thresh)) names = {names, " ring_thresh"};
+    if ($isunknown(out_error)) names = {names, " out_error"};
+    return names;
   endfunction
 
   function automatic logic [127:0] beat_data(input int record, input int beat);
@@ -252,8 +264,8 @@ module tb_wr_gate;
     for (int cycle = 0; cycle < 20; cycle++) begin
       @(posedge clk);
       #0.1;
-      if (!control_known()) begin
-        fail($sformatf("control output unknown %0d cycles after reset", cycle));
+      if (unknown_outputs() != "") begin
+        fail($sformatf("unknown %0d cycles after reset:%s", cycle, unknown_outputs()));
       end
     end
     if (idle !== 1'b1) begin
@@ -280,8 +292,8 @@ module tb_wr_gate;
     for (int cycle = 0; cycle < 400 && prod_idx[STREAM] != 2; cycle++) begin
       @(posedge clk);
       #0.1;
-      if (!control_known()) begin
-        fail("control output unknown in traffic");
+      if (unknown_outputs() != "") begin
+        fail({"unknown in traffic:", unknown_outputs()});
         break;
       end
     end
