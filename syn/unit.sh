@@ -27,4 +27,4 @@ fi
 
 make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" BS_ROOT="$root" WORK_HOME="$work" \
   NUM_CORES="${NUM_CORES:-2}" BS_TOP="$top" BS_NICKNAME="$top" BS_PARAMS="$params" \
-  SYNTH_MEMORY_MAX_BITS="${SYNTH_MEMORY_MAX_BITS:-4096}" "$target"
+  SYNTH_MEMORY_MAX_BITS="${SYNTH_MEMORY_MAX_BITS:-8192}" "$target"
