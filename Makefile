@@ -64,7 +64,7 @@ synth:
 
 # Gate-level runs of unit netlists from make synth, in Icarus with the ASAP7 cell models.
 # Each unit has a directed testbench in dv/gate that also checks its outputs after reset.
-GATE_UNITS ?= bs_wr bs_regs
+GATE_UNITS ?= bs_wr bs_regs bs_nms
 STDCELL_V   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 .PHONY: gate
