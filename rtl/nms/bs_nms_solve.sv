@@ -28,12 +28,22 @@ module bs_nms_solve
   localparam int Q_W = 9;
   localparam int TABLE_BITS = 7;
 
-  // Reciprocal seeds: floor(2**31 / d) at the top of each interval of d, so never above
-  function automatic logic [15:0] seed(input int index);
-    longint top;
-    top = 64'd32768 + 64'(index + 1) * 64'd256;
-    return 16'((64'd1 << 31) / top);
+  // Reciprocal seeds: floor(2**31 / d) at the top of each interval of d, so never above.
+  // The table is built at elaboration, because a call with a signal index would be
+  // synthesized as a divider.
+  typedef logic [15:0] seed_table_t[1<<TABLE_BITS];
+
+  function automatic seed_table_t seed_table();
+    seed_table_t table_value;
+    for (int index = 0; index < (1 << TABLE_BITS); index++) begin
+      longint top;
+      top = 64'd32768 + 64'(index + 1) * 64'd256;
+      table_value[index] = 16'((64'd1 << 31) / top);
+    end
+    return table_value;
   endfunction
+
+  localparam seed_table_t SEEDS = seed_table();
 
   function automatic logic [E_W-1:0] bit_length(input logic [M_W-1:0] value);
     logic [E_W-1:0] len;
@@ -333,7 +343,7 @@ module bs_nms_solve
   logic [      4:0][2:0][V_W-1:0] nn_pipe;
 
   always_ff @(posedge clk) begin
-    rcp0 <= seed(int'(dn[V_W-2-:TABLE_BITS]));
+    rcp0 <= SEEDS[dn[V_W-2-:TABLE_BITS]];
     dn15 <= dn;
     dr16 <= dn15 * rcp0;
     rcp16 <= rcp0;
