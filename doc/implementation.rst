@@ -46,10 +46,18 @@ Running the flow
      - Full flow on ``PNR_TOP`` (default ``bs_top``) with ``PNR_PARAMS`` (default the
        layout build), results in ``build/pnr/<PNR_NAME>``, then ``syn/pnr_check.py``
    * - ``make synth``
-     - ORFS synthesis of the full-size ``bs_top``, then ``syn/synth_report.sh``
+     - ``syn/synth_units.sh``: every distinct unit of the full-size build synthesized on
+       its own and taken to floorplan, results in ``build/synth/<module>``, then the
+       totals by instance count (``SYNTH_UNITS`` picks units, ``SYNTH_MEM_KB`` caps
+       the memory of each run, 10 GB by default)
+   * - ``make gate``
+     - Directed Icarus testbenches in ``dv/gate`` on the netlists of ``GATE_UNITS``
+       (default ``bs_wr bs_regs``) from ``make synth``, with the ASAP7 cell models
+       and ``syn/models``
    * - ``syn/unit.sh <module> [target]``
      - ORFS up to ``target`` (default ``floorplan``) on one unit with the layout-build
-       parameters that unit declares, results in ``build/pnr/<module>``
+       parameters that unit declares (the full-size ones with ``BS_SIZE=full``),
+       results in ``build/pnr/<module>``
    * - ``syn/synth_report.sh <work> <name> [top]``
      - Standard cells and macros per unit instance, worst setup slack and the path
        behind it, and any RAM array over 4,096 bits left in flops
@@ -166,11 +174,12 @@ gives the largest fanout on the worst path.
      - ``lb[1].line_seq[3]`` (port) to ``u_sched/s1_n[11]``
      - 24, 7
    * - ``bs_nms``
-     - none
-     - none
-     - none
-     - synthesis crashed (see below)
-     - none
+     - 117,035
+     - 100
+     - -1,681.0
+     - ``u_solve/dn[8]`` to ``u_solve/rcp0[0]``, the reciprocal seed (fixed since, see
+       below)
+     - 86, 10
    * - ``bs_sched``
      - 37,314
      - 0
@@ -220,9 +229,65 @@ are now timed against ``clk_io``.
 
 No other unit and not the whole layout build has been through placement and routing.
 At more than 700,000 cells, the layout build is far past the size that routes in an hour
-on these machines, so it can only be laid out unit by unit. ``make synth`` (the
-full-size build) has not been run either. A first synthesis of the whole layout build
-stopped with a crash in Yosys, described below for ``bs_nms``.
+on these machines, so it can only be laid out unit by unit. A first synthesis of the
+whole layout build stopped with a crash in Yosys, described below for ``bs_nms``.
+
+Full-size synthesis
+-------------------
+
+The full-size build (4 streams, 3 engines, 1280 x 800, two detector lanes, queues of
+64) is synthesized unit by unit by ``make synth``. One flat run was not attempted. The
+layout build alone is over 700,000 cells, so the full size is several million, which
+at about 3 minutes per 90,000 cells is hours of synthesis and far more memory than the
+10 GB a run may take here. Each distinct unit is instead synthesized with the
+parameters ``bs_top`` gives it (``QUEUE_DEPTH 64`` for ``bs_adm`` and ``bs_regs``, the
+defaults otherwise), taken to floorplan and timed at WC, and the units are added up by
+their number of instances. ``ENGINE_ID`` and ``STREAM_ID`` only change constants, so
+one instance of each stands for all. The glue in ``bs_top`` itself is wiring and is
+not counted. The interface ports of a unit have their default widths, as for the
+layout runs above.
+
+The RTL synthesized is that of commit ``b1e3857`` on the ``synth`` branch (main at
+``78ecaf8`` with the ``bs_nms`` and ``bs_wr`` changes described here), with the
+reciprocal seed table of ``bs_nms`` added for every unit after ``bs_regs``.
+
+RESULTS_TABLE
+
+Gate-level simulation
+---------------------
+
+``make gate`` simulates the synthesized netlists of ``bs_wr`` and ``bs_regs`` from
+``make synth`` in Icarus Verilog 13, with the ASAP7 standard cell models
+(``*RVT*.v`` and ``empty.v`` from the platform) and the macro models in
+``syn/models``. Every flop of the netlist starts at X. Each unit has a directed
+testbench in ``dv/gate``, because the unit testbenches use classes and concurrent
+assertions that Icarus does not run. Both testbenches hold reset for 10 cycles and
+then check in each of the next 20 cycles that every control output is known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Netlist
+     - Test
+   * - ``bs_wr``
+     - Ring of stream 1 with 100 records at ``0x8_4000_0F80``, taken by an output epoch
+       change. Engine 0 writes a record into slot 0 and engine 2 one into slot 3. The
+       first record crosses a 4 KB boundary and must go out as bursts of 8 and 1 beats
+       at ``0x8_4000_0F80`` and ``0x8_4000_1000``, the second as 9 beats at
+       ``0x8_4000_1010``. Every W beat is compared with the data written, and the
+       test ends with producer index 2, fill level 2, two resolves as emitted, two
+       slot releases and ``idle`` high.
+   * - ``bs_regs``
+     - Reads of ``ID``, ``VERSION`` and the reset values of ``WEIGHT`` and ``GRID``,
+       write and read back of the window and ring base registers, a write and a read
+       of ``STAT_CLEAR``, an unmapped read and a write to ``ID`` (both with
+       ``pslverr``), then an arm taken at an epoch switch and the window and ring
+       settings checked in active bank 1.
+
+Both pass. The whole layout build, at over 700,000 cells, is far too large to simulate
+at gate level in about an hour, and no top-level test has been run on a netlist. The
+``bs_nms`` netlist has not been simulated either.
 
 Problems found
 --------------
@@ -248,13 +313,6 @@ These are the problems in the RTL that the runs above show, worst first.
      - ``rtl/msr`` ring banks, 4 scales
      - 162,000 standard cells and 321 macros per stream. The SII and Haar ring banks
        use 6 to 16 ``fakeregfile_128x64`` each (28 banks).
-   * - ``bs_nms``
-     - whole unit
-     - Yosys 0.69 crashes in ``opt_clean`` during the coarse synthesis of this unit, by
-       stack overflow with the default 8 MB stack and by running out of memory
-       (19 GB) with no stack limit. The same crash stops synthesis of the whole
-       layout build, so ``bs_nms`` has no figures yet. The construct that triggers it
-       has not been found.
    * - ``bs_adm``
      - ``rtl/adm/bs_adm.sv``, ``cell_count``
      - The 256 x 16 grid of cell counts is 4,096 flops with a full read multiplexer
@@ -271,13 +329,40 @@ These are the problems in the RTL that the runs above show, worst first.
      - Constant tables over 4,096 bits, inferred as read-only memories. They are
        legal, but they stopped the ORFS memory check until its limit was raised.
 
+Yosys crash in the sub-pixel solve
+----------------------------------
+
+Yosys 0.69 used to crash in ``opt_clean`` on ``bs_nms`` and on every build that holds it,
+by stack overflow with the default 8 MB stack and by running out of memory (19 GB)
+without a stack limit. We bisected it on a copy of the unit's RTL. Only
+``bs_nms_solve`` crashes on its own, and the trigger was the bit length of the
+determinant in stage 13, which was registered as ``len13`` and loaded from a chain of
+constants (``if (det_mag[i]) len = i + 1`` for every bit). Yosys's FSM detection takes
+such a register for a state machine. The hierarchical ORFS flow runs coarse synthesis
+twice, so the register is extracted and re-encoded a second time, and that leaves the
+cells of stage 14 that read it (the subtracts ``len13 - 16`` and ``16 - len13``) with
+inputs of zero width. The first ``opt_clean`` of the fine synthesis step then recurses
+without end.
+
+Stage 13 now registers the two shift amounts and their select instead of the bit
+length, so the register is fed by arithmetic and is no longer taken for a state
+machine. The logic is the same, and the front-end tests and ``top_smoke`` give the same
+results bit for bit.
+
+With the crash gone, the first timing of ``bs_nms`` (``syn/unit.sh bs_nms``, layout
+parameters) missed by 1,681 ps, on the seven low bits of the reciprocal seed ``rcp0``
+only. The seed was a function call with a signal index, which Yosys built as a 64-bit
+divider of 86 cells in depth. The seeds are now a constant table of 128 entries built
+at elaboration. The next worst endpoint of that run was a stage 4 product
+(``u_solve/cp[0]``) at +202 ps. The unit with the table was timed at its full size by
+``make synth`` (below).
+
 Not run
 -------
 
 The following parts of sign-off have not been run: a unit through detailed routing
 and ``syn/pnr_check.py`` on a finished layout, placement and routing of every unit
-except ``bs_wr``, ``make synth`` on the full-size build, synthesis of ``bs_nms`` and
-``bs_engine``, and the simulation of a synthesized netlist with the macro models in
-``syn/models``. The metric names in ``syn/pnr_check.py`` are the ones OpenROAD 26Q2
+except ``bs_wr``, a flat synthesis of the full-size build, and a gate-level run of any
+netlist but those of ``bs_wr`` and ``bs_regs``. The metric names in ``syn/pnr_check.py`` are the ones OpenROAD 26Q2
 writes, read from the floorplan and placement metrics of the runs above and from the
 flow scripts for the route and final stages.
