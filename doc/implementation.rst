@@ -52,7 +52,7 @@ Running the flow
        the memory of each run, 10 GB by default)
    * - ``make gate``
      - Directed Icarus testbenches in ``dv/gate`` on the netlists of ``GATE_UNITS``
-       (default ``bs_wr bs_regs``) from ``make synth``, with the ASAP7 cell models
+       (default ``bs_wr bs_regs bs_nms``) from ``make synth``, with the ASAP7 cell models
        and ``syn/models``
    * - ``syn/unit.sh <module> [target]``
      - ORFS up to ``target`` (default ``floorplan``) on one unit with the layout-build
@@ -256,8 +256,8 @@ RESULTS_TABLE
 Gate-level simulation
 ---------------------
 
-``make gate`` simulates the synthesized netlists of ``bs_wr`` and ``bs_regs`` from
-``make synth`` in Icarus Verilog 13, with the ASAP7 standard cell models
+``make gate`` simulates the synthesized netlists of ``bs_wr``, ``bs_regs`` and
+``bs_nms`` from ``make synth`` in Icarus Verilog 13, with the ASAP7 standard cell models
 (``*RVT*.v`` and ``empty.v`` from the platform) and the macro models in
 ``syn/models``. Every flop of the netlist starts at X. Each unit has a directed
 testbench in ``dv/gate``, because the unit testbenches use classes and concurrent
@@ -284,10 +284,16 @@ then check in each of the next 20 cycles that every control output is known.
        of ``STAT_CLEAR``, an unmapped read and a write to ``ID`` (both with
        ``pslverr``), then an arm taken at an epoch switch and the window and ring
        settings checked in active bank 1.
+   * - ``bs_nms``
+     - A start of frame token for stream 0, five rows of 16 columns with every
+       response 1 except 100 in map 1 at column 6, row 2, and an end of frame token.
+       Exactly one candidate must follow the start token, at x = 6.0 and y = 2.0
+       (``0x0060`` and ``0x0020`` in 12.4), scale 0, response 100 and frame tag 1,
+       before the end token, and the other streams must stay silent.
 
-Both pass. The whole layout build, at over 700,000 cells, is far too large to simulate
-at gate level in about an hour, and no top-level test has been run on a netlist. The
-``bs_nms`` netlist has not been simulated either.
+All three pass, and the same testbenches pass on the RTL in Verilator. The whole
+layout build, at over 700,000 cells, is far too large to simulate at gate level in
+about an hour, so no top-level test has been run on a netlist.
 
 Problems found
 --------------
@@ -313,6 +319,12 @@ These are the problems in the RTL that the runs above show, worst first.
      - ``rtl/msr`` ring banks, 4 scales
      - 162,000 standard cells and 321 macros per stream. The SII and Haar ring banks
        use 6 to 16 ``fakeregfile_128x64`` each (28 banks).
+   * - ``bs_nms``
+     - ``rtl/nms/bs_nms_rows.sv``, row RAMs
+     - At full size the four row RAMs (octave 1, 4,096 x 272 bits, and octave 2,
+       4,096 x 136 bits, two of each) are built from 512 ``fakeregfile_128x64``
+       tiles, the only two-port macro deep enough. Like the ``bs_iig`` line buffers,
+       that many macros cannot be placed well. Timing is met.
    * - ``bs_adm``
      - ``rtl/adm/bs_adm.sv``, ``cell_count``
      - The 256 x 16 grid of cell counts is 4,096 flops with a full read multiplexer
@@ -363,6 +375,6 @@ Not run
 The following parts of sign-off have not been run: a unit through detailed routing
 and ``syn/pnr_check.py`` on a finished layout, placement and routing of every unit
 except ``bs_wr``, a flat synthesis of the full-size build, and a gate-level run of any
-netlist but those of ``bs_wr`` and ``bs_regs``. The metric names in ``syn/pnr_check.py`` are the ones OpenROAD 26Q2
+netlist but those of ``bs_wr``, ``bs_regs`` and ``bs_nms``. The metric names in ``syn/pnr_check.py`` are the ones OpenROAD 26Q2
 writes, read from the floorplan and placement metrics of the runs above and from the
 flow scripts for the route and final stages.

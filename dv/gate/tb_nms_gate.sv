@@ -23,9 +23,9 @@ module tb_nms_gate;
   logic     [      POS_W-1:0]                               resp_y;
   logic     [      POS_W-1:0]                               resp_x;
   logic                                                     resp_eol;
-  logic     [      LANES-1:0][              MAPS-1:0][31:0] resp_resp;
-  logic     [      LANES-1:0][              MAPS-1:0]       resp_lap;
-  logic     [      LANES-1:0][              MAPS-1:0]       resp_ok;
+  logic     [LANES*MAPS*32-1:0]                             resp_resp;
+  logic     [ LANES*MAPS-1:0]                               resp_lap;
+  logic     [ LANES*MAPS-1:0]                               resp_ok;
   logic                                                     tok_valid;
   logic     [   STREAM_W-1:0]                               tok_stream;
   bs_tok_t                                                  tok;
@@ -105,14 +105,12 @@ module tb_nms_gate;
   task automatic send_token(input logic eof);
     tok_valid <= 1'b1;
     tok_stream <= STREAM_W'(STREAM);
-    tok <= '{
-        eof: eof,
-        truncated: 1'b0,
-        epoch: '0,
-        frame: 2'd1,
-        frame_num: 16'd7,
-        rows: eof ? POS_W'(ROWS) : '0
-    };
+    tok.eof <= eof;
+    tok.truncated <= 1'b0;
+    tok.epoch <= '0;
+    tok.frame <= 2'd1;
+    tok.frame_num <= 16'd7;
+    tok.rows <= eof ? POS_W'(ROWS) : '0;
     @(posedge clk);
     tok_valid <= 1'b0;
   endtask
@@ -127,9 +125,9 @@ module tb_nms_gate;
       resp_eol <= (x + LANES >= WIDTH);
       for (int lane = 0; lane < LANES; lane++) begin
         for (int map = 0; map < MAPS; map++) begin
-          resp_resp[lane][map] <= response(x + lane, y, map);
-          resp_lap[lane][map] <= 1'b1;
-          resp_ok[lane][map] <= 1'b1;
+          resp_resp[(lane*MAPS+map)*32+:32] <= response(x + lane, y, map);
+          resp_lap[lane*MAPS+map] <= 1'b1;
+          resp_ok[lane*MAPS+map] <= 1'b1;
         end
       end
       @(posedge clk);
