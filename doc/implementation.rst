@@ -291,7 +291,9 @@ then check in each of the next 20 cycles that every control output is known.
        (``0x0060`` and ``0x0020`` in 12.4), scale 0, response 100 and frame tag 1,
        before the end token, and the other streams must stay silent.
 
-All three pass, and the same testbenches pass on the RTL in Verilator. The whole
+All three pass. The ``bs_regs`` and ``bs_nms`` testbenches also passed on the RTL in
+Verilator (``bs_nms`` through a wrapper that flattens its interface ports, which is not
+kept), while the ``bs_wr`` testbench has run on the netlist only. The whole
 layout build, at over 700,000 cells, is far too large to simulate at gate level in
 about an hour, so no top-level test has been run on a netlist.
 
