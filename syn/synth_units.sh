@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Synthesize every distinct unit of the full-size build on its own, time each after
-# floorplan, and add them up by the number of instances in bs_top.
+# Synthesize every distinct unit of the full-size build on its own, time each after the
+# first floorplan step, and add them up by the number of instances in bs_top. Macro
+# placement and the power grid are left out, because they add nothing to the timing.
 # Usage: syn/synth_units.sh [unit ...]   (results in build/synth/<unit>)
 set -uo pipefail
 root=$PWD
@@ -20,7 +21,8 @@ units=${*:-bs_wr bs_regs bs_sched bs_sri bs_nms bs_adm bs_iig bs_det bs_engine b
 status=0
 for unit in $units; do
   echo "synthesizing $unit"
-  if ! BS_SIZE=full BS_WORK=$work syn/unit.sh "$unit" floorplan > "$work/$unit.log" 2>&1; then
+  if ! BS_SIZE=full BS_WORK=$work syn/unit.sh "$unit" "$work/$unit/results/asap7/$unit/base/2_1_floorplan.odb" \
+    > "$work/$unit.log" 2>&1; then
     echo "FAILED $unit, see $work/$unit.log"
     status=1
   fi
