@@ -241,17 +241,110 @@ layout build alone is over 700,000 cells, so the full size is several million, w
 at about 3 minutes per 90,000 cells is hours of synthesis and far more memory than the
 10 GB a run may take here. Each distinct unit is instead synthesized with the
 parameters ``bs_top`` gives it (``QUEUE_DEPTH 64`` for ``bs_adm`` and ``bs_regs``, the
-defaults otherwise), taken to floorplan and timed at WC, and the units are added up by
-their number of instances. ``ENGINE_ID`` and ``STREAM_ID`` only change constants, so
+defaults otherwise), taken through the first floorplan step (``2_1_floorplan``, which
+resizes cells and writes the timing report) and timed at WC, and the units are added
+up by their number of instances. Macro placement and the power grid add nothing to
+the timing and are left out. ``ENGINE_ID`` and ``STREAM_ID`` only change constants, so
 one instance of each stands for all. The glue in ``bs_top`` itself is wiring and is
 not counted. The interface ports of a unit have their default widths, as for the
 layout runs above.
 
-The RTL synthesized is that of commit ``b1e3857`` on the ``synth`` branch (main at
-``78ecaf8`` with the ``bs_nms`` and ``bs_wr`` changes described here), with the
-reciprocal seed table of ``bs_nms`` added for every unit after ``bs_regs``.
+The RTL synthesized is that of commit ``e5a0c83`` on the ``synth`` branch, which is
+main at ``78ecaf8`` with the ``bs_nms`` and ``bs_wr`` changes described here.
+``bs_wr`` and ``bs_regs`` were run at ``931e7c5``, whose RTL of those two units is the
+same. The table gives one instance of each unit, and "Count" is the number of
+instances in ``bs_top``. Units marked "not run" had not finished synthesis when these
+results were written.
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 11 7 10 7 9 42 14
+
+   * - Unit
+     - Count
+     - Std cells
+     - Macros
+     - WNS (ps)
+     - Worst path
+     - Cells, fanout
+   * - ``bs_regs``
+     - 1
+     - 49,200
+     - 0
+     - 675.2
+     - ``out_epoch[0]`` to ``arm_pending[0]``
+     - 6, 10
+   * - ``bs_iig``
+     - 4
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_det``
+     - 1
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_nms``
+     - 1
+     - 171,631
+     - 568
+     - 602.6
+     - ``u_solve/mv8[23]$_DFF_P_`` to ``u_solve/dp[2][31]$_DFF_P_``
+     - 37, 10
+   * - ``bs_msr``
+     - 4
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_adm``
+     - 4
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_sched``
+     - 1
+     - 79,581
+     - 0
+     - about -952
+     - Ends at the ``q[k].pop`` output ports (``q[0].pop[2]`` worst), 464 endpoints
+       failing, from the floorplan repair log (the repair had not finished)
+     - none
+   * - ``bs_sri``
+     - 1
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_engine``
+     - 3
+     - not run
+     - not run
+     - not run
+     - synthesis had not finished
+     - none
+   * - ``bs_wr``
+     - 1
+     - 22,131
+     - 6
+     - 272.5
+     - ``out_epoch[2]`` to ``s1_tag[3]$_DFFE_PP_``
+     - 34, 10
+
+The units that finished hold 322,543 standard cells and 574 macros for their
+instances. With six units missing, no total for the full-size build is given yet.
+No RAM array over 4,096 bits was left in flops in the units that finished. The
+``bs_sched`` failure is the combinational path from the queue heads to ``pop`` listed
+under the problems found, which had 4 ps of slack at layout size and misses by about
+950 ps with 4 streams, 4 scales and 3 engines.
 
 Gate-level simulation
 ---------------------
@@ -335,7 +428,8 @@ These are the problems in the RTL that the runs above show, worst first.
    * - ``bs_sched``
      - ``rtl/sched/bs_sched.sv``, queue head to pop
      - ``q[k].pop`` depends combinationally on ``q[k].head``, a path that crosses
-       the unit from input to output with 4 ps to spare under the 30% port budgets.
+       the unit from input to output with 4 ps to spare under the 30% port budgets,
+       and misses by about 950 ps at full size (``make synth``).
        A register on ``pop`` or on the head compare would remove it.
    * - ``bs_sched``, ``bs_norm``
      - ``rtl/sched/bs_sched_pkg.sv`` (256 x 17), ``rtl/norm/bs_norm_tab_pkg.sv``
