@@ -454,8 +454,10 @@ without end.
 
 Stage 13 now registers the two shift amounts and their select instead of the bit
 length, so the register is fed by arithmetic and is no longer taken for a state
-machine. The logic is the same, and the front-end tests and ``top_smoke`` give the same
-results bit for bit.
+machine. The logic is the same. The front-end tests (``fe_blobs_single``,
+``fe_four_streams``, ``fe_one_lane_blobs``, ``fe_octave1_blobs``,
+``fe_reset_mid_frame``) and ``top_smoke`` pass after this change and after the one
+below.
 
 With the crash gone, the first timing of ``bs_nms`` (``syn/unit.sh bs_nms``, layout
 parameters) missed by 1,681 ps, on the seven low bits of the reciprocal seed ``rcp0``
@@ -463,7 +465,7 @@ only. The seed was a function call with a signal index, which Yosys built as a 6
 divider of 86 cells in depth. The seeds are now a constant table of 128 entries built
 at elaboration. The next worst endpoint of that run was a stage 4 product
 (``u_solve/cp[0]``) at +202 ps. The unit with the table was timed at its full size by
-``make synth`` (below).
+``make synth`` (see Full-size synthesis).
 
 Not run
 -------
