@@ -304,11 +304,11 @@ results were written.
      - none
    * - ``bs_adm``
      - 4
-     - not run
-     - not run
-     - not run
-     - synthesis had not finished
-     - none
+     - 45,192
+     - 6
+     - 563.1
+     - ``cand.cand[60]`` (port) to ``s1_prod_hi[31]``
+     - 21, 10
    * - ``bs_sched``
      - 1
      - 79,581
@@ -319,11 +319,11 @@ results were written.
      - none
    * - ``bs_sri``
      - 1
-     - not run
-     - not run
-     - not run
-     - synthesis had not finished
-     - none
+     - 99,694
+     - 0
+     - 617.9
+     - ``g_engine[0].u_ori_lane/data_fu[0]`` to ``g_engine[0].u_ori_lane/g_sii.u_interp/row_q[71]``
+     - 32, 9
    * - ``bs_engine``
      - 3
      - not run
@@ -339,8 +339,8 @@ results were written.
      - ``out_epoch[2]`` to ``s1_tag[3]$_DFFE_PP_``
      - 34, 10
 
-The units that finished hold 322,543 standard cells and 574 macros for their
-instances. With six units missing, no total for the full-size build is given yet.
+The units that finished hold 603,005 standard cells and 598 macros for their
+instances. With four units missing, no total for the full-size build is given yet.
 No RAM array over 4,096 bits was left in flops in the units that finished. The
 ``bs_sched`` failure is the combinational path from the queue heads to ``pop`` listed
 under the problems found, which had 4 ps of slack at layout size and misses by about
