@@ -276,10 +276,11 @@ results were written.
      - 6, 10
    * - ``bs_iig``
      - 4
-     - not run
-     - not run
-     - not run
-     - synthesis had not finished
+     - 50,743
+     - 1,150
+     - about -7,448
+     - Ends at the line buffer macro inputs (``u_lb/g_slot[0].u_row``), 21,660
+       endpoints failing, from the floorplan repair log (the repair had not finished)
      - none
    * - ``bs_det``
      - 1
@@ -339,10 +340,12 @@ results were written.
      - ``out_epoch[2]`` to ``s1_tag[3]$_DFFE_PP_``
      - 34, 10
 
-The units that finished hold 603,005 standard cells and 598 macros for their
-instances. With four units missing, no total for the full-size build is given yet.
-No RAM array over 4,096 bits was left in flops in the units that finished. The
-``bs_sched`` failure is the combinational path from the queue heads to ``pop`` listed
+The units that finished hold 805,977 standard cells and 5,198 macros for their
+instances. ``bs_det``, ``bs_engine`` and ``bs_msr`` had not been synthesized, so no
+total for the full-size build is given yet. No RAM array over 4,096 bits was left in
+flops in the units that finished. The ``bs_iig`` failure is the line buffer write
+data of the problems found, far worse with 1280 columns, and its 4,600 macros in the
+full-size build cannot be placed. The ``bs_sched`` failure is the combinational path from the queue heads to ``pop`` listed
 under the problems found, which had 4 ps of slack at layout size and misses by about
 950 ps with 4 streams, 4 scales and 3 engines.
 
