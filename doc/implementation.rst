@@ -196,7 +196,7 @@ gives the largest fanout on the worst path.
      - not run
      - not run
      - not run
-     - synthesis had not finished
+     - not reached by the run
      - none
    * - ``bs_wr``
      - 13,353
@@ -253,8 +253,9 @@ The RTL synthesized is that of commit ``e5a0c83`` on the ``synth`` branch, which
 main at ``78ecaf8`` with the ``bs_nms`` and ``bs_wr`` changes described here.
 ``bs_wr`` and ``bs_regs`` were run at ``931e7c5``, whose RTL of those two units is the
 same. The table gives one instance of each unit, and "Count" is the number of
-instances in ``bs_top``. Units marked "not run" had not finished synthesis when these
-results were written.
+instances in ``bs_top``. Units marked "not run" were not synthesized, because the run was
+stopped before it reached them, and the floorplan repair of ``bs_sched`` and
+``bs_iig`` was stopped before it finished.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +288,7 @@ results were written.
      - not run
      - not run
      - not run
-     - synthesis had not finished
+     - not reached by the run
      - none
    * - ``bs_nms``
      - 1
@@ -301,7 +302,7 @@ results were written.
      - not run
      - not run
      - not run
-     - synthesis had not finished
+     - not reached by the run
      - none
    * - ``bs_adm``
      - 4
@@ -330,7 +331,7 @@ results were written.
      - not run
      - not run
      - not run
-     - synthesis had not finished
+     - not reached by the run
      - none
    * - ``bs_wr``
      - 1
