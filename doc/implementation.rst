@@ -196,7 +196,7 @@ gives the largest fanout on the worst path.
      - not run
      - not run
      - not run
-     - not reached by the run
+     - synthesis had not finished
      - none
    * - ``bs_wr``
      - 13,353
