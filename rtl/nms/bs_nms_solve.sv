@@ -28,12 +28,22 @@ module bs_nms_solve
   localparam int Q_W = 9;
   localparam int TABLE_BITS = 7;
 
-  // Reciprocal seeds: floor(2**31 / d) at the top of each interval of d, so never above
-  function automatic logic [15:0] seed(input int index);
-    longint top;
-    top = 64'd32768 + 64'(index + 1) * 64'd256;
-    return 16'((64'd1 << 31) / top);
+  // Reciprocal seeds: floor(2**31 / d) at the top of each interval of d, so never above.
+  // The table is built at elaboration, because a call with a signal index would be
+  // synthesized as a divider.
+  typedef logic [15:0] seed_table_t[1<<TABLE_BITS];
+
+  function automatic seed_table_t seed_table();
+    seed_table_t table_value;
+    for (int index = 0; index < (1 << TABLE_BITS); index++) begin
+      longint top;
+      top = 64'd32768 + 64'(index + 1) * 64'd256;
+      table_value[index] = 16'((64'd1 << 31) / top);
+    end
+    return table_value;
   endfunction
+
+  localparam seed_table_t SEEDS = seed_table();
 
   function automatic logic [E_W-1:0] bit_length(input logic [M_W-1:0] value);
     logic [E_W-1:0] len;
@@ -266,11 +276,16 @@ module bs_nms_solve
 
   // Stage 13: acceptance and quotient scale
   logic                    accept13;
-  logic [K_W-1:0]          len13;
+  logic                    down13;
+  logic [K_W-1:0]          rshift13;
+  logic [K_W-1:0]          lshift13;
   logic [S_W-1:0]          det13;
   logic [    2:0][S_W-1:0] num13;
   logic [    2:0]          pos13;
 
+  // Register the shift amounts rather than the bit length. A register loaded only from a
+  // chain of constants is taken by Yosys for a state machine, and extracting it twice in
+  // the hierarchical flow leaves cells that crash opt_clean.
   always_ff @(posedge clk) begin
     logic ok;
     logic [K_W-1:0] len;
@@ -285,7 +300,9 @@ module bs_nms_solve
       end
     end
     accept13 <= ok;
-    len13 <= len;
+    down13 <= len >= K_W'(V_W);
+    rshift13 <= len - K_W'(V_W);
+    lshift13 <= K_W'(V_W) - len;
     det13 <= det_mag;
     num13 <= num_mag;
     pos13 <= num_pos;
@@ -296,15 +313,15 @@ module bs_nms_solve
   logic [    2:0][V_W-1:0] nn;
 
   always_ff @(posedge clk) begin
-    if (len13 >= K_W'(V_W)) begin
-      dn <= V_W'(det13 >> (len13 - K_W'(V_W)));
+    if (down13) begin
+      dn <= V_W'(det13 >> rshift13);
       for (int i = 0; i < 3; i++) begin
-        nn[i] <= V_W'(num13[i] >> (len13 - K_W'(V_W)));
+        nn[i] <= V_W'(num13[i] >> rshift13);
       end
     end else begin
-      dn <= V_W'(det13 << (K_W'(V_W) - len13));
+      dn <= V_W'(det13 << lshift13);
       for (int i = 0; i < 3; i++) begin
-        nn[i] <= V_W'(num13[i] << (K_W'(V_W) - len13));
+        nn[i] <= V_W'(num13[i] << lshift13);
       end
     end
   end
@@ -326,7 +343,7 @@ module bs_nms_solve
   logic [      4:0][2:0][V_W-1:0] nn_pipe;
 
   always_ff @(posedge clk) begin
-    rcp0 <= seed(int'(dn[V_W-2-:TABLE_BITS]));
+    rcp0 <= SEEDS[dn[V_W-2-:TABLE_BITS]];
     dn15 <= dn;
     dr16 <= dn15 * rcp0;
     rcp16 <= rcp0;
