@@ -28,10 +28,10 @@ module fv_sched_adm
   localparam int NS = 2;
   localparam int NE = 2;
   localparam int WEIGHTS[2] = '{3, 1};
-  localparam int FV_CREDIT_VT = 65536;
+  localparam int FV_BANK_POINTS = 1;
   localparam int WAIT_BOUND[2] = '{
-      (int'(INC_TABLE[WEIGHTS[0]]) + FV_CREDIT_VT) / int'(INC_TABLE[WEIGHTS[1]]) + 1,
-      (int'(INC_TABLE[WEIGHTS[1]]) + FV_CREDIT_VT) / int'(INC_TABLE[WEIGHTS[0]]) + 1
+      int'(INC_TABLE[WEIGHTS[0]]) / int'(INC_TABLE[WEIGHTS[1]]) + FV_BANK_POINTS + 1,
+      int'(INC_TABLE[WEIGHTS[1]]) / int'(INC_TABLE[WEIGHTS[0]]) + FV_BANK_POINTS + 1
   };
   localparam int QD = 4;
 
@@ -133,7 +133,7 @@ module fv_sched_adm
   bs_sched #(
       .NUM_STREAMS (NS),
       .NUM_ENGINES (NE),
-      .CREDIT_LIMIT(FV_CREDIT_VT)
+      .BANK_POINTS(FV_BANK_POINTS)
   ) u_sched (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -372,8 +372,8 @@ module fv_sched_adm
   end
 
   // Bounded wait at weights 3 and 1: stream k loses at most
-  // floor((inc(w_k) + FV_CREDIT_VT) / inc(w_j)) + 1 contested decisions in a row to j,
-  // which is 2 for stream 0 and 7 for stream 1
+  // floor(inc(w_k) / inc(w_j)) + FV_BANK_POINTS + 1 contested decisions in a row to j,
+  // which is 2 for stream 0 and 5 for stream 1
   logic [1:0][3:0] losses;
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin

@@ -13,8 +13,8 @@ module bs_sched
     parameter int NUM_ENGINES = 3,
     parameter bit ORIENT_EN = 1'b1,
     parameter bit OCTAVE2_EN = 1'b1,
-    // Banked service, in virtual time; the formal harness lowers it to reach the wait bound
-    parameter int CREDIT_LIMIT = bs_sched_pkg::CREDIT_VT
+    // Banked service in points; the formal harness lowers it to reach the wait bound
+    parameter int BANK_POINTS = bs_sched_pkg::CREDIT_POINTS
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -82,7 +82,7 @@ module bs_sched
   logic      [        VT_W-1:0]                                       sys_time;
   logic      [ NUM_STREAMS-1:0]                                       backlog;
   logic      [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc;
-  logic      [        VT_W-1:0]                                       vt_floor;
+  logic      [ NUM_STREAMS-1:0][              VT_W-1:0]               vt_floor;
   // served_before[j][k]: stream j was dispatched to more recently than stream k
   logic      [ NUM_STREAMS-1:0][       NUM_STREAMS-1:0]               served_before;
 
@@ -430,12 +430,16 @@ module bs_sched
     end
   end
 
-  // Credit floor, CREDIT_LIMIT below the system time, one cycle behind
+  // Credit floor per stream, BANK_POINTS of its own increments below the system time, one
+  // cycle behind. A bank counted in the stream's own points keeps a heavy stream from
+  // banking enough virtual time to starve a light one for longer than its deadline.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       vt_floor <= '0;
     end else begin
-      vt_floor <= sys_time - VT_W'(CREDIT_LIMIT);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        vt_floor[k] <= sys_time - VT_W'(vt_inc[k]) * VT_W'(BANK_POINTS);
+      end
     end
   end
 
@@ -452,8 +456,8 @@ module bs_sched
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (dispatch && (win_stream == STREAM_IDX_W'(k))) begin
           vtime[k] <= vtime[k] + VT_W'(vt_inc[k]);
-        end else if (vt_less(vtime[k], vt_floor)) begin
-          vtime[k] <= vt_floor;
+        end else if (vt_less(vtime[k], vt_floor[k])) begin
+          vtime[k] <= vt_floor[k];
         end
       end
       if (dispatch && vt_less(sys_time, vtime[win_stream])) begin

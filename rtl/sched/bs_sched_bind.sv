@@ -2,7 +2,7 @@
 bind bs_sched bs_sched_sva #(
     .NUM_STREAMS (NUM_STREAMS),
     .NUM_ENGINES (NUM_ENGINES),
-    .CREDIT_LIMIT(CREDIT_LIMIT)
+    .BANK_POINTS(BANK_POINTS)
 ) u_sched_sva (
     .clk         (clk),
     .rst_n       (rst_n),

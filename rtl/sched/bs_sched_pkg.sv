@@ -10,10 +10,8 @@ package bs_sched_pkg;
   localparam int T_ORI = ENG_ORI_CYCLES_MAX + 2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN;
   localparam int T_UPRIGHT = 2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN;
 
-  // Virtual time a stream may bank while it is idle or held back: CREDIT_POINTS points at
-  // weight 1, and w times as many at weight w
+  // Points of its own weight a stream may bank while it is idle or held back
   localparam int CREDIT_POINTS = 8;
-  localparam int CREDIT_VT = CREDIT_POINTS * 65536;
   localparam int VT_W = 24;
   localparam int INC_W = 17;
 

@@ -7,7 +7,7 @@ module bs_sched_sva
 #(
     parameter int NUM_STREAMS = 4,
     parameter int NUM_ENGINES = 3,
-    parameter int CREDIT_LIMIT = bs_sched_pkg::CREDIT_VT,
+    parameter int BANK_POINTS = bs_sched_pkg::CREDIT_POINTS,
     localparam int STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
     localparam int ENGINE_IDX_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1,
     localparam int NUM_TAGS = 1 << FTAG_W,
@@ -126,14 +126,15 @@ module bs_sched_sva
     end
   end
 
-  // Bounded wait: k loses at most floor((inc(w_k) + CREDIT_LIMIT) / inc(w_j)) + 1 contested
-  // decisions in a row to j. A weight change restarts the count, and inc_high stands for
-  // inc(w_k) so that a lower new weight is not held against the stream.
+  // Bounded wait: k loses at most floor(inc_high[k] / inc(w_j)) + BANK_POINTS + 1 contested
+  // decisions in a row to j. A weight change restarts the count. The lead of k over the system
+  // time is the increment it was last charged, which exceeds inc(w_k) after a weight increase,
+  // so inc_high keeps the larger of the two.
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       for (int j = 0; j < NUM_STREAMS; j++) begin
         wait_ok[k][j] = (48'(losses[k][j]) * 48'(vt_inc[j])) <=
-            (48'(inc_high[k]) + 48'(CREDIT_LIMIT) + 48'(vt_inc[j]));
+            (48'(inc_high[k]) + 48'(BANK_POINTS + 1) * 48'(vt_inc[j]));
       end
     end
   end
