@@ -36,6 +36,7 @@ module bs_sched_eval
   localparam int CNT_W = $clog2(SCHED_EVAL_LAT + 1);
   localparam int NROWS_PROD_W = POS_W + 15;
   localparam int LEN_W = POS_W + 3;
+  localparam int FAST_W = $clog2(FAST_ROWS * (LATER_ENDS + 1) + 1);
 
   logic [CNT_W-1:0] stable;
 
@@ -73,7 +74,7 @@ module bs_sched_eval
   logic a3_ready;
   logic a3_any;
   logic [ROWSEQ_W-1:0] a3_reach;
-  logic a3_passed;
+  logic [ROWSEQ_W-1:0] a3_ahead;
   logic [LATER_ENDS-1:0][LEN_W+2:0] a3_span;
   logic [ROWSEQ_W-1:0] a3_rows_left;
   logic [PERIOD_W-1:0] a3_period;
@@ -83,7 +84,7 @@ module bs_sched_eval
   // Stage 4
   logic a4_ready;
   logic a4_any;
-  logic [ENDS_W-1:0] a4_boundaries;
+  logic [FAST_W-1:0] a4_fast;
   logic [ROWSEQ_W-1:0] a4_rows_left;
   logic [PERIOD_W-1:0] a4_period;
   logic [PERIOD_W-1:0] a4_age;
@@ -212,29 +213,28 @@ module bs_sched_eval
     a1_age <= wm.haar_age[SCALE];
   end
 
-  // Stage 2: end of the point's frame, rows left, shortest frame length
+  // Stage 2: row passed at the end of the point's frame (the lower margin row, one past its
+  // last row), rows left, shortest frame length
   always_ff @(posedge clk) begin
     a2_upright <= a1_upright;
     a2_ready <= a1_ready;
     a2_any <= a1_any;
     a2_retire <= a1_retire;
     a2_newest <= a1_newest;
-    a2_end <= a1_closed ? a1_last : a1_fbase + ROWSEQ_W'(a1_nrows[a1_bank]);
+    a2_end <= a1_closed ? a1_last + 1'b1 : a1_fbase + ROWSEQ_W'(a1_nrows[a1_bank]);
     a2_rows_left <= a1_retire - a1_newest;
     a2_frame_len <= LEN_W'((a1_nrows[0] < a1_nrows[1]) ? a1_nrows[0] : a1_nrows[1]) + LEN_W'(2);
     a2_period <= a1_period;
     a2_age <= (PERIOD_W'(a1_age) < a1_period) ? PERIOD_W'(a1_age) : a1_period;
   end
 
-  // Stage 3: reach of the retirement row past the frame end, and later frame ends
-  logic [ROWSEQ_W-1:0] end_ahead;
-  assign end_ahead = a2_end + ROWSEQ_W'(FAST_ROWS - 1) - a2_newest;
-
+  // Stage 3: distance from the frame's first fast row to the row that retires the slot, own
+  // fast rows not yet complete, and later frame ends
   always_ff @(posedge clk) begin
     a3_ready <= a2_ready;
     a3_any <= a2_any;
-    a3_reach <= a2_retire - a2_end + ROWSEQ_W'(FAST_ROWS - 1);
-    a3_passed <= end_ahead[ROWSEQ_W-1];
+    a3_reach <= a2_retire - a2_end + ROWSEQ_W'(FAST_ROWS);
+    a3_ahead <= a2_end - a2_newest;
     for (int m = 0; m < LATER_ENDS; m++) begin
       a3_span[m] <= (LEN_W + 3)'(a2_frame_len) * (LEN_W + 3)'(m + 1);
     end
@@ -244,16 +244,26 @@ module bs_sched_eval
     a3_need <= TIME_W'(a2_age) + (a2_upright ? TIME_W'(T_UPRIGHT) : TIME_W'(T_ORI));
   end
 
-  // Stage 4: frame boundaries whose fast rows may fall before retirement
+  // Stage 4: fast rows that may fall before retirement. Of the own frame's three, we count
+  // only those still ahead and not past retirement. Counting all three while any is left
+  // would take up to two row periods off T at the frame end and drop heads that have time.
   always_ff @(posedge clk) begin
-    logic [ENDS_W-1:0] count;
-    count = ENDS_W'(!a3_reach[ROWSEQ_W-1] && !a3_passed);
+    logic [2:0] ahead;
+    logic [2:0] reached;
+    logic [2:0] own;
+    logic [ENDS_W-1:0] later;
+    ahead = a3_ahead[ROWSEQ_W-1] ? 3'd0 :
+        (a3_ahead >= ROWSEQ_W'(FAST_ROWS)) ? 3'(FAST_ROWS) : 3'(a3_ahead);
+    reached = a3_reach[ROWSEQ_W-1] ? 3'd0 :
+        (a3_reach >= ROWSEQ_W'(FAST_ROWS - 1)) ? 3'(FAST_ROWS) : 3'(a3_reach + 1'b1);
+    own = (ahead + reached > 3'(FAST_ROWS)) ? ahead + reached - 3'(FAST_ROWS) : 3'd0;
+    later = '0;
     for (int m = 0; m < LATER_ENDS; m++) begin
-      count = count + ENDS_W'(!a3_reach[ROWSEQ_W-1] && (a3_reach >= ROWSEQ_W'(a3_span[m])));
+      later = later + ENDS_W'(!a3_reach[ROWSEQ_W-1] && (a3_reach >= ROWSEQ_W'(a3_span[m])));
     end
     a4_ready <= a3_ready;
     a4_any <= a3_any;
-    a4_boundaries <= count;
+    a4_fast <= FAST_W'(own) + FAST_W'(later) * FAST_W'(FAST_ROWS);
     a4_rows_left <= a3_rows_left;
     a4_period <= a3_period;
     a4_age <= a3_age;
@@ -262,7 +272,7 @@ module bs_sched_eval
 
   // Stage 5: rows that surely take a full period
   logic [ROWSEQ_W-1:0] rows_net;
-  assign rows_net = a4_rows_left - ROWSEQ_W'(a4_boundaries) * ROWSEQ_W'(FAST_ROWS);
+  assign rows_net = a4_rows_left - ROWSEQ_W'(a4_fast);
 
   always_ff @(posedge clk) begin
     a5_ready <= a4_ready;

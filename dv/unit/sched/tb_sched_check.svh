@@ -158,7 +158,7 @@
 
   // Deadline reference: time left before the top Haar row can retire
   function automatic longint time_left(int k, bs_point_t p);
-    int s, s0, rows, boundaries, nrows, frame_len, reach;
+    int s, s0, rows, fast, ahead, reached, nrows, frame_len, reach;
     longint period, age;
     logic [ROWSEQ_W-1:0] retire, end_seq;
     bs_cfg_t c;
@@ -179,18 +179,18 @@
       frame_len = scaled_rows(int'(cfg[k][1].height), s);
     end
     frame_len += 2;
+    // Last row of the point's frame, and its three fast rows end_seq - 1 to end_seq + 1
     end_seq = wm_closed[k][s][p.frame] ? wm_last[k][s][p.frame] :
-        wm_fbase[k][s][p.frame] + ROWSEQ_W'(nrows);
+        wm_fbase[k][s][p.frame] + ROWSEQ_W'(nrows - 1);
     reach = int'($signed(retire - end_seq)) + FAST_ROWS - 1;
-    boundaries = 0;
+    ahead = clamp_int(int'($signed(end_seq + 1'b1 - wm_haar_newest[k][s])), 0, FAST_ROWS);
+    reached = clamp_int(reach + 1, 0, FAST_ROWS);
+    fast = (ahead + reached > FAST_ROWS) ? ahead + reached - FAST_ROWS : 0;
     if (reach >= 0) begin
-      if (int'($signed(end_seq + ROWSEQ_W'(FAST_ROWS - 1) - wm_haar_newest[k][s])) >= 0) begin
-        boundaries++;
-      end
-      for (int m = 1; m <= 3; m++) if (reach >= m * frame_len) boundaries++;
+      for (int m = 1; m <= LATER_ENDS; m++) if (reach >= m * frame_len) fast += FAST_ROWS;
     end
     rows = int'($signed(retire - wm_haar_newest[k][s]));
-    rows = clamp_int(rows - boundaries * FAST_ROWS, 0, 255);
+    rows = clamp_int(rows - fast, 0, 255);
     period = s0 * ((cfg[k][0].line_period < cfg[k][1].line_period) ?
                    cfg[k][0].line_period : cfg[k][1].line_period);
     age = (wm_haar_age[k][s] < period) ? wm_haar_age[k][s] : period;
