@@ -1,0 +1,432 @@
+// Directed cases of bs_sched with the queue heads, watermarks and engines driven directly.
+module tb_sched_directed;
+  import bs_pkg::*;
+  import bs_sched_pkg::*;
+
+  localparam int NUM_STREAMS = 4;
+  localparam int NUM_ENGINES = 3;
+  localparam int NUM_TAGS = 1 << FTAG_W;
+  localparam int SERVICE_CYCLES = 30;
+
+  typedef struct {
+    int stream;
+    int scale;
+    int slot;
+    longint done_at;
+  } job_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  string test_case;
+  int errors = 0;
+
+  bs_cfg_t [NUM_STREAMS-1:0][1:0] cfg;
+  logic halt = 1'b0;
+
+  bs_wm_if wm_if[NUM_STREAMS] ();
+  bs_q_if q_if[NUM_STREAMS] ();
+  bs_disp_if disp_if[NUM_ENGINES] ();
+  bs_credit_if credit_if ();
+  bs_claim_if claim_if ();
+
+  bs_resolve_t [NUM_ENGINES-1:0] eng_resolve;
+  bs_resolve_t wr_resolve;
+  bs_resolve_t [NUM_STREAMS-1:0] resolve;
+  logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch;
+  logic [NUM_STREAMS-1:0] frame_done;
+  logic idle;
+
+  // Stimulus
+  logic [NUM_STREAMS-1:0] active;
+  logic [NUM_STREAMS-1:0] head_valid;
+  logic [NUM_STREAMS-1:0] admit;
+  bs_point_t [NUM_STREAMS-1:0] head;
+  logic [NUM_STREAMS-1:0] pop;
+  logic [NUM_STREAMS-1:0] haar_any;
+  logic [NUM_STREAMS-1:0][ROWSEQ_W-1:0] haar_newest;
+  logic [NUM_STREAMS-1:0][LINE_PERIOD_W+2:0] haar_age;
+  logic [NUM_STREAMS-1:0][NUM_TAGS-1:0] closed;
+  logic [NUM_STREAMS-1:0][NUM_TAGS-1:0][ROWSEQ_W-1:0] last_seq;
+
+  // Engines
+  logic [NUM_ENGINES-1:0] eng_ready;
+  logic [NUM_ENGINES-1:0] disp_valid;
+  bs_point_t [NUM_ENGINES-1:0] disp_point;
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0] disp_slot;
+  logic [NUM_ENGINES-1:0] haar_done;
+  logic [NUM_ENGINES-1:0][STREAM_W-1:0] haar_stream;
+  logic [NUM_ENGINES-1:0][SCALE_W-1:0] haar_scale;
+  logic [MAX_ENGINES-1:0] release_valid;
+  logic [MAX_ENGINES-1:0][SLOT_W-1:0] release_slot;
+  logic [NUM_ENGINES-1:0] engines_on = '1;
+  job_t jobs[NUM_ENGINES][$];
+  bs_resolve_t done_queue[$];
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
+    assign wm_if[k].sii_any = haar_any[k];
+    assign wm_if[k].sii_newest = haar_newest[k];
+    assign wm_if[k].sii_oldest = '0;
+    assign wm_if[k].haar_any = haar_any[k];
+    assign wm_if[k].haar_newest = haar_newest[k];
+    assign wm_if[k].haar_oldest = '0;
+    assign wm_if[k].haar_age = haar_age[k];
+    assign wm_if[k].fbase_valid = '1;
+    assign wm_if[k].fbase = '0;
+    assign wm_if[k].closed = closed[k];
+    assign wm_if[k].last_seq = last_seq[k];
+    assign q_if[k].head_valid = {{(NUM_SCALES - 1) {1'b0}}, head_valid[k]};
+    for (genvar s = 0; s < NUM_SCALES; s++) begin : g_head
+      assign q_if[k].head[s] = head[k];
+    end
+    assign pop[k] = q_if[k].pop[0];
+    assign q_if[k].admit = admit[k];
+    assign q_if[k].admit_frame = '0;
+    assign q_if[k].admit_epoch = '0;
+    assign q_if[k].eof = 1'b0;
+    assign q_if[k].eof_frame = '0;
+    assign q_if[k].sof = 1'b0;
+    assign q_if[k].sof_frame = '0;
+    assign q_if[k].sof_epoch = '0;
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    assign disp_valid[e] = disp_if[e].valid;
+    assign disp_point[e] = disp_if[e].point;
+    assign disp_slot[e] = disp_if[e].slot;
+    assign disp_if[e].ready = eng_ready[e];
+    assign disp_if[e].sii_done = haar_done[e];
+    assign disp_if[e].sii_stream = haar_stream[e];
+    assign disp_if[e].sii_scale = haar_scale[e];
+    assign disp_if[e].haar_done = haar_done[e];
+    assign disp_if[e].haar_stream = haar_stream[e];
+    assign disp_if[e].haar_scale = haar_scale[e];
+    assign disp_if[e].busy = !eng_ready[e];
+    assign disp_if[e].abort_valid = 1'b0;
+    assign disp_if[e].abort_slot = '0;
+  end
+
+  assign credit_if.release_valid = release_valid;
+  assign credit_if.release_slot = release_slot;
+  assign credit_if.ring_fill = '0;
+  assign credit_if.out_halted = '0;
+  assign eng_resolve = '0;
+
+  bs_sched #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_sched (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .halt       (halt),
+      .q          (q_if),
+      .wm         (wm_if),
+      .disp       (disp_if),
+      .credit     (credit_if),
+      .claim      (claim_if),
+      .eng_resolve(eng_resolve),
+      .wr_resolve (wr_resolve),
+      .resolve    (resolve),
+      .out_epoch  (out_epoch),
+      .frame_done (frame_done),
+      .idle       (idle)
+  );
+
+  task automatic fail(string msg);
+    errors++;
+    $display("TEST FAILED at cycle %0d: %s", cycle, msg);
+  endtask
+
+  // Queue heads: a popped head leaves for one cycle, and an active stream then shows the next
+  // one, announced by admit. A stream in single mode waits until its last point is done, so
+  // that it holds no claim and meets the other streams on every engine.
+  logic [NUM_STREAMS-1:0] popped;
+  logic [NUM_STREAMS-1:0] single = '0;
+  int in_flight[NUM_STREAMS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NUM_STREAMS; k++) in_flight[k] <= 0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        int count;
+        count = in_flight[k];
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          if (disp_valid[e] && int'(disp_point[e].stream) == k) count++;
+          if (haar_done[e] && int'(haar_stream[e]) == k) count--;
+        end
+        in_flight[k] <= count;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= '0;
+      admit <= '0;
+      popped <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        admit[k] <= 1'b0;
+        popped[k] <= pop[k];
+        if (pop[k]) begin
+          head_valid[k] <= 1'b0;
+        end else if (!head_valid[k] && !popped[k] && active[k] &&
+                     !(single[k] && in_flight[k] != 0)) begin
+          head_valid[k] <= 1'b1;
+          admit[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Engines: two points at a time, each done SERVICE_CYCLES after it reached the head of the
+  // engine, the record slot and the point resolved as it finishes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      haar_done <= '0;
+      release_valid <= '0;
+      wr_resolve <= '0;
+      for (int e = 0; e < NUM_ENGINES; e++) jobs[e].delete();
+      done_queue.delete();
+    end else begin
+      haar_done <= '0;
+      release_valid <= '0;
+      wr_resolve <= '0;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (disp_valid[e]) begin
+          job_t job;
+          job.stream = int'(disp_point[e].stream);
+          job.scale = int'(disp_point[e].scale);
+          job.slot = int'(disp_slot[e]);
+          job.done_at = ((jobs[e].size() == 0) ? cycle : jobs[e][jobs[e].size()-1].done_at) +
+              SERVICE_CYCLES;
+          jobs[e].push_back(job);
+        end
+        if (jobs[e].size() != 0 && jobs[e][0].done_at <= cycle) begin
+          bs_resolve_t done;
+          haar_done[e] <= 1'b1;
+          haar_stream[e] <= STREAM_W'(jobs[e][0].stream);
+          haar_scale[e] <= SCALE_W'(jobs[e][0].scale);
+          release_valid[e] <= 1'b1;
+          release_slot[e] <= SLOT_W'(jobs[e][0].slot);
+          done = '0;
+          done.valid = 1'b1;
+          done.stream = STREAM_W'(jobs[e][0].stream);
+          done.reason = RSN_EMITTED;
+          done_queue.push_back(done);
+          void'(jobs[e].pop_front());
+        end
+      end
+      if (done_queue.size() != 0) begin
+        wr_resolve <= done_queue.pop_front();
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      eng_ready[e] = (jobs[e].size() < 2) && engines_on[e];
+    end
+  end
+
+  // Contested decisions stream 0 lost in a row, in all and to each other stream, and the
+  // longest such runs
+  int losses = 0;
+  int losses_max = 0;
+  int pair_losses[NUM_STREAMS];
+  int pair_max[NUM_STREAMS];
+  int dispatches[NUM_STREAMS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      losses <= 0;
+      losses_max <= 0;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        dispatches[k] <= 0;
+        pair_losses[k] <= 0;
+        pair_max[k] <= 0;
+      end
+    end else begin
+      if (u_sched.dispatch) begin
+        dispatches[u_sched.win_stream] <= dispatches[u_sched.win_stream] + 1;
+      end
+      if ((u_sched.dispatch && u_sched.win_stream == 0) || !u_sched.backlog[0]) begin
+        losses <= 0;
+        for (int j = 0; j < NUM_STREAMS; j++) pair_losses[j] <= 0;
+      end else if (u_sched.dispatch && u_sched.d2_cand[0]) begin
+        losses <= losses + 1;
+        if (losses + 1 > losses_max) losses_max <= losses + 1;
+        pair_losses[u_sched.win_stream] <= pair_losses[u_sched.win_stream] + 1;
+        if (pair_losses[u_sched.win_stream] + 1 > pair_max[u_sched.win_stream]) begin
+          pair_max[u_sched.win_stream] <= pair_losses[u_sched.win_stream] + 1;
+        end
+      end
+    end
+  end
+
+  function automatic int pair_max_all();
+    int most;
+    most = 0;
+    for (int j = 1; j < NUM_STREAMS; j++) if (pair_max[j] > most) most = pair_max[j];
+    return most;
+  endfunction
+
+  function automatic int wait_bound(int weight_k, int weight_j);
+    return int'(INC_TABLE[weight_k]) / int'(INC_TABLE[weight_j]) + CREDIT_POINTS + 1;
+  endfunction
+
+  function automatic bs_cfg_t stream_cfg(int weight, bit upright, int line_period);
+    bs_cfg_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.upright = upright;
+    c.width = POS_W'(1280);
+    c.height = POS_W'(800);
+    c.line_period = LINE_PERIOD_W'(line_period);
+    c.weight = WEIGHT_W'(weight);
+    c.max_pts = '1;
+    c.ring_records = RING_IDX_W'(64);
+    return c;
+  endfunction
+
+  function automatic bs_point_t make_point(int k, int desc_top);
+    bs_point_t p;
+    p = '0;
+    p.stream = STREAM_W'(k);
+    p.desc_top = ROWSEQ_W'(desc_top);
+    p.desc_bot = ROWSEQ_W'(desc_top);
+    p.ori_top = ROWSEQ_W'(desc_top);
+    p.ori_bot = ROWSEQ_W'(desc_top);
+    return p;
+  endfunction
+
+  task automatic start(int weights[NUM_STREAMS], bit upright, int line_period);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      cfg[k][0] = stream_cfg(weights[k], upright, line_period);
+      cfg[k][1] = cfg[k][0];
+      head[k] = make_point(k, 0);
+    end
+    // Without a completed row every head has time enough, and a closed frame makes it ready
+    active = '0;
+    haar_any = '0;
+    haar_newest = '0;
+    haar_age = '0;
+    closed = '1;
+    last_seq = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Stream 0 at weight 1 is served alone for a while, so the three streams of weight 40 sit on
+  // their floors when they come in. Stream 0 must still win within its bound.
+  task automatic run_bank();
+    int bound;
+    start('{1, 40, 40, 40}, 1'b0, 2624);
+    single = 4'b0001;
+    active = 4'b0001;
+    wait (dispatches[0] == 20);
+    active = 4'b1111;
+    repeat (200000) @(posedge clk);
+    bound = wait_bound(1, 40);
+    $display("bank: stream 0 lost at most %0d decisions in a row, %0d to one stream (bound %0d)",
+             losses_max, pair_max_all(), bound);
+    $display("bank: dispatches %0d %0d %0d %0d", dispatches[0], dispatches[1], dispatches[2],
+             dispatches[3]);
+    if (pair_max_all() > bound) fail($sformatf("stream 0 waited %0d decisions", losses_max));
+    if (losses_max > 3 * bound) fail($sformatf("stream 0 waited %0d decisions", losses_max));
+  endtask
+
+  // Stream 0 leaves with the increment of weight 1 and then moves to weight 15. The streams of
+  // weight 15 on their floors win more than the bound at the new weight alone allows, and the
+  // bound checker must accept it. One engine makes every decision a contest.
+  task automatic run_weight();
+    int bound;
+    engines_on = 3'b001;
+    start('{1, 15, 15, 15}, 1'b0, 2624);
+    single = 4'b0001;
+    active = 4'b0001;
+    wait (dispatches[0] == 20);
+    halt = 1'b1;
+    repeat (100) @(posedge clk);
+    cfg[0][0].weight = WEIGHT_W'(15);
+    cfg[0][1].weight = WEIGHT_W'(15);
+    active = 4'b1111;
+    repeat (100) @(posedge clk);
+    halt = 1'b0;
+    repeat (100000) @(posedge clk);
+    bound = int'(INC_TABLE[1]) / int'(INC_TABLE[15]) + CREDIT_POINTS + 1;
+    $display("weight: stream 0 lost at most %0d decisions in a row to one stream, bound %0d, at weight 15 alone %0d",
+             pair_max_all(), bound, wait_bound(15, 15));
+    if (pair_max_all() <= wait_bound(15, 15)) fail("weight change did not lengthen the wait");
+    if (pair_max_all() > bound) fail($sformatf("stream 0 waited %0d decisions", pair_max_all()));
+  endtask
+
+  // At s0 = 2 and a 5,300-cycle line period, a head whose binding row is last_seq + 4 waits
+  // at the frame end, halted. It must outlive the fast rows and die only when its binding row
+  // itself is the newest.
+  task automatic run_frame_end();
+    localparam int LAST = 400;
+    localparam int PERIOD = 2 * 5300;
+    int expect_dead_from;
+    start('{1, 1, 1, 1}, 1'b1, 5300);
+    halt = 1'b1;
+    head[0] = make_point(0, LAST + 4 - (HAAR_ROWS - 1));
+    haar_any[0] = 1'b1;
+    last_seq[0][0] = ROWSEQ_W'(LAST);
+    @(posedge clk);
+    active = 4'b0001;
+    // Rows last - 2 to last + 4 complete, the three fast ones close together
+    for (int n = LAST - 2; n <= LAST + 4; n++) begin
+      haar_newest[0] <= ROWSEQ_W'(n);
+      haar_age[0] <= '0;
+      for (int t = 0; t < ((n >= LAST - 1 && n <= LAST + 1) ? 40 : 2000); t++) begin
+        @(posedge clk);
+        haar_age[0] <= haar_age[0] + 1'b1;
+        if (resolve[0].valid) begin
+          if (n <= LAST + 3) begin
+            fail($sformatf("head dropped with newest row last_seq + (%0d), reason %0d", n - LAST,
+                           resolve[0].reason));
+          end else begin
+            $display("frame end: head dropped at newest row last_seq + (%0d) as %s", n - LAST,
+                     resolve[0].reason.name());
+            expect_dead_from = n;
+            active = '0;
+          end
+        end
+      end
+    end
+    if (expect_dead_from != LAST + 4) fail("head not dropped once its rows were short");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", test_case)) test_case = "bank";
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      haar_stream[e] = '0;
+      haar_scale[e] = '0;
+      release_slot[e] = '0;
+    end
+    case (test_case)
+      "bank": run_bank();
+      "weight": run_weight();
+      "frame_end": run_frame_end();
+      default: fail($sformatf("unknown case %s", test_case));
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("TEST FAILED watchdog");
+    $fatal(1);
+  end
+
+endmodule
