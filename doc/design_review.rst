@@ -171,11 +171,11 @@ named here that does not pass yet is listed in the known issues.
        and 15 at the capacity line period of 2,624 cycles the wait is 408 decisions
        (79,000 cycles) against 77,000.
      - Serious
-     - Bank service in the stream's own points. The floor of stream j becomes
-       ``V - CREDIT_POINTS * inc(w_j)`` and the bound becomes
-       ``floor(inc(w_k) / inc(w_j)) + CREDIT_POINTS + 1``, which is 49 per stream
-       here (147 decisions, 28,500 cycles). Equal weights keep a bank of eight points.
-     - not yet covered
+     - A stream banks up to eight of its own points. The floor of stream j is
+       ``V - CREDIT_POINTS * inc(w_j)``, and the wait bound is
+       ``floor(c_k / inc(w_j)) + CREDIT_POINTS + 1``, which is 49 per stream here
+       (147 decisions). The checker and both formal harnesses use the new bound.
+     - ``sched_bank_weights``
    * - S7
      - Stream k of weight 1 is dispatched at ``V`` and leaves with
        ``vt[k] = V + 65,536``, and then its output epoch moves to weight 15. Stream j
@@ -184,9 +184,11 @@ named here that does not pass yet is listed in the known issues.
        change and allows ``n(15, 15)`` = 122, so it fires on a scheduler that follows
        the dispatch specification.
      - Minor
-     - The bound takes the increment that k was last charged when it is larger than
-       ``inc(w_k)``. Here that gives 136.
-     - not yet covered
+     - The bound takes ``c_k``, the larger of ``inc(w_k)`` and the increment k was last
+       charged, which gives 24 here with the bank of S6. The checker already kept the
+       largest increment since the stream's last dispatch, so the fault was in the
+       specification, which now states the bound with ``c_k``.
+     - ``sched_weight_raise``
    * - S8
      - Software stops a stream by arming a set with ``ENABLE`` = 0. The arm is taken
        and ``in_epoch`` moves on, but a disabled frame sends no token, so no start of
@@ -207,9 +209,11 @@ named here that does not pass yet is listed in the known issues.
        the next frame, about 46,000 cycles later. At ``N = last_seq + 3`` the same head
        gets ``T`` = 10,600, so ``T`` does grow while a head waits.
      - Minor
-     - Count the point's own frame end only while ``N <= E``, with ``E`` the frame's
-       last row, ``fbase + nrows - 1`` while the frame is open.
-     - not yet covered
+     - ``E`` is the frame's last row, ``fbase + nrows - 1`` while the frame is open. Of
+       its fast rows ``E - 1`` to ``E + 1``, the count takes only those above ``N`` and
+       at most ``R + 1``, so the own end is counted only while ``N <= E``, and ``rows``
+       stays 3 in this case until the next frame's rows arrive.
+     - ``sched_frame_end``
    * - S10
      - At ``s0`` = 2, W = 1280 and a 1,280-cycle line period, a ``tuser`` at line 201
        cuts the frame to ``Rf`` = 100. A point at pi/4 with Haar rows 50 to 83 is

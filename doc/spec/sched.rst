@@ -34,9 +34,9 @@ Constants
    * - ``T_UPRIGHT``
      - 1256
      - The same for an upright point: ``2 * ENG_DESC_CYCLES_MAX + SCHED_MARGIN``
-   * - ``CREDIT_VT``
-     - 524,288
-     - Virtual time a stream may bank, ``CREDIT_POINTS`` = 8 points at weight 1
+   * - ``CREDIT_POINTS``
+     - 8
+     - Points a stream may bank, each at its own weight
    * - ``MIN_FRAME_LINES``
      - 32
      - Shortest frame the deadline count covers
@@ -95,26 +95,32 @@ frame's last pixel. The time left is therefore at least
 
 ``T = rows * P - min(haar_age[s], P)``
 
+with ``rows = R - N - F``, where ``F`` counts the fast rows that may still fall before
+row ``R + 1`` starts. Let ``E`` be the last row of the point's frame: ``last_seq[s][f]`` if
+the frame is closed, else ``fbase[s][f] + nrows - 1`` with ``nrows = ceil(height / s0)`` of
+the point's epoch, computed as in the admission section. The frame's fast rows are
+``E - 1``, ``E`` and ``E + 1`` (the lower margin row). Let ``D = R - E + FAST_ROWS - 1``,
+``a = E + 1 - N`` (own fast rows not yet complete) and ``c = D + 1`` (own fast rows not past
+``R + 1``), both limited to 0 .. 3. The own frame adds ``max(0, a + c - 3)`` to ``F``, the
+fast rows that are both ahead and in reach. Let ``L`` be the shortest frame in sequence
+numbers, ``min(nrows of bank 0, nrows of bank 1) + 2``. Each later frame adds
+``FAST_ROWS`` to ``F`` for each ``m`` = 1 to ``LATER_ENDS`` with ``D >= m * L``, because its
+end lies at least ``m * L`` rows further on. ``rows`` is limited to 0 .. 255 before the
+product, which can only shorten ``T``. When ``haar_any[s]`` is clear the head is taken to
+have time enough, and ``T`` is shown as all ones.
+
 A bank whose ``enable`` is clear while the other bank's is set has never carried this
 stream's frames since its last arm (after reset both banks are zero), so it takes the
 other bank's ``line_period`` and ``height`` here. Without that, the first arm after reset
 would leave bank 0 at zero and every point would be dropped.
 
-with ``rows = R - N - FAST_ROWS * b``, where ``b`` counts the frame boundaries whose fast
-rows may still fall before ``R``. Let ``E`` be the end of the point's frame:
-``last_seq[s][f]`` if the frame is closed, else ``fbase[s][f] + nrows`` with
-``nrows = ceil(height / s0)`` of the point's epoch, computed as in the admission section.
-Let ``L`` be the shortest frame in sequence numbers, ``min(nrows of bank 0, nrows of bank
-1) + 2``, and ``D = R - E + FAST_ROWS - 1``. If ``D`` is negative, ``b`` is 0. Otherwise ``b``
-is 1 if ``E + FAST_ROWS - 1 - N`` is not negative (the point's own frame end is still
-ahead), plus one for each of ``m`` = 1, 2, 3 with ``D >= m * L`` (the ends of later frames,
-which lie at least ``m * L`` rows further on). ``rows`` is limited to 0 .. 255 before the
-product, which can only shorten ``T``. When ``haar_any[s]`` is clear the head is taken to
-have time enough, and ``T`` is shown as all ones.
-
-The head is dead when ``T < T_ORI`` (oriented) or ``T < T_UPRIGHT`` (upright). Because
-``T`` never grows while the head waits, a dead head can never pass later. Holding the SII
-row to ``T_ORI`` as well is more than the orientation needs, which reads its top rows
+The head is dead when ``T < T_ORI`` (oriented) or ``T < T_UPRIGHT`` (upright). A dead head
+is dropped at once, which is right because ``T`` does not grow while the head waits, with
+one exception. A fast row's completion takes one from both ``R - N`` and ``F``, so ``rows``
+stays as it is while ``haar_age`` starts again from 0, and ``T`` rises by the age it had.
+A head within one row period of its service time can therefore be dropped just before the
+last rows of its frame complete, although it would have had time after them. Holding the
+SII row to ``T_ORI`` as well is more than the orientation needs, which reads its top rows
 first, and it drops a point near the frame's top less than one row period earlier than a
 separate SII bound would. The unit test ``sched_frame_top`` runs such points on one
 engine at its latency bounds.
@@ -123,8 +129,15 @@ For example at ``s0`` = 2 with a line period of 1280 cycles (``P`` = 2560), a he
 ``desc_top`` = 100 and newest row 140 has ``R`` = 149 and 9 rows left. Half a row period
 after row 140 completed, ``T`` = 9 * 2560 - 1280 = 21760 cycles, well above ``T_ORI``.
 
-The count assumes that no frame of the stream is shorter than ``L``. It looks for
-``LATER_ENDS`` = 6 later frame ends, which is every end that fits within ``HAAR_ROWS +
+At a frame end, take ``s0`` = 2, H = 800, a line period of 5,300 cycles (``P`` = 10,600)
+and an upright head with ``R = last_seq + 4``. With ``N = last_seq - 2`` all three fast
+rows are ahead and ``rows`` = 6 - 3 = 3. The short last row, the flushed row and the lower
+margin row (13 cycles after the end of frame) leave ``rows`` at 3, and it falls only with
+the rows of the next frame, whose row 2 retires the head's top slot about 46,000 cycles
+later. The unit test ``sched_frame_end`` holds such a head through the frame end.
+
+The count of later ends assumes that no frame of the stream is shorter than ``L``. It looks
+for ``LATER_ENDS`` = 6 later frame ends, which is every end that fits within ``HAAR_ROWS +
 FAST_ROWS`` rows for frames of at least ``MIN_FRAME_LINES`` = 32 lines, the front end's
 own limit (9 sequence numbers at ``s0`` = 5). Later ends are counted even when they have
 passed, so ``T`` can be short by ``FAST_ROWS`` rows per later frame, which only drops a
@@ -217,16 +230,18 @@ as 1. Oriented and upright points cost the same, because an engine finishes one 
 descriptor-stage time in either mode. The increments come from a constant table indexed
 by the weight.
 
-A stream may bank service up to ``CREDIT_VT`` of virtual time: whenever ``vt[k]`` is below
-``V - CREDIT_VT`` (with ``V`` of the previous cycle) it is raised to that value. The rule
-is the same for every stream, whether it is idle, backlogged or held back by a claim, a
-busy engine or its ring. In points, a stream of weight ``w`` banks up to
-``CREDIT_POINTS * w`` = ``8 * w`` points. This is what keeps a stream within its share on
-time while another stream floods. The grid caps admit a frame's points in bursts at the
-top of each band of cells, and a stream that has been quiet since its last burst wins
-every decision it is a candidate in until it has used its bank, so its burst is served
+A stream may bank up to ``CREDIT_POINTS`` of its own points: whenever ``vt[k]`` is below
+``V - CREDIT_POINTS * inc(w_k)`` (with ``V`` and ``w_k`` of the previous cycle) it is raised
+to that value. The rule is the same for every stream, whether it is idle, backlogged or
+held back by a claim, a busy engine or its ring. This is what keeps a stream within its
+share on time while another stream floods. The grid caps admit a frame's points in bursts
+at the top of each band of cells, and a stream that has been quiet since its last burst
+wins every decision it is a candidate in until it has used its bank, so its burst is served
 at the rate its claims allow rather than at its weighted rate. Idle service beyond the
-bank goes to the other streams.
+bank goes to the other streams. The bank is counted in points, not in virtual time, because
+a bank of fixed virtual time holds 8 * w points at weight w. Three streams of weight 40
+would then each bank 320 points and keep a stream of weight 1 waiting for over a thousand
+decisions, well past its deadline.
 
 The winner of a decision is the candidate with the smallest virtual time, compared
 modulo 2\ :sup:`24`. On equal virtual times the stream served least recently wins. All
@@ -248,15 +263,18 @@ output epoch. Call a decision contested for stream ``k`` when ``k`` has a pick i
 first stage and another stream wins. While the weights do not change and ``k`` stays
 backlogged, ``k`` loses at most
 
-``n(k, j) = floor((inc(w_k) + CREDIT_VT) / inc(w_j)) + 1``
+``n(k, j) = floor(c_k / inc(w_j)) + CREDIT_POINTS + 1``
 
 contested decisions to stream ``j`` before it wins one, and at most the sum of
-``n(k, j)`` over the other streams in all. The reason is short. At every decision
-``V - CREDIT_VT <= vt[j]`` for every stream and ``vt[k] <= V + inc(w_k)``, so
-``vt[k] - vt[j] <= inc(w_k) + CREDIT_VT`` when ``k``'s wait starts. Each win of ``j`` over
-``k`` needs ``vt[j] <= vt[k]`` and adds ``inc(w_j)`` to ``vt[j]``. Raising both to the floor
-never makes the gap larger, and once the gap is closed ``k`` wins the tie, because ``j`` has
-been served since ``k`` was.
+``n(k, j)`` over the other streams in all. Here ``c_k`` is the larger of ``inc(w_k)`` and the
+increment ``k`` was charged at its last dispatch, which is larger after a weight increase.
+The reason is short. At every decision ``vt[j] >= V - CREDIT_POINTS * inc(w_j)`` for every
+stream, and ``vt[k] <= V + c_k``. Take ``V0``, the system time when ``k``'s wait starts.
+While ``k`` waits, ``vt[k]`` stays at or below ``V0 + c_k``, because raising ``k`` to its
+floor puts it below ``V``, and no winner has a virtual time above ``vt[k]``. Each win of
+``j`` over ``k`` needs ``vt[j] <= vt[k]`` and adds ``inc(w_j)`` to ``vt[j]``, which starts no
+lower than ``V0 - CREDIT_POINTS * inc(w_j)``. Once the gap is closed ``k`` wins the tie,
+because ``j`` has been served since ``k`` was.
 
 .. list-table::
    :header-rows: 1
@@ -269,21 +287,30 @@ been served since ``k`` was.
      - 10
    * - 1
      - 3
-     - 28
+     - 12
    * - 3
      - 1
      - 9
    * - 2
      - 2
-     - 18
+     - 10
+   * - 1
+     - 40
+     - 49
+
+With one stream of weight 1 against three of weight 40, the first waits at most 147
+decisions. If a stream of weight 1 leaves with ``vt[k] = V + 65,536`` and then moves to
+weight 15, ``c_k`` stays 65,536 until its next dispatch, and it can lose 24 decisions in a
+row to a stream of weight 15 on its floor, where ``n(15, 15)`` alone would allow 10. The
+unit tests ``sched_bank_weights`` and ``sched_weight_raise`` run these two cases.
 
 The bound checker counts these losses per pair in every simulation and asserts the bound
-with the weights of the moment, starting the count again when a weight changes
-(``a_wait_bound``). The formal harness proves it at weights 3 and 1 with a bank of
-65,536 (one point at weight 1), where the bound is 2 for the stream of weight 3 and 7 for
-the stream of weight 1, so that it can be reached within the proof depth. The proof
-(``formal_sched``) is bounded at 40 cycles from reset, and its cover task reaches 7
-losses in a row at step 35, so a violation would fall within the depth.
+(``a_wait_bound``), starting the count again when a weight changes. It takes ``c_k`` as the
+largest increment of ``k`` since its last dispatch. The formal harness proves the bound at
+weights 3 and 1 with a bank of one point, where it is 2 for the stream of weight 3 and 5
+for the stream of weight 1, so that it can be reached within the proof depth. The proof
+(``formal_sched``) is bounded at 40 cycles from reset, and its cover task reaches 5 losses
+in a row at step 29, so a violation would fall within the depth.
 
 Claim exclusivity limits one stream to one engine per scale, so a stream alone can use at
 most ``1 / f`` engines, where ``f`` is the largest fraction of its points at one scale.
