@@ -11,8 +11,8 @@ module bs_sched
 #(
     parameter int NUM_STREAMS = 4,
     parameter int NUM_ENGINES = 3,
-    parameter bit ORIENT_EN = 1'b1,
-    parameter bit OCTAVE2_EN = 1'b1,
+    parameter bit ORIENT_EN   = 1'b1,
+    parameter bit OCTAVE2_EN  = 1'b1,
     // Banked service in points; the formal harness lowers it to reach the wait bound
     parameter int BANK_POINTS = bs_sched_pkg::CREDIT_POINTS
 ) (

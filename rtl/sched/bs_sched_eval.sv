@@ -232,7 +232,7 @@ module bs_sched_eval
   // fast rows not yet complete, and later frame ends
   always_ff @(posedge clk) begin
     a3_ready <= a2_ready;
-    a3_any <= a2_any;
+    a3_any   <= a2_any;
     a3_reach <= a2_retire - a2_end + ROWSEQ_W'(FAST_ROWS);
     a3_ahead <= a2_end - a2_newest;
     for (int m = 0; m < LATER_ENDS; m++) begin

@@ -18,7 +18,7 @@ module tb_sched_directed;
   // Clock and reset
   logic clk = 1'b0;
   always #1 clk = ~clk;
-  logic rst_n = 1'b0;
+  logic   rst_n = 1'b0;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -172,7 +172,7 @@ module tb_sched_directed;
       popped <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        admit[k] <= 1'b0;
+        admit[k]  <= 1'b0;
         popped[k] <= pop[k];
         if (pop[k]) begin
           head_valid[k] <= 1'b0;
@@ -310,7 +310,7 @@ module tb_sched_directed;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       cfg[k][0] = stream_cfg(weights[k], upright, line_period);
       cfg[k][1] = cfg[k][0];
-      head[k] = make_point(k, 0);
+      head[k]   = make_point(k, 0);
     end
     // Without a completed row every head has time enough, and a closed frame makes it ready
     active = '0;
@@ -362,8 +362,9 @@ module tb_sched_directed;
     halt = 1'b0;
     repeat (100000) @(posedge clk);
     bound = int'(INC_TABLE[1]) / int'(INC_TABLE[15]) + CREDIT_POINTS + 1;
-    $display("weight: stream 0 lost at most %0d decisions in a row to one stream, bound %0d, at weight 15 alone %0d",
-             pair_max_all(), bound, wait_bound(15, 15));
+    $display(
+        "weight: stream 0 lost at most %0d decisions in a row to one stream, bound %0d, at weight 15 alone %0d",
+        pair_max_all(), bound, wait_bound(15, 15));
     if (pair_max_all() <= wait_bound(15, 15)) fail("weight change did not lengthen the wait");
     if (pair_max_all() > bound) fail($sformatf("stream 0 waited %0d decisions", pair_max_all()));
   endtask
@@ -391,8 +392,11 @@ module tb_sched_directed;
         haar_age[0] <= haar_age[0] + 1'b1;
         if (resolve[0].valid) begin
           if (n <= LAST + 3) begin
-            fail($sformatf("head dropped with newest row last_seq + (%0d), reason %0d", n - LAST,
-                           resolve[0].reason));
+            fail($sformatf(
+                 "head dropped with newest row last_seq + (%0d), reason %0d",
+                 n - LAST,
+                 resolve[0].reason
+                 ));
           end else begin
             $display("frame end: head dropped at newest row last_seq + (%0d) as %s", n - LAST,
                      resolve[0].reason.name());
@@ -408,8 +412,8 @@ module tb_sched_directed;
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "bank";
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      haar_stream[e] = '0;
-      haar_scale[e] = '0;
+      haar_stream[e]  = '0;
+      haar_scale[e]   = '0;
       release_slot[e] = '0;
     end
     case (test_case)
