@@ -41,8 +41,8 @@ Each stream has its own ``bs_iig``, which turns pixels into an integral image. T
 integral at a pixel is the integral to its left plus the column sum above it, and the
 column sums live in a private two-port RAM of one row, so the integral recurrence never
 competes with the detector for a memory port. The integral rows go into a line buffer
-of single-port row RAMs that only the detector reads, and the same integral values
-stream on to the stream's multi-scaled store.
+of masked two-port RAMs, three rows to a word, that only the detector reads, and the
+same integral values stream on to the stream's multi-scaled store.
 
 One ``bs_det`` serves all streams. It picks the next row whose filter window is
 complete, in the order that protects the row whose window would be overwritten first,
@@ -69,8 +69,9 @@ SRI-SURF: A Better SURF Powered by Scaled-RAM Interpolator on FPGA, section III.
 
 Each ring is split into four banks by row and column parity, so the 2x2 neighbourhood
 of one bilinear sample is one read per bank. The integral ring keeps 42 rows and the
-Haar ring 50. A row's slot carries a tag, and a read whose tag does not match returns
-no data and marks the sample as lost, so a retired row can never be read.
+Haar ring 50. A slot carries a live flag and the frame tag of its row, and a read of a row that is
+not live in its slot returns no data and marks the sample as lost, so a retired row can
+never be read.
 
 Admission and dispatch
 ----------------------

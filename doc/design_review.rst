@@ -62,9 +62,10 @@ named here that does not pass yet is listed in the known issues.
        the scaled grid. The next frame's first rows match the tags and are sampled into
        the old point.
      - Serious
-     - Row tags carry the frame, end of frame publishes the actual last row, and
-       samples past it are clamped.
-     - ``msr_trunc``
+     - Rows are found by sequence number and slots carry the frame tag. End of frame
+       publishes the actual last row, and in a cut frame the rows past it are reported
+       lost, so the point is dropped as ``ROW_LOST``.
+     - ``msr_trunc``, ``msr_cut``, ``top_cut_frames``
    * - R7
      - A reset of the block alone in mid-burst leaves the interconnect expecting the
        rest of the burst, and the next record's beats complete it.
