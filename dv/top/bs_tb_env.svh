@@ -24,6 +24,8 @@ class bs_tb_env;
   int frames_expected[4];
   int accounting_checks;
   int resets;
+  // EPOCH read before each arm, in arm order
+  int arm_start[4][$];
   bit allow_drop[4][NUM_DROPS];
   bs_tb_stats last_stats[4];
 
@@ -143,35 +145,49 @@ class bs_tb_env;
     irq_monitor.set_enable(stream, 3'b111);
     scoreboard.add_ring(stream, setting);
     if (arm) begin
+      note_epoch(stream);
       regs.bs_stream_arm(stream);
       model.set_cfg(stream, setting);
       fork
         automatic int k = stream;
         automatic bs_tb_stream_cfg armed = setting.copy();
-        wait_arm_taken(k, armed);
+        automatic int arm = arm_start[stream].size() - 1;
+        wait_arm_taken(k, armed, arm);
       join_none
     end
   endtask
 
-  task wait_arm_taken(int stream, bs_tb_stream_cfg armed);
+  // EPOCH just before an ARM write
+  task note_epoch(int stream);
+    logic [31:0] value;
+    regs.sread(stream, SREG_EPOCH, value);
+    arm_start[stream].push_back(int'(value[1:0]));
+  endtask
+
+  // ARM reads 1 again as soon as the next configure re-arms, which can come within one
+  // poll of the start of frame that took this arm, so we watch EPOCH instead. An arm whose
+  // shadow was overwritten before any start of frame took it gives its epoch to the next.
+  task wait_arm_taken(int stream, bs_tb_stream_cfg armed, int arm);
     logic [31:0] value;
     longint unsigned deadline = sys.cycle + 64'(50 * armed.line_period * armed.height + 100000);
     int generation = resets;
+    int start = arm_start[stream][arm];
+    int epoch = (start + 1) % 4;
     forever begin
       wait_cycles(64);
       if (sys.rst_n !== 1'b1 || resets != generation) return;
-      regs.sread(stream, SREG_ARM, value);
-      if (value[0] == 1'b0) break;
+      regs.sread(stream, SREG_EPOCH, value);
+      if (int'(value[1:0]) != start) break;
       if (sys.cycle > deadline) begin
         bs_tb_log::error($sformatf("stream %0d arm never taken", stream));
         return;
       end
     end
-    regs.sread(stream, SREG_EPOCH, value);
-    ring_monitor.epoch_cfg[stream][value[1:0]] = armed;
+    if (arm + 1 < arm_start[stream].size() && arm_start[stream][arm+1] == start) return;
+    ring_monitor.epoch_cfg[stream][epoch] = armed;
     scoreboard.halted[stream] = 1'b0;
     ring_monitor.enabled[stream] = armed.enable;
-    bs_tb_log::debug($sformatf("stream %0d arm taken, epoch %0d", stream, value[1:0]));
+    bs_tb_log::debug($sformatf("stream %0d arm taken, epoch %0d", stream, epoch));
   endtask
 
   // A frame on a stream's camera

@@ -411,11 +411,13 @@ endtask
 task automatic regs_write_size_and_arm(bs_tb_env env, bs_tb_stream_cfg setting);
   env.regs.bs_stream_config(0, setting);
   env.scoreboard.add_ring(0, setting);
+  env.note_epoch(0);
   env.regs.bs_stream_arm(0);
   env.model.set_cfg(0, setting);
   fork
     automatic bs_tb_stream_cfg armed = setting.copy();
-    env.wait_arm_taken(0, armed);
+    automatic int arm = env.arm_start[0].size() - 1;
+    env.wait_arm_taken(0, armed, arm);
   join_none
 endtask
 
