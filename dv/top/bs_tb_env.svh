@@ -295,7 +295,9 @@ class bs_tb_env;
         bs_tb_log::error(
             $sformatf(
             "stream %0d emitted no record of its %0d admitted points", stream, stats.admitted));
-      if (frames_expected[stream] > 0 && stats.candidates == 0)
+      // A frame without features is legal stimulus when the model agrees that it has none
+      if (frames_expected[stream] > 0 && stats.candidates == 0 &&
+          !(model.enabled && scoreboard.expected_total[stream] == 0))
         bs_tb_log::error(
             $sformatf("stream %0d found no candidate in %0d frames", stream, frames_expected[stream]
             ));
