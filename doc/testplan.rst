@@ -126,6 +126,10 @@ reach the block whole.
    * - ``ARM`` in mid-frame takes effect at the next start of frame
      - ``top_arm_sof``
      - ``ARM`` pending and ``EPOCH`` unchanged until the next frame
+   * - Stream stopped by an arm with ``ENABLE`` = 0, then armed with ``ENABLE`` = 1
+     - ``top_rearm_disabled``
+     - Both arms taken, both epochs of ``EPOCH`` follow, the disabled frame counts nothing
+       and leaves ``THRESHOLD`` alone, records match the model after the second arm
    * - One stream end to end
      - ``top_smoke``
      - Records match the model

@@ -18,6 +18,7 @@ package bs_tb_pkg;
   `include "bs_tb_share.svh"
   `include "bs_tb_cut.svh"
   `include "bs_tb_cover.svh"
+  `include "bs_tb_rearm.svh"
   `include "bs_tb_run.svh"
 
 endpackage

@@ -19,6 +19,7 @@ task automatic bs_tb_run_test(bs_tb_env env);
     "top_busy_deadline": test_busy_deadline(env);
     "top_threshold_loop": test_threshold_loop(env);
     "top_reconfig": test_reconfig(env);
+    "top_rearm_disabled": test_rearm_disabled(env);
     "top_ingress_errors": test_ingress_errors(env);
     "top_window": test_window(env);
     "top_bus_error": test_bus_error(env);
