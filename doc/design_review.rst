@@ -194,10 +194,13 @@ named here that does not pass yet is listed in the known issues.
        ``arm_pending`` stays low from then on, and the ``ARM`` that enables the stream
        again is never taken. Only a reset of the whole block recovers it.
      - Serious
-     - A disabled frame that takes an arm sends a start-of-frame token with the new
-       epoch and no frame. The ledger moves ``out_epoch`` on it as usual, and no
-       frame, threshold update or statistic is counted for it.
-     - not yet covered
+     - A disabled frame that starts a new epoch, which is one that took an arm, sends
+       an epoch-only start token (``epoch_only`` in the frame token). The detector
+       passes it on without opening a frame, admission sets only its context epoch and
+       reports it as ``sof``, and the ledger moves ``out_epoch`` on it as usual. No
+       frame, threshold update or statistic is counted for it, and the store does not
+       see it. The scheduler and the register file are unchanged.
+     - ``top_rearm_disabled``
    * - S9
      - At ``s0`` = 2, H = 800 and a 5,300-cycle line period, a head with
        ``R = last_seq + 4`` is still queued when the lower margin row completes 13

@@ -149,6 +149,11 @@ the older settings has been written or dropped. An ``ARM`` written while the pre
 change is still draining is taken at a later start of frame. Each change starts a new
 epoch, which ``EPOCH`` reports.
 
+To stop a stream, software arms a set with ``ENABLE`` = 0. The frame that takes the arm and
+the frames after it are discarded, and the output epoch follows once the points of the
+older settings have been written or dropped. To start the stream again, software arms a
+set with ``ENABLE`` = 1, and the next start of frame after that drain takes it.
+
 Record output
 -------------
 

@@ -28,8 +28,14 @@ candidate that early in a frame, and a checker asserts that none arrives. A bank
 written when its epoch begins, so a frame that continues its epoch keeps the grid
 already derived, and its candidates may follow the token in the next cycle.
 
-A frame's epoch starts a new epoch when it differs from the epoch of the previous frame,
-or when it is the first frame after reset.
+A frame's epoch starts a new epoch when it differs from the epoch of the previous
+start-of-frame token, or when it is the first frame after reset.
+
+An epoch-only start token (``epoch_only`` = 1, sent for a disabled frame that took an arm)
+opens no frame. It only sets the context's epoch, so that the next frame is compared with
+it, and passes to the ledger as ``sof``. It derives no grid, leaves the counts and the
+threshold as they are and raises no event, so ``THRESHOLD`` still shows the threshold of
+the stream's last frame.
 
 Grid and caps
 -------------
@@ -194,7 +200,7 @@ are in token order, so every ``admit`` of a frame comes before its ``eof``.
    * - ``admit``, ``admit_frame``, ``admit_epoch``
      - A candidate was admitted, in the cycle of ``evt.admitted``
    * - ``sof``, ``sof_frame``, ``sof_epoch``
-     - A start-of-frame token passed the admission stage
+     - A start-of-frame token, epoch-only or not, passed the admission stage
    * - ``eof``, ``eof_frame``
      - An end-of-frame token passed the admission stage
 

@@ -29,9 +29,20 @@ switch. Its ``enable``, ``width`` (W), ``height`` (H) and ``line_period`` (P) ar
 for the whole frame. The legal ranges are 64 <= W <= ``MAX_WIDTH`` (W even), 32 <= H <=
 ``MAX_HEIGHT`` and P >= W.
 
-A frame with ``enable`` = 0 is accepted and discarded. It produces no token, no data and
-no event. An enabled frame gets the next frame number ``frame_num`` (16 bits, 0 for the
+A frame with ``enable`` = 0 is accepted and discarded. It produces no data and no event.
+An enabled frame gets the next frame number ``frame_num`` (16 bits, 0 for the
 first enabled frame after reset) and the frame tag ``frame = frame_num[1:0]``.
+
+A disabled frame still sends one start token when its epoch differs from the epoch of the
+stream's last start token (0 after reset), which is the case when it took an arm. This
+epoch-only token has ``epoch_only`` = 1, the new epoch and the frame number and tag of the
+stream's last enabled frame. It stands for no frame, so no end token follows, the detector
+starts no rows for it and ``int_o`` does not carry it. We need it because the output epoch
+only moves on a start token at admission. Without it a stream stopped with ``ENABLE`` = 0
+would never see its arm taken again. For example, a stream at epoch 1 is armed with
+``ENABLE`` = 0, and its next frame takes the arm, runs at epoch 2 and sends an epoch-only
+token with epoch 2. Once the points of epoch 1 have drained, the output epoch is 2, and an
+arm with ``ENABLE`` = 1 is taken at the following start of frame, which runs at epoch 3.
 
 Lines, errors and end of frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -82,7 +93,7 @@ order as ``(x, y, I(x, y))``, with ``eol`` on column W-1. The pixels of a short 
 interrupted line are sent as well. The start-of-frame token is sent in the cycle of the
 frame's first pixel (it applies before it) and the end-of-frame token in the cycle of
 the frame's last pixel (after it), or alone if the frame ended between pixels. The two
-never share a cycle.
+never share a cycle. Epoch-only tokens are not sent on ``int_o``.
 
 Line buffer
 ~~~~~~~~~~~
@@ -227,8 +238,9 @@ The detector emits rows y = 10 to T-11 of every enabled frame (no row can hold a
 outside that range), in increasing order per stream, each as ``ceil(W / DET_LANES)``
 beats of ``DET_LANES`` columns from x = 0 (column ``x + j`` on lane j). Columns at or
 past W are invalid. The last beat of a row has ``eol``. A start-of-frame token is
-emitted before the frame's first row and an end-of-frame token after its last row. The
-tokens are copied from the line buffer tokens. Rows of different streams interleave
+emitted before the frame's first row and an end-of-frame token after its last row. An
+epoch-only token is passed on in its place among the stream's tokens and opens no frame.
+The tokens are copied from the line buffer tokens. Rows of different streams interleave
 freely, rows of one stream never.
 
 Row y of a frame is ready when its window, rows ``y-26`` to ``y+25`` clipped to the
@@ -362,8 +374,9 @@ Candidate
 
 A candidate is emitted only when ``c > threshold`` (c and the 32-bit threshold taken as
 unsigned). The threshold of a frame is the ``th_init`` of its epoch's bank when the
-frame starts a new epoch (its epoch differs from that of the stream's previous frame,
-or it is the first frame after reset), and otherwise ``th.threshold`` as ``bs_adm``
+frame starts a new epoch (its epoch differs from that of the stream's previous start
+token, epoch-only tokens included, or it is the first frame after reset), and otherwise
+``th.threshold`` as ``bs_adm``
 leaves it after the previous frame's end token. ``th.frame`` is not used. ``bs_nms``
 emits nothing for any stream in the 12 cycles after it emits an end-of-frame token,
 which covers the 4 cycles ``bs_adm`` needs for the update.

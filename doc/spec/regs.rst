@@ -46,6 +46,10 @@ edge that ends the pulse, the ingress epoch moves on, the shadow set is copied i
 ``(out_epoch[k] + 1) mod 2``, which is the bank of the new epoch, and the arm is cleared.
 Software sees the arm taken when ``ARM`` reads 0 and ``EPOCH`` shows the new ingest epoch.
 
+A set with ``ENABLE`` = 0 stops the stream from the frame that takes its arm. That frame
+sends an epoch-only start token, so ``out_epoch[k]`` follows once the older points have
+drained, and a later arm with ``ENABLE`` = 1 is taken at a start of frame as usual.
+
 After reset both banks are zero, so no stream is enabled until its first arm is taken.
 Shadow registers reset to zero except ``WEIGHT`` (1) and ``GRID`` (1 by 1).
 

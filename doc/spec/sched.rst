@@ -302,7 +302,10 @@ in successive cycles.
 
 ``out_epoch[k]`` starts at 0. After ``q.sof`` with epoch ``p`` it moves to ``p`` in the cycle
 after the counts of every other epoch of the stream are all 0. Until then, heads of
-epoch ``p`` are not dispatched.
+epoch ``p`` are not dispatched. A disabled frame that took an arm sends an epoch-only start
+token, which arrives here as ``q.sof`` with the new epoch and the tag of the stream's last
+frame. The stale rule sees no new frame in it, and the output epoch of a stopped stream
+follows its ingest epoch as it does for a running one.
 
 ``idle`` is high when no dispatched point is unresolved and no dispatch is pending in
 the decision stages.

@@ -94,6 +94,7 @@ module bs_adm
   logic queue_full;
   logic admit;
   logic sof_take;
+  logic epoch_take;
   logic eof_take;
   logic new_epoch;
   logic [NUM_SCALES-1:0] scale_full;
@@ -310,7 +311,8 @@ module bs_adm
   );
 
   // Stage 5: decision
-  assign sof_take = s5_tok_valid && !s5_tok.eof;
+  assign sof_take = s5_tok_valid && !s5_tok.eof && !s5_tok.epoch_only;
+  assign epoch_take = s5_tok_valid && s5_tok.epoch_only;
   assign eof_take = s5_tok_valid && s5_tok.eof;
   assign cand_take = s5_valid && ctx_open;
   assign cell_full = s5_cell_count >= cell_cap;
@@ -366,6 +368,10 @@ module bs_adm
         ctx_frame_num <= s5_tok.frame_num;
         frame_count <= '0;
         cell_fresh <= '0;
+      end
+      if (epoch_take) begin
+        ctx_any   <= 1'b1;
+        ctx_epoch <= s5_tok.epoch;
       end
     end
   end
@@ -430,7 +436,7 @@ module bs_adm
       q.admit <= admit;
       q.admit_frame <= s5_cand.frame;
       q.admit_epoch <= ctx_epoch;
-      q.sof <= sof_take;
+      q.sof <= sof_take || epoch_take;
       q.sof_frame <= s5_tok.frame;
       q.sof_epoch <= s5_tok.epoch;
       q.eof <= eof_take;

@@ -242,7 +242,7 @@ module bs_det_sched
         end else if (cool[k] != '0) begin
           cool[k] <= cool[k] - 1'b1;
         end
-        if (pop && !head.tok.eof) begin
+        if (pop && !head.tok.eof && !head.tok.epoch_only) begin
           active[k] <= 1'b1;
           row_y[k] <= POS_W'(ROW_FIRST);
           row_seq[k] <= head.seq + ROWSEQ_W'(ROW_FIRST);

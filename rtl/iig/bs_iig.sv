@@ -93,6 +93,7 @@ module bs_iig
   logic      [        POS_W-1:0] frame_h;
   logic      [LINE_PERIOD_W-1:0] frame_p;
   logic      [      EPOCH_W-1:0] frame_epoch;
+  logic      [      EPOCH_W-1:0] tok_epoch;
   logic      [  FRAME_NUM_W-1:0] frame_cnt;
   logic      [  FRAME_NUM_W-1:0] frame_num;
   logic      [        POS_W-1:0] col;
@@ -113,6 +114,7 @@ module bs_iig
   logic      [        POS_W-1:0] frame_h_d;
   logic      [LINE_PERIOD_W-1:0] frame_p_d;
   logic      [      EPOCH_W-1:0] frame_epoch_d;
+  logic      [      EPOCH_W-1:0] tok_epoch_d;
   logic      [  FRAME_NUM_W-1:0] frame_cnt_d;
   logic      [  FRAME_NUM_W-1:0] frame_num_d;
   logic      [        POS_W-1:0] col_d;
@@ -125,6 +127,7 @@ module bs_iig
   logic                          ingress_err_d;
   logic                          timing_err_d;
   logic                          sof_d;
+  logic                          epoch_only_d;
   logic                          eof_d;
   logic                          eof_trunc_d;
   logic      [        POS_W-1:0] eof_rows_d;
@@ -145,6 +148,7 @@ module bs_iig
     frame_h_d = frame_h;
     frame_p_d = frame_p;
     frame_epoch_d = frame_epoch;
+    tok_epoch_d = tok_epoch;
     frame_cnt_d = frame_cnt;
     frame_num_d = frame_num;
     col_d = col;
@@ -157,6 +161,7 @@ module bs_iig
     ingress_err_d = 1'b0;
     timing_err_d = 1'b0;
     sof_d = 1'b0;
+    epoch_only_d = 1'b0;
     eof_d = 1'b0;
     eof_trunc_d = 1'b0;
     eof_rows_d = '0;
@@ -176,12 +181,17 @@ module bs_iig
         frame_h_d = cfg_now.height;
         frame_p_d = cfg_now.line_period;
         frame_epoch_d = epoch;
+        tok_epoch_d = epoch;
         col_d = '0;
         row_d = '0;
         if (cfg_now.enable) begin
           sof_d = 1'b1;
           frame_num_d = frame_cnt;
           frame_cnt_d = frame_cnt + 1'b1;
+        end else if (epoch != tok_epoch) begin
+          // The output epoch of the stream only moves on a start token, so a disabled
+          // frame that starts an epoch still sends one, or the next arm is never taken.
+          epoch_only_d = 1'b1;
         end
       end
     end
@@ -261,6 +271,7 @@ module bs_iig
       frame_h <= '0;
       frame_p <= '0;
       frame_epoch <= '0;
+      tok_epoch <= '0;
       frame_cnt <= '0;
       frame_num <= '0;
       col <= '0;
@@ -280,6 +291,7 @@ module bs_iig
       frame_h <= frame_h_d;
       frame_p <= frame_p_d;
       frame_epoch <= frame_epoch_d;
+      tok_epoch <= tok_epoch_d;
       frame_cnt <= frame_cnt_d;
       frame_num <= frame_num_d;
       col <= col_d;
@@ -313,8 +325,9 @@ module bs_iig
 
   always_comb begin
     tok_d = '0;
-    tok_d.tok_valid = sof_d || eof_d;
+    tok_d.tok_valid = sof_d || epoch_only_d || eof_d;
     tok_d.tok.eof = eof_d;
+    tok_d.tok.epoch_only = epoch_only_d;
     tok_d.tok.truncated = eof_trunc_d;
     tok_d.tok.epoch = frame_epoch_d;
     tok_d.tok.frame = frame_num_d[FTAG_W-1:0];
@@ -412,7 +425,7 @@ module bs_iig
       int_o.y <= px_s4.y;
       int_o.value <= integral;
       int_o.eol <= px_s4.eol;
-      int_o.tok_valid <= tok_pipe[TOK_DELAY-1].tok_valid;
+      int_o.tok_valid <= tok_pipe[TOK_DELAY-1].tok_valid && !tok_pipe[TOK_DELAY-1].tok.epoch_only;
       int_o.tok <= tok_pipe[TOK_DELAY-1].tok;
     end
   end

@@ -11,6 +11,7 @@ module bs_iig_sva
     input logic                epoch_switch,
     input logic                in_frame,
     input logic                sof_d,
+    input logic                epoch_only_d,
     input logic                eof_d,
     input logic                line_start,
     input logic                timing_err_d,
@@ -26,6 +27,7 @@ module bs_iig_sva
 
   // One token a cycle, and a start only from a closed frame
   assert property (@(posedge clk) disable iff (!rst_n) !(sof_d && eof_d));
+  assert property (@(posedge clk) disable iff (!rst_n) !(epoch_only_d && (sof_d || eof_d)));
   assert property (@(posedge clk) disable iff (!rst_n) sof_d |-> !in_frame);
 
   // Timing errors are judged at line starts only
@@ -47,6 +49,7 @@ bind bs_iig bs_iig_sva u_sva (
     .epoch_switch (epoch_switch),
     .in_frame     (in_frame),
     .sof_d        (sof_d),
+    .epoch_only_d (epoch_only_d),
     .eof_d        (eof_d),
     .line_start   (line_start),
     .timing_err_d (timing_err_d),

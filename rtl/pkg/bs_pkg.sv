@@ -93,9 +93,11 @@ package bs_pkg;
   localparam int APB_DATA_W = 32;
 
   // Frame token: start of frame carries the epoch the frame runs under, end of frame
-  // carries the number of lines actually ingested.
+  // carries the number of lines actually ingested. A disabled frame that starts a new
+  // epoch sends a start token with epoch_only set, which moves the epoch and opens no frame.
   typedef struct packed {
     logic                   eof;
+    logic                   epoch_only;
     logic                   truncated;
     logic [EPOCH_W-1:0]     epoch;
     logic [FTAG_W-1:0]      frame;
