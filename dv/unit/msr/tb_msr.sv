@@ -251,6 +251,7 @@ module tb_msr;
       if (y == f.cut_line && len == 0) begin
         int_if.tok_valid = 1'b1;
         int_if.tok = '{
+            epoch_only: 1'b0,
             eof: 1'b1,
             truncated: 1'b1,
             epoch: '0,
@@ -274,6 +275,7 @@ module tb_msr;
         int_if.tok_valid = sof || eof;
         if (sof) begin
           int_if.tok = '{
+              epoch_only: 1'b0,
               eof: 1'b0,
               truncated: 1'b0,
               epoch: '0,
@@ -291,6 +293,7 @@ module tb_msr;
         model.beat(f, x, y, cycle);
         if (eof) begin
           int_if.tok = '{
+              epoch_only: 1'b0,
               eof: 1'b1,
               truncated: y == f.cut_line,
               epoch: '0,
