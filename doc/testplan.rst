@@ -293,18 +293,24 @@ Assumptions
 
 Where the specification leaves a point open, the testbench assumes the following.
 
-- The ring is full at a fill level of N, with indices modulo 2N as in the register
-  section, although the record output section of the interface says modulo 65536.
-- Reading ``STAT_CLEAR`` is not specified, so it is never read.
-- The writable bits of ``WIN_BASE_LO`` and ``WIN_LIMIT_LO`` are not specified, so only
-  values with bits 3:0 clear are checked.
 - The AXI write latency of the performance targets is taken as the cycles from a
   burst's last W beat to its B response.
 - Most tests keep the detector at about 80% load and separate frames by 16 line
-  periods. The interface does not yet state the smallest gap between frames, so the limit
-  tests take three empty line periods.
+  periods. The limit tests take three empty line periods, which is more than the one
+  line of blanking that the interface allows.
 - A frame cut at a line that is a multiple of 60, with its last five lines black, is
   processed exactly as a whole frame of the lines received, because every cell size then
-  samples the same last line and the last Haar row, which a cut frame reads as zero, is
-  zero over black lines. ``top_cut_frames`` relies on this to use the model of whole
+  samples the same last line and the last Haar row is zero over black lines. ``top_cut_frames`` relies on this to use the model of whole
   frames.
+
+Mutation table
+--------------
+
+``dv/mutants/table.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units
+by ``dv/scripts/mutants.py draw``, half in control logic. These are deliberate test bugs:
+each is applied to a copy of the tree and run against the test named in its row, and
+the shipped RTL never contains them. A row follows its line when the file is edited.
+Rows 5 and 6 left the table because their lines were removed (the write response logic
+moved into ``bs_wr_resp`` and the line buffer's pair register went with the new line
+buffer), and rows 31 and 32 were drawn in their place. Row 28 is waived as equivalent,
+with the reason in its note.

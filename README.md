@@ -51,24 +51,48 @@ over APB4 and gets one interrupt per stream.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and Python 3
-with NumPy and SciPy. The test command is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
+and Python 3 with NumPy and SciPy. The test command is
 
 ```
 bash .ci/run
 ```
 
-which installs the Python packages, then runs `make lint`, `make elab` and `make test`
-and ends with a line `N passed, N failed`. The targets can be run alone:
+It installs the Python packages of `dv/requirements.txt` and runs six make targets
+through `dv/scripts/ci.py`, with as many jobs as `nproc` reports. lint, elab and formal
+run alongside the tests, and coverage and mutants follow them. Each target's output is
+kept in `build/ci`, and the run ends with one line `N passed, N failed` that adds up the
+targets' own counts. A target that cannot finish (a missing tool, a crash, an undecided
+proof, or the run's budget of 110 minutes) counts as failed. A test or target listed in
+the failing tests of `doc/known_issues.rst` is reported and not counted.
+
+| Target | What it runs | Counts |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the four builds | one per build |
+| `make elab` | Yosys reads every build and checks for latches, loops, undriven and multiply driven nets | one per build |
+| `make test` | The tests of `dv/tests.txt`, each Verilator build compiled once with line and user coverage | one per test |
+| `make coverage` | Merges the coverage files of the tests that passed in `make test`: 90% of lines and branches, and every cover point of the test plan | one per figure and cover point |
+| `make formal` | The SymbiYosys files of `dv/formal/proofs.txt`, each task with its mode and depth | one per task |
+| `make mutants` | The 30 rows of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test | one per row |
+
+Verilator compiles the simulation code with plain `-O2`. Its run-once construction
+code is compiled without optimization, because at `-O2` the largest such file of the
+default top-level build takes over four minutes of compile time for no gain in run time.
+
+CI_TIMES_PLACEHOLDER
+
+Outside CI:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build |
-| `make elab` | Yosys reads every build and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Unit and top-level tests listed in `dv/tests.txt` |
-| `make formal` | SymbiYosys proofs listed in `dv/formal/proofs.txt` |
-| `make pnr` | OpenROAD flow, unit by unit: the layout build is over 40,000 cells (`PNR_TOP`, `PNR_PARAMS`) |
-| `make synth` | Synthesis of the full-size build |
+| `make pnr` | OpenROAD flow on one unit of the layout build (`PNR_TOP`, `PNR_PARAMS`, `PNR_NAME`), then the sign-off checks of `syn/pnr_check.py` |
+| `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan, added up by instance count (`syn/synth_units.sh`) |
+| `make gate` | Unit netlists from `make synth` in Icarus with the ASAP7 cell models, each with a directed testbench that also checks every control output after reset from X |
+
+The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
+`make pnr` lays it out unit by unit from one configuration (`syn/config.mk`) and one
+set of constraints (`syn/bs.sdc`). The units and their parameters are listed in
+`doc/implementation.rst`.
 
 ## Features
 
@@ -83,11 +107,13 @@ and ends with a line `N passed, N failed`. The targets can be run alone:
 - Per-stream admission with grid-cell and frame caps and a threshold loop on the admitted
   count, four deadline-ordered queues per stream.
 - Multi-scaled stores per stream and scale: scaled integral ring of 42 rows and Haar ring
-  of 50 rows in four parity banks, tag-checked reads, border clamp and margins.
-- Weighted fair dispatch over exclusive store claims with a per-point deadline check;
-  points that cannot finish are dropped with a reason.
-- Engines with orientation (109 Gaussian-weighted Haar samples, sliding pi/3 sector,
-  CORDIC) and a rotated 24x24 descriptor with 4x4 overlapping subregions, normalized to
+  of 50 rows in four parity banks, reads checked against each slot's live flag and frame
+  tag, border clamp and margins. In a frame cut short, points that need a row past the
+  cut are dropped with a reason.
+- Weighted fair dispatch over exclusive store claims with a per-point deadline check and
+  a wait bound given by the weights; points that cannot finish are dropped with a reason.
+- Engines sampling at 1/4096 of a cell, with orientation (109 Gaussian-weighted Haar
+  samples, sliding pi/3 sector, CORDIC) and a rotated 24x24 descriptor with 4x4 overlapping subregions, normalized to
   int16; upright mode per stream.
 - 128-bit AXI4 writer into per-stream rings with address windows, 4 KB splitting, up to 8
   bursts outstanding, ring switch at reconfiguration without losing records.
@@ -100,16 +126,18 @@ Each figure names the test or target that measured it. Targets are the requireme
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Cycles per oriented descriptor, one engine, steady state | at most 640 | 581 (580.5 at the top level) | `engine_ori_interval`, `top_perf_engine` (`make test`) |
+| Cycles per oriented descriptor, one engine, steady state | at most 640 | 581 (580.6 at the top level) | `engine_ori_interval`, `top_perf_engine` (`make test`) |
 | Cycles per record across the pool, four streams saturated | at most 214 | 193.5 | `top_perf_pool` (`make test`) |
-| Pool utilization, one stream at five times its share | at least 0.90 | 0.805 | `top_share` (`make test`), a known issue |
-| Matched points within 0.1 pixel of the float model | 0.99 | 0.999 to 1.000 | `tlm_float_*`, `top_accuracy` (`make test`) |
-| Descriptor components within 2 LSB of the float model | 0.99 | 0.83 to 0.97 | `tlm_float_*`, `top_accuracy` (`make test`), a known issue |
-| Matching recall against the float model at equal precision | within 0.03 | within 0.03, except 0.08 on one 25-match set | `tlm_float_*` (`make test`) |
+| Pool utilization, one stream offered five times its share, weights 3, 1, 2, 2 | at least 0.90, no drop within the shares | 0.998 (overloaded at weight 3) and 0.982 (at weight 1), no drop within the shares | `top_share_high`, `top_share_low` (`make test`) |
+| Matched points within 0.1 pixel of the float model | 0.99 | 0.999 to 1.000 (model), 1.000 (block) | `tlm_float_*`, `tlm_recall_*`, `top_accuracy` (`make test`) |
+| Descriptor components within 2 LSB of the float model | 0.99 | 0.994 to 1.000 (model), 0.999 (block) | `tlm_float_*`, `tlm_recall_*`, `top_accuracy` (`make test`) |
+| Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `tlm_recall_*` (`make test`) |
 | Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
-| Faults of the mutation table caught | 30, at most 2 waived | 26 caught, 1 waived, 3 survive | `mutants` (`make test`) |
-| RTL lines and branches covered | 90% | 99.5% and 97.6% | `make coverage` |
-| Worst setup slack per unit after floorplan, slow corner | 0 or more | -1,114 ps (`bs_iig`) to +690 ps | `syn/unit.sh`, see `doc/implementation.rst` |
+| Faults of the mutation table caught | 30, at most 2 waived | MUTANTS_PLACEHOLDER | `make mutants` |
+| RTL lines and branches covered | 90% | COVERAGE_PLACEHOLDER | `make coverage` |
+| Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +482 ps (`bs_sched`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
+| Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | SYNTH_PLACEHOLDER | `make synth`, see `doc/implementation.rst` |
+| Units through layout with every sign-off check | every unit | LAYOUT_PLACEHOLDER | `make pnr`, see `doc/implementation.rst` |
 
 ## Status
 
