@@ -150,67 +150,74 @@ gives the largest fanout on the worst path.
      - ``out_epoch[2]`` (port) to ``arm_pending[1]`` (port)
      - 6, 10
    * - ``bs_iig``
-     - 15,374
-     - 345
-     - -1,113.8
-     - ``row_acc[1]`` to the write data of a line buffer macro (``u_lb/g_slot[0].u_row``)
-     - 13, 171
+     - 11,785
+     - 79
+     - 779.2
+     - ``s_axis_tuser`` (port) to ``epoch_switch`` (port)
+     - 4, 10
    * - ``bs_msr``
-     - 162,433
-     - 321
-     - 500.5
-     - ``g_scale[0].g_on.u_scale/u_sii/u_rd/s1_top_slot[3]`` to an SII bank macro
-     - 22, 14
+     - 78,856
+     - 177
+     - 513.4
+     - ``u_haar/h_flush_slot`` to a Haar bank macro
+     - 14, 32
    * - ``bs_adm``
-     - 44,499
-     - 3
-     - 563.1
-     - ``cand.cand[60]`` (port) to ``s1_prod_hi[31]``
-     - 21, 10
+     - 18,785
+     - 5
+     - 562.0
+     - ``cand.cand[53]`` (port) to ``s1_prod_hi[31]``
+     - 24, 10
    * - ``bs_det``
-     - 154,247
+     - 112,449
      - 0
-     - 606.2
-     - ``lb[1].line_seq[3]`` (port) to ``u_sched/s1_n[11]``
-     - 24, 7
+     - 600.5
+     - ``lb[0].line_seq[1]`` (port) to ``u_sched/s1_n[0]``
+     - 24, 9
    * - ``bs_nms``
      - 117,035
      - 100
      - -1,681.0
-     - ``u_solve/dn[8]`` to ``u_solve/rcp0[0]``, the reciprocal seed (fixed since, see
-       below)
+     - ``u_solve/dn[8]`` to ``u_solve/rcp0[0]``, the reciprocal seed, since replaced by a table (see below); not repeated at this size
      - 86, 10
    * - ``bs_sched``
-     - 37,314
+     - 40,008
      - 0
-     - 4.4
-     - ``q[1].head[500]`` (port) to ``q[1].pop[3]`` (port)
-     - 21, 10
-   * - ``bs_sri``
-     - 28,116
-     - 0
-     - 617.9
-     - ``g_engine[0].u_ori_lane/data_fu[0]`` to ``g_engine[0].u_ori_lane/g_sii.u_interp/row_q[71]``
-     - 32, 9
-   * - ``bs_engine``
-     - not run
-     - not run
-     - not run
-     - synthesis had not finished
+     - 481.8
+     - ``cfg[344]`` (port) to ``u_eval/a1_nrows[9]``
      - none
+   * - ``bs_sri``
+     - 43,270
+     - 0
+     - 582.1
+     - ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``
+     - 35, 10
+   * - ``bs_engine``
+     - 181,442
+     - 0
+     - 765.7
+     - ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]``
+     - 20, 9
    * - ``bs_wr``
-     - 13,353
+     - 15,991
      - 2
-     - 689.0
-     - ``out_epoch[2]`` (port) to ``g_ring[1].u_ring/cons_idx[5]``
-     - 22, 10
+     - 201.5
+     - ``out_epoch[2]`` (port) to ``s1_tag[4]``
+     - 36, 10
 
-``bs_engine`` holds ``bs_ori``, ``bs_desc`` and ``bs_norm``. Counts for the blocks
-inside a unit (the ``bs_det`` filters, the ``bs_msr`` scales, the ``bs_sched``
-evaluators) are printed by ``syn/synth_report.sh``. Per stream, ``bs_iig``, ``bs_msr``
-and ``bs_adm`` appear twice in the layout build, so the units above add up to more
-than 700,000 standard cells and 1,340 macros for the layout build, before ``bs_nms``
-and ``bs_engine`` are counted.
+``bs_engine`` holds ``bs_ori`` (83,159 cells), ``bs_desc`` (65,379) and ``bs_norm``
+(32,902), and it needs ``SYNTH_MEMORY_MAX_BITS`` of 8,192 for the normalization table.
+Its synthesis took 36 minutes on a loaded machine, with a peak of 665 MB, because ABC
+runs once per instance of its twelve multipliers. Counts for the blocks inside a unit
+(the ``bs_det`` filters, the ``bs_msr`` scales, the ``bs_sched`` evaluators) are
+printed by ``syn/synth_report.sh``. Per stream, ``bs_iig``, ``bs_msr`` and ``bs_adm``
+appear twice in the layout build, so the units above add up to about 750,000 standard
+cells and 620 macros for the layout build.
+
+Each unit was measured after its own last change of area or timing, not all at one
+commit. Later changes that touch these units only slightly are not in the figures:
+``bs_sched`` was measured before its per-stream credit bank and frame-end count,
+``bs_iig`` and ``bs_adm`` before the epoch-only start token of a disabled frame, and
+``bs_regs`` at the start of this work, its RTL unchanged since.
 
 Layout
 ------
@@ -249,13 +256,13 @@ one instance of each stands for all. The glue in ``bs_top`` itself is wiring and
 not counted. The interface ports of a unit have their default widths, as for the
 layout runs above.
 
-The RTL synthesized is that of commit ``e5a0c83`` on the ``synth`` branch, which is
-main at ``78ecaf8`` with the ``bs_nms`` and ``bs_wr`` changes described here.
-``bs_wr`` and ``bs_regs`` were run at ``931e7c5``, whose RTL of those two units is the
-same. The table gives one instance of each unit, and "Count" is the number of
-instances in ``bs_top``. Units marked "not run" were not synthesized, because the run was
-stopped before it reached them, and the floorplan repair of ``bs_sched`` and
-``bs_iig`` was stopped before it finished.
+Two rounds were run. The first synthesized commit ``e5a0c83`` (``bs_regs``, ``bs_nms``,
+``bs_sri``, ``bs_adm`` and ``bs_wr``; ``bs_wr`` and ``bs_regs`` at ``931e7c5``, whose RTL
+of those two units is the same). The second synthesized commit ``1e8caf3``, after the
+line buffer, store, admission and dispatch changes (``bs_sched``, ``bs_iig``, ``bs_msr``,
+``bs_det``). ``bs_engine`` has no size parameters, so its full-size figure is the one of
+the table above. The table gives one instance of each unit, and "Count" is the number
+of instances in ``bs_top``.
 
 .. list-table::
    :header-rows: 1
@@ -267,88 +274,86 @@ stopped before it reached them, and the floorplan repair of ``bs_sched`` and
      - Macros
      - WNS (ps)
      - Worst path
-     - Cells, fanout
+     - Commit
    * - ``bs_regs``
      - 1
      - 49,200
      - 0
      - 675.2
      - ``out_epoch[0]`` to ``arm_pending[0]``
-     - 6, 10
+     - ``931e7c5``
    * - ``bs_iig``
      - 4
-     - 50,743
-     - 1,150
-     - about -7,448
-     - Ends at the line buffer macro inputs (``u_lb/g_slot[0].u_row``), 21,660
-       endpoints failing, from the floorplan repair log (the repair had not finished)
-     - none
+     - 23,766
+     - 200
+     - 738.6
+     - ``s_axis_tuser`` (port) to ``col[5]``, 12 cells, fanout 11
+     - ``1e8caf3``
    * - ``bs_det``
      - 1
-     - not run
-     - not run
-     - not run
-     - not reached by the run
-     - none
+     - DET_CELLS
+     - 0
+     - DET_WNS
+     - DET_PATH
+     - ``1e8caf3``
    * - ``bs_nms``
      - 1
      - 171,631
      - 568
      - 602.6
-     - ``u_solve/mv8[23]$_DFF_P_`` to ``u_solve/dp[2][31]$_DFF_P_``
-     - 37, 10
+     - ``u_solve/mv8[23]`` to ``u_solve/dp[2][31]``, 37 cells, fanout 10
+     - ``e5a0c83``
    * - ``bs_msr``
      - 4
-     - not run
-     - not run
-     - not run
-     - not reached by the run
-     - none
+     - 131,976
+     - 622
+     - -156.4
+     - ``u_haar/h_col[0]`` of scale 2 to a Haar ring bank macro, 8 cells, fanout 64
+     - ``1e8caf3``
    * - ``bs_adm``
      - 4
      - 45,192
      - 6
      - 563.1
-     - ``cand.cand[60]`` (port) to ``s1_prod_hi[31]``
-     - 21, 10
+     - ``cand.cand[60]`` (port) to ``s1_prod_hi[31]``, before the cell counts moved to
+       a RAM
+     - ``e5a0c83``
    * - ``bs_sched``
      - 1
-     - 79,581
+     - 81,284
      - 0
-     - about -952
-     - Ends at the ``q[k].pop`` output ports (``q[0].pop[2]`` worst), 464 endpoints
-       failing, from the floorplan repair log (the repair had not finished)
-     - none
+     - 468.5
+     - not printed by the report
+     - ``1e8caf3``
    * - ``bs_sri``
      - 1
      - 99,694
      - 0
      - 617.9
-     - ``g_engine[0].u_ori_lane/data_fu[0]`` to ``g_engine[0].u_ori_lane/g_sii.u_interp/row_q[71]``
-     - 32, 9
+     - ``u_ori_lane/data_fu[0]`` to ``u_interp/row_q[71]``, before the lanes were widened
+     - ``e5a0c83``
    * - ``bs_engine``
      - 3
-     - not run
-     - not run
-     - not run
-     - not reached by the run
-     - none
+     - 181,442
+     - 0
+     - 765.7
+     - ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]``
+     - ``cd9ded4``
    * - ``bs_wr``
      - 1
      - 22,131
      - 6
      - 272.5
-     - ``out_epoch[2]`` to ``s1_tag[3]$_DFFE_PP_``
-     - 34, 10
+     - ``out_epoch[2]`` to ``s1_tag[3]``, 34 cells, fanout 10
+     - ``931e7c5``
 
-The units that finished hold 805,977 standard cells and 5,198 macros for their
-instances. ``bs_det``, ``bs_engine`` and ``bs_msr`` had not been synthesized, so no
-total for the full-size build is given yet. No RAM array over 4,096 bits was left in
-flops in the units that finished. The ``bs_iig`` failure is the line buffer write
-data of the problems found, far worse with 1280 columns, and its 4,600 macros in the
-full-size build cannot be placed. The ``bs_sched`` failure is the combinational path from the queue heads to ``pop`` listed
-under the problems found, which had 4 ps of slack at layout size and misses by about
-950 ps with 4 streams, 4 scales and 3 engines.
+No RAM array over 4,096 bits is left in flops in any unit. The full-size ``bs_msr``
+misses by 156 ps after floorplan: the Haar ring's bank write address is one unbuffered
+net per bit with a fanout of 64, which placement will buffer, but the fix that belongs
+in the RTL (a registered and replicated bank address per macro row, as the line buffer
+has) is not made yet. ``bs_adm`` and ``bs_sri`` were not synthesized again at full size
+after their changes, so their rows describe the earlier RTL, and the instance-weighted
+total is not given for the same reason.
 
 Gate-level simulation
 ---------------------
@@ -406,40 +411,32 @@ These are the problems in the RTL that the runs above show, worst first.
    * - Unit
      - Where
      - Problem
-   * - ``bs_iig``
-     - ``rtl/iig/bs_iig_lb.sv``, 57 line buffer slots
-     - Each slot is its own 160 x 38 RAM, built from six ``fakeram7_64x28``
-       macros, so one stream has 342 macros (684 in the layout build). The write
-       data of the slots is one net per bit with a fanout of 171, and the path from
-       ``row_acc`` to the macros misses by 1,114 ps before buffering. Its logic alone
-       takes 597 ps, so buffering will recover most of it, but 684 macros cannot be
-       placed well. Fewer, wider RAMs (several slots per word) are needed.
    * - ``bs_msr``
-     - ``rtl/msr`` ring banks, 4 scales
-     - 162,000 standard cells and 321 macros per stream. The SII and Haar ring banks
-       use 6 to 16 ``fakeregfile_128x64`` each (28 banks).
+     - ``rtl/msr/bs_msr_ring.sv``, Haar ring write address
+     - At full size the bank write address fans out to 64 macro pins per bit and
+       misses by 156 ps after floorplan. It needs a register and one copy per macro
+       row, as the line buffer's write side has.
    * - ``bs_nms``
      - ``rtl/nms/bs_nms_rows.sv``, row RAMs
      - At full size the four row RAMs (octave 1, 4,096 x 272 bits, and octave 2,
        4,096 x 136 bits, two of each) are built from 512 ``fakeregfile_128x64``
-       tiles, the only two-port macro deep enough. Like the ``bs_iig`` line buffers,
-       that many macros cannot be placed well. Timing is met.
-   * - ``bs_adm``
-     - ``rtl/adm/bs_adm.sv``, ``cell_count``
-     - The 256 x 16 grid of cell counts is 4,096 flops with a full read multiplexer
-       and a one-cycle clear, about 34,000 of the unit's 44,500 cells per stream. A
-       RAM wrapper with a per-entry epoch tag would replace the clear.
-   * - ``bs_sched``
-     - ``rtl/sched/bs_sched.sv``, queue head to pop
-     - ``q[k].pop`` depends combinationally on ``q[k].head``, a path that crosses
-       the unit from input to output with 4 ps to spare under the 30% port budgets,
-       and misses by about 950 ps at full size (``make synth``).
-       A register on ``pop`` or on the head compare would remove it.
+       tiles, the only two-port macro deep enough, and they are addressed by stream
+       and beat padded to a power of two. That many macros cannot be placed well.
+       Timing is met.
+   * - ``bs_engine``
+     - ``rtl/ori``, ``rtl/desc``, ``rtl/norm``
+     - 181,442 standard cells per engine, over the size that routes in about two
+       hours here, so it must be laid out as its three sub-units.
    * - ``bs_sched``, ``bs_norm``
      - ``rtl/sched/bs_sched_pkg.sv`` (256 x 17), ``rtl/norm/bs_norm_tab_pkg.sv``
        (512 x 16)
      - Constant tables over 4,096 bits, inferred as read-only memories. They are
-       legal, but they stopped the ORFS memory check until its limit was raised.
+       legal, but they need ``SYNTH_MEMORY_MAX_BITS`` of 8,192.
+
+Earlier problems of this table are fixed: the ``bs_iig`` line buffer is now 38
+masked two-port RAMs per stream with registered and replicated write data, the
+``bs_adm`` cell counts are in a two-port RAM, the ``bs_msr`` banks pack two words per
+macro word, and ``bs_sched`` registers ``pop``.
 
 Yosys crash in the sub-pixel solve
 ----------------------------------
