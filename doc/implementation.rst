@@ -12,7 +12,9 @@ table says otherwise.
 Constraints
 -----------
 
-There is one clock, ``clk``, at 2,353 ps (425 MHz) with 50 ps of uncertainty. Every
+There is one clock, ``clk``, at 2,353 ps (425 MHz) with 50 ps of setup uncertainty and
+20 ps of hold uncertainty, because a hold check launches and captures on the same edge
+and cycle jitter drops out. Every
 data port has a maximum delay of 30% of the period (706 ps) and a minimum delay of
 20 ps. Ports are timed against a virtual clock, ``clk_io``, whose source latency of
 200 ps stands for the insertion delay of the SoC tree that clocks the flops on the far
@@ -222,22 +224,82 @@ commit. Later changes that touch these units only slightly are not in the figure
 Layout
 ------
 
-The record writer (``bs_wr``) was taken through the whole flow with the command given
-above. Clock tree synthesis and hold repair passed with 298 hold buffers, and global
-routing finished without overflow (11.6% of the routing resources used). Detailed
-routing had not finished when these results were written, so the sign-off checks have
-not been run on it and ``make pnr`` has no passing unit yet.
+Units are laid out one at a time with ``make pnr``, for example::
 
-A first attempt of the same run stopped in clock tree synthesis (``RSZ-0060``, the
-hold repair reached its buffer limit) while the ports were timed from the ideal clock
-edge. Inputs that go straight into the record RAM then missed hold by 254 ps, the
-macro clock's insertion delay plus the macro's 50 ps hold time. That is why the ports
-are now timed against ``clk_io``.
+   make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr PNR_JOBS=3
 
-No other unit and not the whole layout build has been through placement and routing.
-At more than 700,000 cells, the layout build is far past the size that routes in an hour
-on these machines, so it can only be laid out unit by unit. A first synthesis of the
-whole layout build stopped with a crash in Yosys, described below for ``bs_nms``.
+Hold is repaired at clock tree synthesis and again after global routing, to a margin of
+30 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because detailed routing then adds
+delay to the clock tree and moved the worst hold path by 30 ps on the first ``bs_wr``
+run. The results below are from ``syn/pnr_check.py`` on each finished run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 8 11 11 8 8 32
+
+   * - Unit
+     - Std cells
+     - Macros
+     - Setup WS (ps)
+     - Hold WS (ps)
+     - DRC
+     - Routed
+     - Run
+   * - ``bs_wr``
+     - 18,305
+     - 2
+     - +172.8
+     - -2.4
+     - 0
+     - all nets
+     - Second attempt, hold margin 30 ps and 20 ps hold uncertainty. The one hold
+       violation is the output port ``credit.release_slot[0]`` at BC.
+   * - ``bs_wr``
+     - 15,754
+     - 2
+     - +480.8
+     - -29.8
+     - 0
+     - all nets
+     - First attempt, record writer before it was split into modules, hold repaired
+       to 0 with 50 ps hold uncertainty, 306 hold violations after routing.
+   * - ``bs_adm``
+     - none
+     - 5
+     - none
+     - none
+     - none
+     - no
+     - Stopped in detailed routing when the machine ran out of memory with other
+       jobs running (6.5 GB for this run).
+   * - ``bs_sched``
+     - none
+     - 0
+     - none
+     - none
+     - none
+     - no
+     - Detailed routing had not finished when these results were written. Hold repair
+       inserted 8,779 buffers at clock tree synthesis, most of them on paths from the
+       input ports.
+   * - ``bs_regs``
+     - none
+     - 0
+     - none
+     - none
+     - none
+     - no
+     - Hold repaired to a 60 ps margin with 50 ps hold uncertainty (4,033 buffers).
+       Detailed routing had not finished when these results were written.
+Cells are counted after layout, with buffers, tie and tap cells, and without fill
+cells. Both ``bs_wr`` runs took about 80 minutes on a machine shared with other jobs.
+
+``bs_wr`` is therefore routed with no DRC violation and meets setup at both corners,
+but misses hold by 2.4 ps on one output port after two attempts. The output is timed
+against ``clk_io``, whose 200 ps of source latency stands for the far side's clock tree
+at both corners, while our own tree is about 100 ps at BC. A latency per corner for
+``clk_io`` would be the more faithful constraint. No unit has passed every sign-off
+check yet.
 
 Full-size synthesis
 -------------------
@@ -256,11 +318,11 @@ one instance of each stands for all. The glue in ``bs_top`` itself is wiring and
 not counted. The interface ports of a unit have their default widths, as for the
 layout runs above.
 
-Two rounds were run. The first synthesized commit ``e5a0c83`` (``bs_regs``, ``bs_nms``,
-``bs_sri``, ``bs_adm`` and ``bs_wr``; ``bs_wr`` and ``bs_regs`` at ``931e7c5``, whose RTL
+Three rounds were run. The first synthesized commit ``e5a0c83`` (``bs_regs``,
+``bs_nms``, ``bs_sri`` and ``bs_wr``; ``bs_wr`` and ``bs_regs`` at ``931e7c5``, whose RTL
 of those two units is the same). The second synthesized commit ``1e8caf3``, after the
-line buffer, store, admission and dispatch changes (``bs_sched``, ``bs_iig``, ``bs_msr``,
-``bs_det``). ``bs_engine`` has no size parameters, so its full-size figure is the one of
+line buffer, store and dispatch changes (``bs_sched``, ``bs_iig``, ``bs_msr``,
+``bs_det``), and the third commit ``4191b69`` (``bs_adm``, ``bs_sri``). ``bs_engine`` has no size parameters, so its full-size figure is the one of
 the table above. The table gives one instance of each unit, and "Count" is the number
 of instances in ``bs_top``.
 
@@ -291,10 +353,10 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_det``
      - 1
-     - DET_CELLS
+     - 179,665
      - 0
-     - DET_WNS
-     - DET_PATH
+     - 574.6
+     - ``lb[2].line_seq[2]`` (port) to ``u_sched/s1_n[12]``, 23 cells, fanout 9
      - ``1e8caf3``
    * - ``bs_nms``
      - 1
@@ -312,12 +374,11 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_adm``
      - 4
-     - 45,192
-     - 6
-     - 563.1
-     - ``cand.cand[60]`` (port) to ``s1_prod_hi[31]``, before the cell counts moved to
-       a RAM
-     - ``e5a0c83``
+     - 19,355
+     - 8
+     - 579.6
+     - ``cand.cand[56]`` (port) to ``s1_prod_hi[27]``, 21 cells, fanout 10
+     - ``4191b69``
    * - ``bs_sched``
      - 1
      - 81,284
@@ -471,9 +532,8 @@ at elaboration. The next worst endpoint of that run was a stage 4 product
 Not run
 -------
 
-The following parts of sign-off have not been run: a unit through detailed routing
-and ``syn/pnr_check.py`` on a finished layout, placement and routing of every unit
-except ``bs_wr``, a flat synthesis of the full-size build, and a gate-level run of any
-netlist but those of ``bs_wr``, ``bs_regs`` and ``bs_nms``. The metric names in ``syn/pnr_check.py`` are the ones OpenROAD 26Q2
-writes, read from the floorplan and placement metrics of the runs above and from the
-flow scripts for the route and final stages.
+The following parts of sign-off have not been run: a layout of any unit that passes
+every check of ``syn/pnr_check.py``, placement and routing of ``bs_iig``, ``bs_det``,
+``bs_nms``, ``bs_msr``, ``bs_sri`` and ``bs_engine`` (or of sub-units of the larger
+ones), a flat synthesis of the full-size build, and a gate-level run of any netlist but
+those of ``bs_wr``, ``bs_regs`` and ``bs_nms``.

@@ -31,16 +31,19 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - No unit has passed every sign-off check yet. ``bs_wr`` routed with no DRC
-       violation and +481 ps of setup slack, but missed hold by 30 ps at BC after
-       detailed routing, because hold was repaired to zero before routing and the
-       route added delay to the clock. The later runs are listed in the
-       implementation document. Units over about 50,000 cells (``bs_det``,
-       ``bs_msr``, ``bs_engine``) have not been laid out, whole or as sub-units.
+     - No unit has passed every sign-off check. After two attempts, ``bs_wr`` is routed
+       with no DRC violation and +172.8 ps of setup slack, and misses hold by 2.4 ps on
+       one output port (``credit.release_slot[0]``) at BC, which is timed against a
+       virtual clock whose latency does not scale with the corner. The other units
+       have no finished layout: ``bs_adm`` was stopped by the machine running out of
+       memory in detailed routing, ``bs_regs`` and ``bs_sched`` had not finished, and
+       the units over about 50,000 cells (``bs_det``, ``bs_msr``, ``bs_nms``,
+       ``bs_engine``) have not been laid out, whole or as sub-units.
    * - Full-size synthesis, ``make synth``
-     - Every unit has been synthesized and timed after floorplan, but not all at the
-       same commit, and ``bs_det`` and ``bs_msr`` have no full-size figure (see the
-       implementation document). No full-size total is given.
+     - The full-size ``bs_msr`` misses by 156 ps after floorplan, on the Haar ring's bank
+       write address, which fans out to 64 macro pins per bit unbuffered. It needs a
+       registered copy per macro row. ``bs_adm`` and ``bs_sri`` were synthesized at full
+       size only before their last changes, so no full-size total is given.
    * - Gate level, ``make gate``
      - Only the ``bs_wr``, ``bs_regs`` and ``bs_nms`` netlists have been simulated.
        No top-level test has run on a netlist, because the layout build is far too

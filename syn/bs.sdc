@@ -15,7 +15,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name clk_io -period $clk_period
 set_clock_latency $tree_latency [get_clocks clk]
 set_clock_latency -source $tree_latency [get_clocks clk_io]
-set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+# Hold is checked on one edge, so cycle jitter drops out of its uncertainty
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
 set_input_delay -clock clk_io -max $io_max $data_inputs

@@ -34,6 +34,10 @@ export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
 export TNS_END_PERCENT  = 100
 
+# Hold is repaired before detailed routing, which then adds delay to the clock tree
+# and moved the worst hold path by 30 ps on bs_wr. Repair to that margin instead of 0.
+export HOLD_SLACK_MARGIN ?= 30
+
 # Yosys lists constant tables as read-only memories next to the RAM arrays, and the
 # largest table (bs_norm, 512 x 16) is 8,192 bits. The 4,096-bit rule for RAM arrays is
 # checked by syn/synth_report.sh and syn/pnr_check.py, which skip arrays without a write port.

@@ -79,7 +79,13 @@ Verilator compiles the simulation code with plain `-O2`. Its run-once constructi
 code is compiled without optimization, because at `-O2` the largest such file of the
 default top-level build takes over four minutes of compile time for no gain in run time.
 
-CI_TIMES_PLACEHOLDER
+| Run | Command | Time | Result |
+|---|---|---|---|
+| Eight cores | `bash .ci/run` | 24.2 minutes (test 18.8, mutants 5.4) | 200 passed, 0 failed |
+| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) | 79.5 minutes (test 51.7, mutants 27.8) | 189 passed, 4 failed, on an earlier commit: two tests, two moved coverage exclusions and the mutation table, all fixed since |
+
+Both runs shared the machine with layout and synthesis jobs, so a quiet machine will be
+somewhat faster. Compiling the five top-level builds is the largest part of the time.
 
 Outside CI:
 
@@ -133,11 +139,11 @@ Each figure names the test or target that measured it. Targets are the requireme
 | Descriptor components within 2 LSB of the float model | 0.99 | 0.994 to 1.000 (model), 0.999 (block) | `tlm_float_*`, `tlm_recall_*`, `top_accuracy` (`make test`) |
 | Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `tlm_recall_*` (`make test`) |
 | Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
-| Faults of the mutation table caught | 30, at most 2 waived | MUTANTS_PLACEHOLDER | `make mutants` |
-| RTL lines and branches covered | 90% | COVERAGE_PLACEHOLDER | `make coverage` |
-| Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +482 ps (`bs_sched`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
-| Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | SYNTH_PLACEHOLDER | `make synth`, see `doc/implementation.rst` |
-| Units through layout with every sign-off check | every unit | LAYOUT_PLACEHOLDER | `make pnr`, see `doc/implementation.rst` |
+| Faults of the mutation table caught | 30, at most 2 waived | 29 caught, 1 waived as equivalent, none survive | `make mutants` |
+| RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 142 passing tests, every cover point reached | `make coverage` |
+| Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`); `bs_nms` timed at full size only since its fix | `syn/unit.sh`, see `doc/implementation.rst` |
+| Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +273 ps (`bs_wr`) to +766 ps (`bs_engine`), except `bs_msr` at -156 ps, a known issue | `make synth`, see `doc/implementation.rst` |
+| Units through layout with every sign-off check | every unit | none: `bs_wr` is routed with no DRC violation and +173 ps of setup slack, and misses hold by 2.4 ps on one output port at BC; the other units are not finished | `make pnr`, see `doc/implementation.rst`, a known issue |
 
 ## Status
 
