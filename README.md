@@ -82,7 +82,7 @@ default top-level build takes over four minutes of compile time for no gain in r
 | Run | Command | Time | Result |
 |---|---|---|---|
 | Eight cores | `bash .ci/run` | 24.2 minutes (test 18.8, mutants 5.4) | 200 passed, 0 failed |
-| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) | 79.5 minutes (test 51.7, mutants 27.8) | 189 passed, 4 failed, on an earlier commit: two tests, two moved coverage exclusions and the mutation table, all fixed since |
+| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) | 79.5 minutes (test 51.7, mutants 27.8) | 189 passed, 4 failed, on an earlier commit: two tests and two moved coverage exclusions, all fixed since (the mutation table, with three rows whose lines had gone, was then a listed failure) |
 
 Both runs shared the machine with layout and synthesis jobs, so a quiet machine will be
 somewhat faster. Compiling the five top-level builds is the largest part of the time.
