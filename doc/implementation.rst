@@ -388,11 +388,11 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_sri``
      - 1
-     - 99,694
+     - 142,923
      - 0
-     - 617.9
-     - ``u_ori_lane/data_fu[0]`` to ``u_interp/row_q[71]``, before the lanes were widened
-     - ``e5a0c83``
+     - 582.1
+     - ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``, 35 cells, fanout 10
+     - ``4191b69``
    * - ``bs_engine``
      - 3
      - 181,442
@@ -412,9 +412,10 @@ No RAM array over 4,096 bits is left in flops in any unit. The full-size ``bs_ms
 misses by 156 ps after floorplan: the Haar ring's bank write address is one unbuffered
 net per bit with a fanout of 64, which placement will buffer, but the fix that belongs
 in the RTL (a registered and replicated bank address per macro row, as the line buffer
-has) is not made yet. ``bs_adm`` and ``bs_sri`` were not synthesized again at full size
-after their changes, so their rows describe the earlier RTL, and the instance-weighted
-total is not given for the same reason.
+has) is not made yet. Weighted by their instance counts, the units add up to
+1,891,548 standard cells and 3,894 macros for the full-size build, from runs at the
+three commits above. Later changes to ``bs_iig``, ``bs_det`` (the epoch-only start
+token) and ``bs_sched`` (the per-stream credit bank) are not in these figures.
 
 Gate-level simulation
 ---------------------

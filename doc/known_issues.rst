@@ -42,8 +42,8 @@ Missed targets and missing features
    * - Full-size synthesis, ``make synth``
      - The full-size ``bs_msr`` misses by 156 ps after floorplan, on the Haar ring's bank
        write address, which fans out to 64 macro pins per bit unbuffered. It needs a
-       registered copy per macro row. ``bs_adm`` and ``bs_sri`` were synthesized at full
-       size only before their last changes, so no full-size total is given.
+       registered copy per macro row. The units were synthesized at three different commits,
+       so the full-size total of about 1.9 million cells is not from one commit.
    * - Gate level, ``make gate``
      - Only the ``bs_wr``, ``bs_regs`` and ``bs_nms`` netlists have been simulated.
        No top-level test has run on a netlist, because the layout build is far too
