@@ -4,11 +4,10 @@ set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 
 # The flops on the far side of every port sit on the same balanced SoC clock tree as
-# ours, so ports are timed against a virtual clock whose source latency is the insertion
-# delay we expect of that tree (a unit's own tree measured 130 to 270 ps). Timed from the
-# ideal edge instead, every input-to-register path would need a hold fix as long as our
-# whole tree. The same figure stands in for our own tree until clock tree synthesis
-# replaces it with the propagated latency.
+# ours. Before clock tree synthesis the ports are timed against a virtual clock whose
+# source latency stands in for that tree, and the same figure stands in for our own
+# tree. After it, syn/post_cts.tcl times the ports against the clock at one of our own
+# registers, so both sides follow the built tree at every corner.
 set tree_latency 200
 
 create_clock -name clk -period $clk_period [get_ports clk]

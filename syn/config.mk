@@ -34,6 +34,16 @@ export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
 export TNS_END_PERCENT  = 100
 
+# Clock tree. The macro tree's long leaf wires gave up to 400 ps of skew against the
+# register tree on bs_iig, and buffering every 60 um took the worst hold miss at the macro
+# pins from 130 to 73 ps before repair.
+export CTS_BUF_DISTANCE = 60
+
+# The ports are re-timed against our own tree before the repair at this step, so the
+# flow's own repair is skipped and syn/post_cts.tcl runs it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(BS_ROOT)/syn/post_cts.tcl
+
 # Hold is repaired before detailed routing, which then adds delay to the clock tree
 # and moved the worst hold path by 30 ps on bs_wr. Repair to that margin instead of 0.
 export HOLD_SLACK_MARGIN ?= 30

@@ -1,0 +1,47 @@
+# Port timing after clock tree synthesis, then the hold and setup repair that the flow
+# would run at this point (SKIP_CTS_REPAIR_TIMING is set in syn/config.mk).
+#
+# Until now the ports were timed against clk_io, whose fixed latency stands in for the
+# SoC tree. Our own tree is built now, and its latency differs by corner (about 660 ps
+# at WC and 440 ps at BC on bs_iig), so a fixed figure gives every port a hold miss at
+# one corner or the other. The far side of every port sits on the same balanced tree,
+# so we time the ports against the clock at one of our own registers, the one whose
+# latency is closest to the mean at WC. The budgets are those of syn/bs.sdc.
+set clock_pins [all_registers -clock_pins]
+set latency_sum 0.0
+foreach pin $clock_pins {
+  set latency_sum [expr {$latency_sum + [get_property $pin arrival_max_rise]}]
+}
+set latency_mean [expr {$latency_sum / [llength $clock_pins]}]
+set reference_pin ""
+set best -1
+foreach pin $clock_pins {
+  set distance [expr {abs([get_property $pin arrival_max_rise] - $latency_mean)}]
+  if {$best < 0 || $distance < $best} {
+    set best $distance
+    set reference_pin $pin
+  }
+}
+puts "Port timing reference [get_full_name $reference_pin],\
+  mean register clock latency [format %.1f $latency_mean] ps at WC"
+
+set clk_period [get_property [get_clocks clk] period]
+set io_max [expr {$clk_period * 0.3}]
+set io_min 20
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
+set port_clock [list -clock clk -reference_pin $reference_pin]
+set_input_delay {*}$port_clock -max $io_max $data_inputs
+set_input_delay {*}$port_clock -min $io_min $data_inputs
+set_output_delay {*}$port_clock -max $io_max [all_outputs]
+set_output_delay {*}$port_clock -min $io_min [all_outputs]
+set_input_delay {*}$port_clock -max [expr {$clk_period * 0.1}] [get_ports rst_n]
+set_input_delay {*}$port_clock -min $io_min [get_ports rst_n]
+
+# Repair
+repair_timing_helper
+set result [catch { detailed_placement } msg]
+if { $result != 0 } {
+  save_progress 4_1_error
+  error "Detailed placement failed in CTS: $msg"
+}
+check_placement -verbose
