@@ -147,6 +147,7 @@ module bs_msr_ring
         .RD_LAT(2)
     ) u_ram (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (bank_wr_en[b]),
         .wr_addr(bank_wr_addr[b]),
         .wr_data(bank_wr_data[b]),

@@ -1,6 +1,9 @@
-// Two-port RAM wrapper with the ports and timing of bs_ram_1r1w, for entries of at most
-// half a macro word. With BS_ASAP7_MACROS defined two entries share one macro word, and
-// the write mask keeps the other entry, so a narrow array takes half the macros.
+// Two-port RAM wrapper with the ports and read timing of bs_ram_1r1w, for entries of at
+// most half a macro word. With BS_ASAP7_MACROS defined two entries share one macro word,
+// and the write mask keeps the other entry, so a narrow array takes half the macros.
+// Writes are registered and replicated next to the macros, so a write lands one cycle
+// after it is presented. A read in that cycle of the same entry gets the written value
+// forwarded, which keeps the timing of bs_ram_1r1w.
 module bs_ram_1r1w_pack #(
     parameter  int DEPTH  = 64,
     parameter  int WIDTH  = 32,
@@ -8,6 +11,7 @@ module bs_ram_1r1w_pack #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              wr_en,
     input  logic [ADDR_W-1:0] wr_addr,
     input  logic [ WIDTH-1:0] wr_data,
@@ -17,6 +21,28 @@ module bs_ram_1r1w_pack #(
 );
 
   logic [WIDTH-1:0] macro_q;
+
+  // Write pipeline for the forward
+  logic              wr_en_q;
+  logic              wr_en_qq;
+  logic [ADDR_W-1:0] wr_addr_q;
+  logic [ADDR_W-1:0] wr_addr_qq;
+  logic [ WIDTH-1:0] wr_data_q;
+  logic [ WIDTH-1:0] wr_data_qq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_en_q  <= 1'b0;
+      wr_en_qq <= 1'b0;
+    end else begin
+      wr_en_q  <= wr_en;
+      wr_en_qq <= wr_en_q;
+    end
+    wr_addr_q  <= wr_addr;
+    wr_addr_qq <= wr_addr_q;
+    wr_data_q  <= wr_data;
+    wr_data_qq <= wr_data_q;
+  end
 
 `ifdef BS_ASAP7_MACROS
   localparam int WORDS = (DEPTH + 1) / 2;
@@ -36,6 +62,7 @@ module bs_ram_1r1w_pack #(
       .WIDTH(WIDTH)
   ) u_macro (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(WORD_ADDR_W'(wr_addr >> 1)),
       .wr_lane(wr_addr[0]),
@@ -50,8 +77,8 @@ module bs_ram_1r1w_pack #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
+    if (wr_en_q) begin
+      mem[wr_addr_q] <= wr_data_q;
     end
   end
 
@@ -62,12 +89,32 @@ module bs_ram_1r1w_pack #(
   end
 `endif
 
+  // Forward of the write that landed with the read
+  logic              rd_en_q;
+  logic [ADDR_W-1:0] rd_addr_q;
+  logic              forward;
+  logic [ WIDTH-1:0] read_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_en_q <= 1'b0;
+    end else begin
+      rd_en_q <= rd_en;
+    end
+    if (rd_en) begin
+      rd_addr_q <= rd_addr;
+    end
+  end
+
+  assign forward = rd_en_q && wr_en_qq && (rd_addr_q == wr_addr_qq);
+  assign read_value = forward ? wr_data_qq : macro_q;
+
   if (RD_LAT == 2) begin : g_out_reg
     always_ff @(posedge clk) begin
-      rd_data <= macro_q;
+      rd_data <= read_value;
     end
   end else begin : g_no_out_reg
-    assign rd_data = macro_q;
+    assign rd_data = read_value;
   end
 
 endmodule

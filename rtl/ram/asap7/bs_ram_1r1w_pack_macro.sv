@@ -1,12 +1,15 @@
 // Two-port RAM of DEPTH words, each two lanes of WIDTH bits, built from ASAP7
 // fakeregfile macros and tiled with the smallest total area. A write goes to one lane
-// under the macro's write mask. Read latency is one cycle and returns both lanes.
+// under the macro's write mask and lands one cycle after it is presented, because the
+// write port is registered once per group of macro rows. Read latency is one cycle and
+// returns both lanes.
 module bs_ram_1r1w_pack_macro #(
     parameter  int DEPTH  = 1024,
     parameter  int WIDTH  = 32,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               clk,
+    input  logic               rst_n,
     input  logic               wr_en,
     input  logic [ ADDR_W-1:0] wr_addr,
     input  logic               wr_lane,
@@ -51,18 +54,17 @@ module bs_ram_1r1w_pack_macro #(
   localparam int COLS = (WORD_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [ROW_W-1:0] wr_row;
+  // A group's write registers load at most 16 macros per net
+  localparam int GROUP_ROWS = (COLS >= 16) ? 1 : 16 / COLS;
+  localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
   logic [ROW_W-1:0] rd_row;
   logic [ROW_W-1:0] rd_row_q;
-  logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
   logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
-  assign wide_wdata = (COLS * MACRO_WIDTH)'({wr_data, wr_data});
   if (ROWS > 1) begin : g_row_sel
-    assign wr_row = ROW_W'(wr_addr >> MACRO_ADDR_W);
     assign rd_row = ROW_W'(rd_addr >> MACRO_ADDR_W);
   end else begin : g_one_row
-    assign wr_row = '0;
     assign rd_row = '0;
   end
 
@@ -72,10 +74,40 @@ module bs_ram_1r1w_pack_macro #(
     end
   end
 
+  // Write registers, one copy per group
+  logic [GROUPS-1:0]             group_wen;
+  logic [GROUPS-1:0]             group_lane;
+  logic [GROUPS-1:0][ADDR_W-1:0] group_addr;
+  logic [GROUPS-1:0][ WIDTH-1:0] group_data;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_wr_copy
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_wen[g] <= 1'b0;
+      end else begin
+        group_wen[g] <= wr_en;
+      end
+      group_lane[g] <= wr_lane;
+      group_addr[g] <= wr_addr;
+      group_data[g] <= wr_data;
+    end
+  end
+
   for (genvar row = 0; row < ROWS; row++) begin : g_row
+    localparam int GROUP = row / GROUP_ROWS;
+
+    logic [ROW_W-1:0] wr_row;
+    logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic row_wen;
     logic row_ren;
-    assign row_wen = wr_en && (wr_row == ROW_W'(row));
+    if (ROWS > 1) begin : g_wr_row
+      assign wr_row = ROW_W'(group_addr[GROUP] >> MACRO_ADDR_W);
+    end else begin : g_wr_one
+      assign wr_row = '0;
+    end
+    assign wide_wdata = (COLS * MACRO_WIDTH)'({group_data[GROUP], group_data[GROUP]});
+    assign row_wen = group_wen[GROUP] && (wr_row == ROW_W'(row));
     assign row_ren = rd_en && (rd_row == ROW_W'(row));
 
     // Each row makes its own lane enables, which changes nothing for the macro but
@@ -83,7 +115,7 @@ module bs_ram_1r1w_pack_macro #(
     // mask pin of the array, over 500 pins, which no floorplan timing can meet.
     logic [1:0] lane_wen;
     logic [COLS*MACRO_WIDTH-1:0] row_wmask;
-    assign lane_wen  = {row_wen && wr_lane, row_wen && !wr_lane};
+    assign lane_wen  = {row_wen && group_lane[GROUP], row_wen && !group_lane[GROUP]};
     assign row_wmask = (COLS * MACRO_WIDTH)'({{WIDTH{lane_wen[1]}}, {WIDTH{lane_wen[0]}}});
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] part_rdata;
@@ -91,7 +123,7 @@ module bs_ram_1r1w_pack_macro #(
         fakeregfile_128x64 u_macro (
             .wclk     (clk),
             .wen_in   (row_wen),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
+            .waddr_in (MACRO_ADDR_W'(group_addr[GROUP])),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in (row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk     (clk),
@@ -103,7 +135,7 @@ module bs_ram_1r1w_pack_macro #(
         fakeregfile_64x64 u_macro (
             .wclk     (clk),
             .wen_in   (row_wen),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
+            .waddr_in (MACRO_ADDR_W'(group_addr[GROUP])),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in (row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk     (clk),
@@ -115,7 +147,7 @@ module bs_ram_1r1w_pack_macro #(
         fakeregfile_32x46 u_macro (
             .wclk     (clk),
             .wen_in   (row_wen),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
+            .waddr_in (MACRO_ADDR_W'(group_addr[GROUP])),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in (row_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rclk     (clk),
