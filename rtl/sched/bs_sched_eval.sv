@@ -79,7 +79,7 @@ module bs_sched_eval
   logic [ROWSEQ_W-1:0] a3_rows_left;
   logic [PERIOD_W-1:0] a3_period;
   logic [PERIOD_W-1:0] a3_age;
-  logic [TIME_W-1:0] a3_need;
+  logic a3_upright;
 
   // Stage 4
   logic a4_ready;
@@ -88,7 +88,7 @@ module bs_sched_eval
   logic [ROWSEQ_W-1:0] a4_rows_left;
   logic [PERIOD_W-1:0] a4_period;
   logic [PERIOD_W-1:0] a4_age;
-  logic [TIME_W-1:0] a4_need;
+  logic a4_upright;
 
   // Stage 5
   logic a5_ready;
@@ -241,22 +241,29 @@ module bs_sched_eval
     a3_rows_left <= a2_rows_left;
     a3_period <= a2_period;
     a3_age <= a2_age;
-    a3_need <= TIME_W'(a2_age) + (a2_upright ? TIME_W'(T_UPRIGHT) : TIME_W'(T_ORI));
+    a3_upright <= a2_upright;
   end
 
   // Stage 4: fast rows that may fall before retirement. Of the own frame's three, we count
   // only those still ahead and not past retirement. Counting all three while any is left
   // would take up to two row periods off T at the frame end and drop heads that have time.
+  //
+  // When the next row to complete is one of those counted, its completion leaves the row
+  // count as it is and the full periods only start from it, so the age is not taken off.
+  // Taking it off would let T rise by up to one period at that completion, and a head
+  // could be dropped just before it although it still had time.
   always_ff @(posedge clk) begin
     logic [2:0] ahead;
     logic [2:0] reached;
     logic [2:0] own;
+    logic next_fast;
     logic [ENDS_W-1:0] later;
     ahead = a3_ahead[ROWSEQ_W-1] ? 3'd0 :
         (a3_ahead >= ROWSEQ_W'(FAST_ROWS)) ? 3'(FAST_ROWS) : 3'(a3_ahead);
     reached = a3_reach[ROWSEQ_W-1] ? 3'd0 :
         (a3_reach >= ROWSEQ_W'(FAST_ROWS - 1)) ? 3'(FAST_ROWS) : 3'(a3_reach + 1'b1);
     own = (ahead + reached > 3'(FAST_ROWS)) ? ahead + reached - 3'(FAST_ROWS) : 3'd0;
+    next_fast = (a3_ahead <= ROWSEQ_W'(FAST_ROWS)) && (own != 3'd0);
     later = '0;
     for (int m = 0; m < LATER_ENDS; m++) begin
       later = later + ENDS_W'(!a3_reach[ROWSEQ_W-1] && (a3_reach >= ROWSEQ_W'(a3_span[m])));
@@ -266,8 +273,8 @@ module bs_sched_eval
     a4_fast <= FAST_W'(own) + FAST_W'(later) * FAST_W'(FAST_ROWS);
     a4_rows_left <= a3_rows_left;
     a4_period <= a3_period;
-    a4_age <= a3_age;
-    a4_need <= a3_need;
+    a4_age <= next_fast ? '0 : a3_age;
+    a4_upright <= a3_upright;
   end
 
   // Stage 5: rows that surely take a full period
@@ -286,7 +293,7 @@ module bs_sched_eval
     end
     a5_period <= a4_period;
     a5_age <= a4_age;
-    a5_need <= a4_need;
+    a5_need <= TIME_W'(a4_age) + (a4_upright ? TIME_W'(T_UPRIGHT) : TIME_W'(T_ORI));
   end
 
   // Stage 6: product

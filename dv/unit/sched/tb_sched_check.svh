@@ -158,7 +158,7 @@
 
   // Deadline reference: time left before the top Haar row can retire
   function automatic longint time_left(int k, bs_point_t p);
-    int s, s0, rows, fast, ahead, reached, nrows, frame_len, reach;
+    int s, s0, rows, fast, ahead, reached, nrows, frame_len, reach, gap;
     longint period, age;
     logic [ROWSEQ_W-1:0] retire, end_seq;
     bs_cfg_t c;
@@ -194,6 +194,9 @@
     period = s0 * ((cfg[k][0].line_period < cfg[k][1].line_period) ?
                    cfg[k][0].line_period : cfg[k][1].line_period);
     age = (wm_haar_age[k][s] < period) ? wm_haar_age[k][s] : period;
+    // Full periods run only from the next row if it is one of the own fast rows counted
+    gap = int'($signed(end_seq + 1'b1 - wm_haar_newest[k][s]));
+    if (gap >= 1 && gap <= FAST_ROWS && ahead + reached > FAST_ROWS) age = 0;
     return rows * period - age;
   endfunction
 

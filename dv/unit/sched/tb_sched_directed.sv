@@ -369,6 +369,14 @@ module tb_sched_directed;
     if (pair_max_all() > bound) fail($sformatf("stream 0 waited %0d decisions", pair_max_all()));
   endtask
 
+  // Newest row of stream 0 and its age, in one assignment each per cycle. Verilator let a
+  // count's increment win over a reset given after it in the same time step, so the age
+  // is never counted up in place.
+  task automatic set_newest(int row, int age);
+    haar_newest[0] <= ROWSEQ_W'(row);
+    haar_age[0] <= (LINE_PERIOD_W + 3)'(age);
+  endtask
+
   // At s0 = 2 and a 5,300-cycle line period, a head whose binding row is last_seq + 4 waits
   // at the frame end, halted. It must outlive the fast rows and die only when its binding row
   // itself is the newest.
@@ -385,11 +393,9 @@ module tb_sched_directed;
     active = 4'b0001;
     // Rows last - 2 to last + 4 complete, the three fast ones close together
     for (int n = LAST - 2; n <= LAST + 4; n++) begin
-      haar_newest[0] <= ROWSEQ_W'(n);
-      haar_age[0] <= '0;
       for (int t = 0; t < ((n >= LAST - 1 && n <= LAST + 1) ? 40 : 2000); t++) begin
+        set_newest(n, t);
         @(posedge clk);
-        haar_age[0] <= haar_age[0] + 1'b1;
         if (resolve[0].valid) begin
           if (n <= LAST + 3) begin
             fail($sformatf(
@@ -409,6 +415,62 @@ module tb_sched_directed;
     if (expect_dead_from != LAST + 4) fail("head not dropped once its rows were short");
   endtask
 
+  // Same line period, with the head's binding row at last_seq + 2, so one full row period is
+  // left once the own fast rows are counted. Row last_seq - 2 stays the newest for almost a
+  // whole period, and then the three fast rows complete close together. The head must
+  // survive all of that and die only one service time before the end of the period that
+  // follows the lower margin row. Its time left must never rise on the way.
+  task automatic run_frame_end_age();
+    localparam int LAST = 400;
+    localparam int PERIOD = 2 * 5300;
+    localparam int LATE = 60;
+    int dropped_row;
+    longint dropped_age;
+    longint prev_left;
+    start('{1, 1, 1, 1}, 1'b1, 5300);
+    halt = 1'b1;
+    head[0] = make_point(0, LAST + 2 - (HAAR_ROWS - 1));
+    haar_any[0] = 1'b1;
+    last_seq[0][0] = ROWSEQ_W'(LAST);
+    dropped_row = -1;
+    dropped_age = -1;
+    prev_left = -1;
+    @(posedge clk);
+    active = 4'b0001;
+    for (int n = LAST - 3; n <= LAST + 1 && dropped_row < 0; n++) begin
+      int hold;
+      hold = (n >= LAST - 1 && n <= LAST) ? 40 : PERIOD - 200;
+      if (n == LAST + 1) hold = PERIOD + 200;
+      for (int t = 0; t < hold && dropped_row < 0; t++) begin
+        set_newest(n, t);
+        @(posedge clk);
+        if (u_sched.flags_ok[0][0]) begin
+          longint left;
+          left = longint'(u_sched.time_left[0][0]);
+          if (prev_left >= 0 && left > prev_left) begin
+            fail($sformatf("time left rose from %0d to %0d with newest row last_seq + (%0d)",
+                           prev_left, left, n - LAST));
+          end
+          prev_left = left;
+        end
+        if (resolve[0].valid) begin
+          dropped_row = n;
+          dropped_age = longint'(haar_age[0]);
+          active = '0;
+          $display("frame end age: head dropped as %s with newest row last_seq + (%0d), age %0d",
+                   resolve[0].reason.name(), n - LAST, dropped_age);
+        end
+      end
+    end
+    if (dropped_row != LAST + 1) begin
+      fail($sformatf("head dropped with newest row last_seq + (%0d), expected + 1",
+                     dropped_row - LAST));
+    end else if (dropped_age < PERIOD - T_UPRIGHT || dropped_age > PERIOD - T_UPRIGHT + LATE) begin
+      fail($sformatf("head dropped at age %0d, expected %0d to %0d", dropped_age,
+                     PERIOD - T_UPRIGHT, PERIOD - T_UPRIGHT + LATE));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "bank";
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -420,6 +482,7 @@ module tb_sched_directed;
       "bank": run_bank();
       "weight": run_weight();
       "frame_end": run_frame_end();
+      "frame_end_age": run_frame_end_age();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     if (errors == 0) $display("TEST PASSED");
