@@ -381,8 +381,13 @@ module tb_msr;
     int frame_end = wm.closed[s][f.tag] ? int'(wm.last_seq[s][f.tag])
                                         : int'(wm.fbase[s][f.tag]) + nrows;
     int rows_left = diff16(top_seq + HAAR_ROWS - 1, newest);
+    int last_row = wm.closed[s][f.tag] ? frame_end : frame_end - 1;
     int age = int'(wm.haar_age[s]);
-    if (diff16(top_seq + HAAR_ROWS - 1, frame_end - FAST_ROWS + 1) >= 0) rows_left -= FAST_ROWS;
+    if (diff16(top_seq + HAAR_ROWS - 1, frame_end - FAST_ROWS + 1) >= 0) begin
+      rows_left -= FAST_ROWS;
+      // The next row is a fast row, and the full periods start from its completion
+      if (diff16(newest + 1, last_row - 1) >= 0 && diff16(last_row + 1, newest + 1) >= 0) age = 0;
+    end
     if (rows_left < 0) rows_left = 0;
     return longint'(rows_left) * period - ((age < period) ? age : period);
   endfunction
