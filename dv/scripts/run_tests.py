@@ -15,9 +15,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
+# Warnings do not stop a test build, but an elaboration-time $error of a checker does.
 VERILATOR_FLAGS = [
-    "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "--Mdir",
+    "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint",
+    "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "--Mdir",
 ]
 # The model's evaluation code and Verilator's runtime get plain -O2. The run-once
 # construction and initial code (Verilator's "slow" files) keeps Verilator's default of no

@@ -22,8 +22,9 @@ package bs_desc_pkg;
   localparam int DESC_CONTRIB_SHIFT = 15;
   localparam int DESC_CONTRIB_W = 26;
 
-  // Cycles from accepting a point to its first read
+  // Cycles from accepting a point to its first read, and to its last
   localparam int DESC_SETUP_CYCLES = 5;
+  localparam int DESC_LAST_READ = DESC_SETUP_CYCLES + DESC_GRID * DESC_GRID - 1;
 
   // Largest abs(cos) + abs(sin) in Q1.14 that keeps reads within SMP_RADIUS_Q
   localparam int DESC_TRIG_SUM_MAX = 23173;

@@ -1,8 +1,9 @@
-// Checker of bs_desc: the point handshake, the read count and order of every point, one
+// Checker of bs_desc: the point handshake, the read count, order and timing of every point, one
 // completion per point, aborts and the beat order towards bs_norm.
 module bs_desc_sva
   import bs_pkg::*;
   import bs_desc_pkg::*;
+  import bs_sri_pkg::SRI_LAT;
 (
     input logic                          clk,
     input logic                          rst_n,
@@ -27,11 +28,23 @@ module bs_desc_sva
 );
   localparam int READS = DESC_GRID * DESC_GRID;
 
+  // The dispatch deadline takes ENG_DESC_CYCLES_MAX as the descriptor's latency, so a build
+  // whose last response comes later must not elaborate.
+  localparam int LAST_RETURN = DESC_LAST_READ + SRI_LAT;
+  if (LAST_RETURN > ENG_DESC_CYCLES_MAX) begin : g_latency_over_bound
+    $error(
+        "descriptor's last response at cycle %0d is over ENG_DESC_CYCLES_MAX = %0d",
+        LAST_RETURN,
+        ENG_DESC_CYCLES_MAX
+    );
+  end
+
   logic        [            9:0] reads;
   logic        [            1:0] pending;
   logic                          accept;
   logic                          accept_read;
   logic signed [SMP_COORD_W-1:0] centre_v;
+  logic        [            9:0] since_accept;
 
   assign accept = ori_valid && ori_ready;
   assign accept_read = accept && !ori_lost;
@@ -45,6 +58,17 @@ module bs_desc_sva
       if (accept_read) reads <= '0;
       else if (req_valid) reads <= reads + 1'b1;
       pending <= pending + 2'(accept) - 2'(haar_done);
+    end
+  end
+
+  // Cycles since the last point that reads was accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_accept <= '1;
+    end else if (accept_read) begin
+      since_accept <= 10'd1;
+    end else if (since_accept != '1) begin
+      since_accept <= since_accept + 1'b1;
     end
   end
 
@@ -84,6 +108,9 @@ module bs_desc_sva
   a_read_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid |-> (req_last == (reads == 10'(READS - 1))));
+  a_first_read_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && reads == '0 |-> since_accept == 10'(DESC_SETUP_CYCLES));
   a_reads_back_to_back :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_last |=> req_valid);
   a_no_accept_while_reading :
