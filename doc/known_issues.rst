@@ -89,12 +89,6 @@ Store and dispatch:
 - Candidates must not arrive within 40 cycles of a start of frame that begins a new
   epoch, while the grid of the new bank is worked out. This is asserted, not handled.
   The detector's latency keeps legal input well away from it.
-- At a frame end the completion of each of the three fast rows restarts the row age
-  while the row count stays the same, so the deadline time can rise by up to one row
-  period there. A head within one row period of its service time can be dropped as
-  ``DEADLINE`` just before its frame's last rows complete.
-- ``ENG_DESC_CYCLES_MAX`` has no static check against the descriptor's latency. The
-  ``a_service_time`` assertion checks every point at run time.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
   write stall across four 32-line frames would share its count with a later frame.
 
@@ -108,6 +102,9 @@ Engines and writer:
 - One engine is 181,442 standard cells after synthesis (``bs_ori`` 83,159, ``bs_desc``
   65,379, ``bs_norm`` 32,902), large for the reduced layout build, and its synthesis
   takes over half an hour on a loaded machine.
+- The elaboration checks of ``ENG_DESC_CYCLES_MAX`` and ``ENG_ORI_CYCLES_MAX`` sit in
+  the bound checkers, so lint and every simulation build stop on them, but synthesis and
+  ``make elab`` do not.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
 
@@ -122,6 +119,12 @@ Testbench:
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
   weight 1.
+- In Verilator 5.052, when a task makes two nonblocking assignments to one variable in
+  one time step (an increment after an ``@(posedge clk)`` and then a reset), the first
+  one wins, against the standard's order. A 20-line module shows it. Because of this
+  ``sched_frame_end`` never restarted its row age. The directed scheduler tests now
+  assign the age once per cycle. Other testbenches have not been searched for the
+  pattern.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. ``top_random_ring_2`` reproduced its original drain time-out only on a build with
   another engine latency, so that path was not seen again after the fix.

@@ -53,7 +53,9 @@ the return of its last Haar read. ``T_ORI`` and ``T_UPRIGHT`` in ``bs_sched_pkg`
 them, so an engine whose latency grows only needs those two raised. The bound checker
 measures every point from dispatch to ``haar_done`` against ``T_ORI - SCHED_MARGIN`` (or
 ``T_UPRIGHT - SCHED_MARGIN``) in every simulation (``a_service_time``), so an engine that
-outgrows its bound fails there before any point is lost.
+outgrows its bound fails there before any point is lost. A build in which the descriptor's
+own timing exceeds ``ENG_DESC_CYCLES_MAX`` (see the descriptor specification, Timing), or
+``ORI_LAT`` exceeds ``ENG_ORI_CYCLES_MAX``, stops at elaboration in the unit's checker.
 
 Sequence numbers are compared modulo 2\ :sup:`16`: ``a >= b`` means that ``a - b``,
 read as a 16-bit signed number, is not negative.
@@ -93,7 +95,7 @@ passed row by at least ``P``, which needs the one line of vertical blanking that
 ingress contract asks for, because the passed row completes about 12 cycles after the
 frame's last pixel. The time left is therefore at least
 
-``T = rows * P - min(haar_age[s], P)``
+``T = rows * P - age``
 
 with ``rows = R - N - F``, where ``F`` counts the fast rows that may still fall before
 row ``R + 1`` starts. Let ``E`` be the last row of the point's frame: ``last_seq[s][f]`` if
@@ -109,17 +111,24 @@ end lies at least ``m * L`` rows further on. ``rows`` is limited to 0 .. 255 bef
 product, which can only shorten ``T``. When ``haar_any[s]`` is clear the head is taken to
 have time enough, and ``T`` is shown as all ones.
 
+``age`` is ``min(haar_age[s], P)``, except while the next row ``N + 1`` is one of the own
+fast rows counted in ``F`` (``a`` from 1 to 3 before the limit, and ``a + c > 3``), when it is
+0. The completion of such a row takes one from both ``R - N`` and ``F``, so ``rows`` stays
+as it is, and the full periods that follow count from that completion. Until it comes the
+head therefore keeps ``rows * P``. Taking the age off there would let ``T`` rise by up to
+one row period when the row completes, and a head within one row period of its service
+time would be dropped just before the last rows of its frame, although it still had time.
+
 A bank whose ``enable`` is clear while the other bank's is set has never carried this
 stream's frames since its last arm (after reset both banks are zero), so it takes the
 other bank's ``line_period`` and ``height`` here. Without that, the first arm after reset
 would leave bank 0 at zero and every point would be dropped.
 
 The head is dead when ``T < T_ORI`` (oriented) or ``T < T_UPRIGHT`` (upright). A dead head
-is dropped at once, which is right because ``T`` does not grow while the head waits, with
-one exception. A fast row's completion takes one from both ``R - N`` and ``F``, so ``rows``
-stays as it is while ``haar_age`` starts again from 0, and ``T`` rises by the age it had.
-A head within one row period of its service time can therefore be dropped just before the
-last rows of its frame complete, although it would have had time after them. Holding the
+is dropped at once, which is right because ``T`` does not grow while the head waits under
+one configuration. Any other row's completion takes one row period off ``T`` and gives back
+at most the age that was taken off, and the completion of a counted fast row changes
+neither ``rows`` nor the age taken off. Holding the
 SII row to ``T_ORI`` as well is more than the orientation needs, which reads its top rows
 first, and it drops a point near the frame's top less than one row period earlier than a
 separate SII bound would. The unit test ``sched_frame_top`` runs such points on one
@@ -135,6 +144,14 @@ rows are ahead and ``rows`` = 6 - 3 = 3. The short last row, the flushed row and
 margin row (13 cycles after the end of frame) leave ``rows`` at 3, and it falls only with
 the rows of the next frame, whose row 2 retires the head's top slot about 46,000 cycles
 later. The unit test ``sched_frame_end`` holds such a head through the frame end.
+
+In the same frame, an upright head with ``R = last_seq + 2`` has ``rows`` = 4 - 3 = 1 at
+``N = last_seq - 2``, and the next row is a counted fast row, so ``T`` = 10,600 until row
+``last_seq - 1`` completes about one row period later. ``T`` stays at 10,600 through the
+three fast rows and falls only from the completion of the lower margin row. The head is
+dead 9,344 cycles (``P - T_UPRIGHT``) after that, where taking the age off would have
+killed it 9,344 cycles into the wait for row ``last_seq - 1``. The unit test
+``sched_frame_end_age`` runs this case and checks that ``T`` never rises.
 
 The count of later ends assumes that no frame of the stream is shorter than ``L``. It looks
 for ``LATER_ENDS`` = 6 later frame ends, which is every end that fits within ``HAAR_ROWS +

@@ -44,8 +44,8 @@ module bs_ori_sva
     end
   end
 
-  initial begin
-    if (ORI_LAT > ENG_ORI_CYCLES_MAX) $error("ORI_LAT is over ENG_ORI_CYCLES_MAX");
+  if (ORI_LAT > ENG_ORI_CYCLES_MAX) begin : g_latency_over_bound
+    $error("ORI_LAT = %0d is over ENG_ORI_CYCLES_MAX = %0d", ORI_LAT, ENG_ORI_CYCLES_MAX);
   end
 
   // Reads and SII completions of the current point

@@ -369,9 +369,9 @@ module tb_sched_directed;
     if (pair_max_all() > bound) fail($sformatf("stream 0 waited %0d decisions", pair_max_all()));
   endtask
 
-  // Newest row of stream 0 and its age, in one assignment each per cycle. Verilator let a
-  // count's increment win over a reset given after it in the same time step, so the age
-  // is never counted up in place.
+  // Newest row of stream 0 and its age, in one assignment each per cycle. Verilator lets a
+  // nonblocking increment win over a nonblocking reset given after it in the same time
+  // step, so the age is never counted up in place.
   task automatic set_newest(int row, int age);
     haar_newest[0] <= ROWSEQ_W'(row);
     haar_age[0] <= (LINE_PERIOD_W + 3)'(age);
