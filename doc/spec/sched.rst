@@ -114,10 +114,11 @@ have time enough, and ``T`` is shown as all ones.
 ``age`` is ``min(haar_age[s], P)``, except while the next row ``N + 1`` is one of the own
 fast rows counted in ``F`` (``a`` from 1 to 3 before the limit, and ``a + c > 3``), when it is
 0. The completion of such a row takes one from both ``R - N`` and ``F``, so ``rows`` stays
-as it is, and the full periods that follow count from that completion. Until it comes the
-head therefore keeps ``rows * P``. Taking the age off there would let ``T`` rise by up to
-one row period when the row completes, and a head within one row period of its service
-time would be dropped just before the last rows of its frame, although it still had time.
+as it is, and the full periods that follow count from that completion (the store's
+deadline contract taken at that row). Until it comes the head therefore keeps
+``rows * P``. Taking the age off there would let ``T`` rise by up to one row period when
+the row completes, and a head within one row period of its service time would be dropped
+just before the last rows of its frame, although it still had time.
 
 A bank whose ``enable`` is clear while the other bank's is set has never carried this
 stream's frames since its last arm (after reset both banks are zero), so it takes the
@@ -126,13 +127,12 @@ would leave bank 0 at zero and every point would be dropped.
 
 The head is dead when ``T < T_ORI`` (oriented) or ``T < T_UPRIGHT`` (upright). A dead head
 is dropped at once, which is right because ``T`` does not grow while the head waits under
-one configuration. Any other row's completion takes one row period off ``T`` and gives back
-at most the age that was taken off, and the completion of a counted fast row changes
-neither ``rows`` nor the age taken off. Holding the
-SII row to ``T_ORI`` as well is more than the orientation needs, which reads its top rows
-first, and it drops a point near the frame's top less than one row period earlier than a
-separate SII bound would. The unit test ``sched_frame_top`` runs such points on one
-engine at its latency bounds.
+one configuration. A row's completion either takes one row period off ``T`` and gives back
+at most the age that was taken off, or, for a counted fast row, changes neither ``rows``
+nor the age taken off. Holding the SII row to ``T_ORI`` as well is more than the
+orientation needs, which reads its top rows first, and it drops a point near the frame's
+top less than one row period earlier than a separate SII bound would. The unit test
+``sched_frame_top`` runs such points on one engine at its latency bounds.
 
 For example at ``s0`` = 2 with a line period of 1280 cycles (``P`` = 2560), a head with
 ``desc_top`` = 100 and newest row 140 has ``R`` = 149 and 9 rows left. Half a row period
