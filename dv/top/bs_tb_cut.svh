@@ -1,9 +1,9 @@
 // Frames cut short while points near their bottom are queued
 
-// Blobs over the frame and two rows of blobs just above the cut. The five lines before the
-// cut are black: the last Haar row of a cut frame reads zero, and over black lines the
-// model's flushed row of a whole frame of the same lines is zero too, so the model of the
-// received lines predicts the cut frame exactly.
+// Blobs over the frame and two rows of blobs just above the cut. The cuts are at multiples
+// of 60, so every cell size samples the last line received, and the store's flushed Haar
+// row of the cut frame is the model's last Haar row of a whole frame of the same lines.
+// The five lines before the cut are black, so the bottom rows hold no features.
 function automatic bs_tb_frame cut_frame(int width, int height, int cut);
   bs_tb_frame frame = new(width, height, "cut");
   frame.fill(90.0);

@@ -1,7 +1,8 @@
 // Haar producer of one scale. While SII row v arrives it computes Haar row v-1 from rows
 // v-2, v-1 (kept in its own buffer) and v, and on the frame's last line also row v as the
-// flushed row, whose lower neighbour is the clamp row (row v again). Only the low 16 bits
-// of the integrals are kept, because the responses fit in 16 bits signed.
+// flushed row, whose lower neighbour is the clamp row (row v again). After a cut the
+// scale replays the last complete row from the buffer to produce its flushed row. Only
+// the low 16 bits of the integrals are kept, because the responses fit in 16 bits signed.
 module bs_msr_haar
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -19,6 +20,8 @@ module bs_msr_haar
     input logic [     HAAR_W-1:0] smp_value,
     input logic                   smp_last,
     input logic                   smp_flush,
+    input logic                   smp_replay,
+    input logic [            1:0] smp_lane,
     input logic [  MSR_IDX_W-1:0] smp_row,
     input logic [     FTAG_W-1:0] smp_frame,
     input logic [RING_SLOT_W-1:0] smp_slot,
@@ -36,7 +39,9 @@ module bs_msr_haar
     output logic [MSR_IDX_W-1:0] done_row
 );
 
-  localparam int BUF_ADDR_W = (COLS > 1) ? $clog2(COLS) : 1;
+  localparam int BUF_MACRO_DEPTH = 4096 / (3 * HAAR_W) + 1;
+  localparam int BUF_DEPTH = (COLS > BUF_MACRO_DEPTH) ? COLS : BUF_MACRO_DEPTH;
+  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
 
   typedef logic signed [HAAR_W-1:0] haar_t;
 
@@ -44,6 +49,7 @@ module bs_msr_haar
   typedef struct packed {
     logic                   last;
     logic                   flush;
+    logic                   replay;
     logic [COL_W-1:0]       col;
     logic [MSR_IDX_W-1:0]   row;
     logic [FTAG_W-1:0]      frame;
@@ -51,14 +57,17 @@ module bs_msr_haar
     logic [RING_SLOT_W-1:0] flush_slot;
   } step_t;
 
-  // Buffer of rows v-1 (high half) and v-2 (low half)
-  logic  [2*HAAR_W-1:0] buf_rd_data;
+  // Buffer of the last three rows, row v in lane v mod 3. A line writes only its own lane,
+  // so a line cut short leaves rows v-1 and v-2 whole for the replay.
+  logic  [3*HAAR_W-1:0] buf_rd_data;
   logic                 buf_wr_en;
-  logic  [2*HAAR_W-1:0] buf_wr_data;
+  logic  [3*HAAR_W-1:0] buf_wr_mask;
+  logic  [3*HAAR_W-1:0] buf_wr_data;
 
   logic  [         1:0] q_valid;
   step_t                q_step      [2];
   logic  [  HAAR_W-1:0] q_value     [2];
+  logic  [         1:0] q_lane      [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,6 +81,7 @@ module bs_msr_haar
     q_step[0] <= '{
         last: smp_last,
         flush: smp_flush,
+        replay: smp_replay,
         col: smp_col,
         row: smp_row,
         frame: smp_frame,
@@ -81,32 +91,68 @@ module bs_msr_haar
     q_step[1] <= q_step[0];
     q_value[0] <= smp_value;
     q_value[1] <= q_value[0];
+    q_lane[0] <= smp_lane;
+    q_lane[1] <= q_lane[0];
   end
 
-  bs_ram_1r1w_small #(
-      .DEPTH (COLS),
-      .WIDTH (2 * HAAR_W),
+  // The depth is padded so that the mask wrapper always builds the buffer from a macro,
+  // because a read port on flops would be a full multiplexer.
+  bs_ram_1r1w_mask #(
+      .DEPTH (BUF_DEPTH),
+      .WIDTH (3 * HAAR_W),
       .RD_LAT(2)
   ) u_buf (
       .clk    (clk),
       .wr_en  (buf_wr_en),
       .wr_addr(BUF_ADDR_W'(q_step[1].col)),
+      .wr_mask(buf_wr_mask),
       .wr_data(buf_wr_data),
       .rd_en  (smp_valid),
       .rd_addr(BUF_ADDR_W'(smp_col)),
       .rd_data(buf_rd_data)
   );
 
-  // Column terms
-  haar_t above;
-  haar_t above2;
-  haar_t value;
+  // Column terms. A replayed row takes its own lane as the current row.
+  haar_t [2:0] lane_value;
+  haar_t       own;
+  haar_t       above;
+  haar_t       above2;
+  haar_t       value;
 
-  assign value = haar_t'(q_value[1]);
-  assign above = ($signed(q_step[1].row) >= 1) ? haar_t'(buf_rd_data[2*HAAR_W-1:HAAR_W]) : '0;
-  assign above2 = ($signed(q_step[1].row) >= 2) ? haar_t'(buf_rd_data[HAAR_W-1:0]) : '0;
-  assign buf_wr_en = q_valid[1];
-  assign buf_wr_data = {q_value[1], buf_rd_data[2*HAAR_W-1:HAAR_W]};
+  assign lane_value = buf_rd_data;
+
+  always_comb begin
+    case (q_lane[1])
+      2'd1: begin
+        own = lane_value[1];
+        above = lane_value[0];
+        above2 = lane_value[2];
+      end
+      2'd2: begin
+        own = lane_value[2];
+        above = lane_value[1];
+        above2 = lane_value[0];
+      end
+      default: begin
+        own = lane_value[0];
+        above = lane_value[2];
+        above2 = lane_value[1];
+      end
+    endcase
+    if ($signed(q_step[1].row) < 1) above = '0;
+    if ($signed(q_step[1].row) < 2) above2 = '0;
+    value = q_step[1].replay ? own : haar_t'(q_value[1]);
+  end
+
+  assign buf_wr_en   = q_valid[1] && !q_step[1].replay;
+  assign buf_wr_data = {3{q_value[1]}};
+
+  always_comb begin
+    buf_wr_mask = '0;
+    for (int l = 0; l < 3; l++) begin
+      if (q_lane[1] == 2'(l)) buf_wr_mask[l*HAAR_W+:HAAR_W] = '1;
+    end
+  end
 
   logic  c_valid;
   logic  c_clamp;
@@ -174,6 +220,7 @@ module bs_msr_haar
   logic                    h_valid;
   logic                    h_clamp;
   logic                    h_flush;
+  logic                    h_replay;
   logic  [      COL_W-1:0] h_col;
   logic  [  MSR_IDX_W-1:0] h_row;
   logic  [     FTAG_W-1:0] h_frame;
@@ -200,6 +247,7 @@ module bs_msr_haar
   always_ff @(posedge clk) begin
     if (c_valid) begin
       h_flush <= c_step.flush;
+      h_replay <= c_step.replay;
       h_col <= c_step.col;
       h_row <= c_step.row;
       h_frame <= c_step.frame;
@@ -212,12 +260,13 @@ module bs_msr_haar
     end
   end
 
-  assign wr_valid = {h_valid && h_flush, h_valid};
+  assign wr_valid = {h_valid && h_flush, h_valid && !h_replay};
   assign wr_slot  = {h_flush_slot, h_slot};
   assign wr_col   = {h_col, h_col};
   assign wr_data  = {{h_y_flush, h_x_flush}, {h_y, h_x}};
 
-  // Row v-1 completes with its last write, the flushed row in the next cycle
+  // Row v-1 completes with its last write, the flushed row in the next cycle. A replay
+  // completes only the flushed row.
   logic [MSR_IDX_W-1:0] flush_row;
   logic [FTAG_W-1:0]    flush_frame;
 
@@ -226,7 +275,7 @@ module bs_msr_haar
     flush_frame <= h_frame;
   end
 
-  assign done = (h_valid && h_clamp) || flush_done;
+  assign done = (h_valid && h_clamp && !h_replay) || flush_done;
   assign done_frame = flush_done ? flush_frame : h_frame;
   assign done_row = flush_done ? flush_row : h_row - 1'b1;
 

@@ -12,6 +12,12 @@ package bs_msr_pkg;
   // enough for the last Haar writes to land first
   localparam int MSR_EOF_WAIT = 10;
 
+  // Cycles from the end of a cut frame to its replay, and the width that a next frame
+  // needs beyond the replayed row's columns so that the replay, the closure and the end
+  // rows finish before its first sampled line
+  localparam int MSR_REPLAY_DELAY = 3;
+  localparam int MSR_REPLAY_SLACK = 24;
+
   // Column count by constant reciprocal: ceil(w / s0) = ((w + s0 - 1) * recip) >> 20
   localparam int MSR_RECIP_SHIFT = 20;
 

@@ -1,7 +1,8 @@
 // Store of one scale: samples the integral stream on the s0 grid, runs the Haar producer
 // and keeps the frame table and row numbering of both rings. At the end of a frame it
 // waits for the last Haar writes, closes the frame and then passes the clamp, gap and
-// margin rows through the rings one per cycle.
+// margin rows through the rings one per cycle. A frame cut short first replays its last
+// complete row through the Haar producer, which writes that row's flushed Haar row.
 module bs_msr_scale
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -49,6 +50,7 @@ module bs_msr_scale
   localparam int RECIP = msr_recip(S0);
   localparam int PROD_W = POS_W + 1 + MSR_RECIP_SHIFT;
   localparam int WAIT_W = $clog2(MSR_EOF_WAIT + 1);
+  localparam int REPLAY_WAIT_W = $clog2(MSR_REPLAY_DELAY + 1);
 
   function automatic logic [SII_SLOT_W-1:0] sii_slot_next(input logic [SII_SLOT_W-1:0] slot);
     return (slot == SII_SLOT_W'(SII_ROWS - 1)) ? '0 : slot + 1'b1;
@@ -56,6 +58,14 @@ module bs_msr_scale
 
   function automatic logic [HAAR_SLOT_W-1:0] haar_slot_next(input logic [HAAR_SLOT_W-1:0] slot);
     return (slot == HAAR_SLOT_W'(HAAR_ROWS - 1)) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [1:0] lane_next(input logic [1:0] lane);
+    return (lane == 2'd2) ? 2'd0 : lane + 1'b1;
+  endfunction
+
+  function automatic logic [1:0] lane_prev(input logic [1:0] lane);
+    return (lane == 2'd0) ? 2'd2 : lane - 1'b1;
   endfunction
 
   // Ring state
@@ -71,6 +81,8 @@ module bs_msr_scale
   logic [      COL_W-1:0] col;
   logic [      POS_W-1:0] next_y;
   logic [  MSR_IDX_W-1:0] row;
+  logic [            1:0] lane;
+  logic                   line_open;
   logic                   whole;
   logic [   ROWSEQ_W-1:0] end_seq;
   logic [   ROWSEQ_W-1:0] next_fbase;
@@ -84,6 +96,7 @@ module bs_msr_scale
   logic [      COL_W-1:0] cur_col;
   logic [      POS_W-1:0] cur_next_y;
   logic [  MSR_IDX_W-1:0] cur_row;
+  logic [            1:0] cur_lane;
   logic [   ROWSEQ_W-1:0] cur_end_seq;
   logic                   cur_open;
   logic                   beat;
@@ -103,6 +116,7 @@ module bs_msr_scale
     cur_col = (in_x == '0) ? '0 : col;
     cur_next_y = in_sof ? POS_W'(S0 - 1) : next_y;
     cur_row = in_sof ? '0 : row;
+    cur_lane = in_sof ? '0 : lane;
     cur_end_seq = in_sof ? next_fbase : end_seq;
     cur_open = in_sof || open;
     beat = in_valid && cur_open && (in_x < width) && (in_y < height);
@@ -122,8 +136,14 @@ module bs_msr_scale
     if (!rst_n) begin
       open <= 1'b0;
       whole <= 1'b0;
+      line_open <= 1'b0;
       next_fbase <= ROWSEQ_W'(MSR_SEQ_FIRST);
     end else begin
+      if (line_first) begin
+        line_open <= 1'b1;
+      end else if (line_end || in_sof) begin
+        line_open <= 1'b0;
+      end
       if (in_sof) begin
         open  <= 1'b1;
         whole <= 1'b0;
@@ -149,6 +169,7 @@ module bs_msr_scale
     if (in_sof || line_end) begin
       next_y <= line_end ? cur_next_y + POS_W'(S0) : cur_next_y;
       row <= line_end ? cur_row + 1'b1 : cur_row;
+      lane <= line_end ? lane_next(cur_lane) : cur_lane;
       end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
     end
     if (line_first) begin
@@ -170,6 +191,7 @@ module bs_msr_scale
   logic [      SII_W-1:0] value_q;
   logic                   last_q;
   logic                   flush_q;
+  logic [            1:0] lane_q;
   logic [  MSR_IDX_W-1:0] row_q;
   logic [     FTAG_W-1:0] frame_q;
   logic [ SII_SLOT_W-1:0] sii_slot_q;
@@ -201,6 +223,7 @@ module bs_msr_scale
     value_q <= in_value;
     last_q <= in_x == width - 1'b1;
     flush_q <= last_line;
+    lane_q <= cur_lane;
     row_q <= cur_row;
     frame_q <= in_sof ? in_frame : frame;
     sii_slot_q <= cur_sii_slot;
@@ -211,6 +234,7 @@ module bs_msr_scale
   // Column count of the new frame
   logic [   POS_W:0] cols_sum;
   logic [PROD_W-1:0] cols_prod;
+  logic [COL_W-1:0]  open_cols;
 
   always_ff @(posedge clk) begin
     cols_sum  <= (POS_W + 1)'(width) + (POS_W + 1)'(S0 - 1);
@@ -234,12 +258,81 @@ module bs_msr_scale
 
   assign closing = eof_wait == WAIT_W'(1);
 
+  // Replay of a cut frame's last complete row. It starts a few cycles after the end of
+  // frame, so that it follows the clamp column of a line that ended with the frame, and
+  // the frame closes after it. A next frame too narrow to leave the replay time before its
+  // first sampled line, or one that ends first, stops the replay, and then the flushed
+  // row is passed without a tag like the other end rows.
+  logic                     cut_end;
+  logic                     line_started;
+  logic [REPLAY_WAIT_W-1:0] replay_wait;
+  logic                     replay_run;
+  logic                     replay_start;
+  logic                     replay_last;
+  logic                     replay_stop;
+  logic                     replay_adv;
+  logic                     replay_adv_need;
+  logic [        COL_W-1:0] replay_col;
+  logic [        COL_W-1:0] replay_col_last;
+  logic [          POS_W:0] replay_width_min;
+  logic [    MSR_IDX_W-1:0] replay_row;
+  logic [              1:0] replay_lane;
+  logic [       FTAG_W-1:0] replay_frame;
+  logic [  HAAR_SLOT_W-1:0] replay_slot;
+
+  assign cut_end = frame_end && !whole && !(line_end && last_line) && (line_end || cur_row != '0);
+  assign line_started = (line_open || line_first) && !line_end;
+  assign replay_start = replay_wait == REPLAY_WAIT_W'(1);
+  assign replay_last = replay_run && replay_col == replay_col_last;
+  assign replay_stop = (replay_run || replay_wait != '0)
+      && ((in_sof && (POS_W + 1)'(width) < replay_width_min) || frame_end);
+  assign replay_adv = replay_start && replay_adv_need && !replay_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_wait <= '0;
+      replay_run  <= 1'b0;
+    end else begin
+      if (cut_end) begin
+        replay_wait <= REPLAY_WAIT_W'(MSR_REPLAY_DELAY);
+      end else if (replay_stop) begin
+        replay_wait <= '0;
+      end else if (replay_wait != '0) begin
+        replay_wait <= replay_wait - 1'b1;
+      end
+      if (replay_stop || replay_last) begin
+        replay_run <= 1'b0;
+      end else if (replay_start) begin
+        replay_run <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cut_end) begin
+      replay_row <= line_end ? cur_row : cur_row - 1'b1;
+      replay_lane <= line_end ? cur_lane : lane_prev(cur_lane);
+      replay_frame <= frame;
+      replay_adv_need <= !line_started;
+      replay_slot <= line_started ? cur_haar_slot : haar_slot_next(haar_top_slot);
+      replay_col_last <= open_cols - 1'b1;
+      replay_width_min <= (POS_W + 1)'(open_cols) + (POS_W + 1)'(MSR_REPLAY_SLACK);
+    end
+    if (replay_start) begin
+      replay_col <= '0;
+    end else if (replay_run) begin
+      replay_col <= replay_col + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       eof_wait   <= '0;
       seq_active <= 1'b0;
     end else begin
       if (frame_end) begin
+        eof_wait <= cut_end ? '0 : WAIT_W'(MSR_EOF_WAIT);
+      end else if (replay_last || replay_stop) begin
         eof_wait <= WAIT_W'(MSR_EOF_WAIT);
       end else if (eof_wait != '0) begin
         eof_wait <= eof_wait - 1'b1;
@@ -299,11 +392,12 @@ module bs_msr_scale
   always_ff @(posedge clk) begin
     if (closing) begin
       sii_last[close_frame] <= close_rows - 1'b1;
-      haar_last[close_frame] <= close_whole ? close_rows - 1'b1 : close_rows - MSR_IDX_W'(2);
+      haar_last[close_frame] <= close_rows - 1'b1;
       frame_whole[close_frame] <= close_whole;
     end
     if (sof_d[1]) begin
       frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);
+      open_cols <= COL_W'(cols_prod >> MSR_RECIP_SHIFT);
     end
   end
 
@@ -354,15 +448,17 @@ module bs_msr_scale
   ) u_haar (
       .clk           (clk),
       .rst_n         (rst_n),
-      .smp_valid     (smp_q),
-      .smp_col       (col_q),
+      .smp_valid     (smp_q || replay_run),
+      .smp_col       (replay_run ? replay_col : col_q),
       .smp_value     (value_q[HAAR_W-1:0]),
-      .smp_last      (last_q),
-      .smp_flush     (flush_q),
-      .smp_row       (row_q),
-      .smp_frame     (frame_q),
+      .smp_last      (replay_run ? replay_last : last_q),
+      .smp_flush     (flush_q || replay_run),
+      .smp_replay    (replay_run),
+      .smp_lane      (replay_run ? replay_lane : lane_q),
+      .smp_row       (replay_run ? replay_row : row_q),
+      .smp_frame     (replay_run ? replay_frame : frame_q),
       .smp_slot      (haar_slot_q),
-      .smp_flush_slot(flush_slot_q),
+      .smp_flush_slot(replay_run ? replay_slot : flush_slot_q),
       .wr_valid      (haar_wr_valid),
       .wr_slot       (haar_wr_slot),
       .wr_col        (haar_wr_col),
@@ -381,7 +477,7 @@ module bs_msr_scale
   ) u_haar_ring (
       .clk         (clk),
       .rst_n       (rst_n),
-      .adv         (line_adv_q || flush_adv_q || haar_seq_adv),
+      .adv         (line_adv_q || flush_adv_q || haar_seq_adv || replay_adv),
       .done        (haar_done || haar_seq_go),
       .done_live   (haar_done),
       .done_frame  (haar_done_frame),

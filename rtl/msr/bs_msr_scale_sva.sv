@@ -1,5 +1,6 @@
 // Checker of the write side of one scale: the end-of-frame rows never meet the rows of a
-// line, and the Haar producer's clamp column never meets a sample.
+// line, the replay of a cut frame never meets a line, and the Haar producer's clamp
+// column never meets a sample.
 module bs_msr_scale_sva (
     input logic clk,
     input logic rst_n,
@@ -9,6 +10,9 @@ module bs_msr_scale_sva (
     input logic sii_done,
     input logic haar_done,
     input logic smp_valid,
+    input logic line_smp,
+    input logic replay_run,
+    input logic replay_adv,
     input logic clamp_step,
     input logic in_sof,
     input logic in_eof,
@@ -19,6 +23,16 @@ module bs_msr_scale_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_active |-> !line_adv && !flush_adv && !sii_done && !haar_done)
   else $error("end-of-frame rows met the rows of a line");
+
+  a_replay_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_run |-> !line_smp && !line_adv && !flush_adv && !seq_active)
+  else $error("replay met the samples or rows of a line");
+
+  a_replay_adv_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_adv |-> !line_adv && !flush_adv && !seq_active)
+  else $error("replay started a row together with another row");
 
   a_clamp_alone :
   assert property (@(posedge clk) disable iff (!rst_n) clamp_step |-> !smp_valid)

@@ -3,7 +3,7 @@ rtl/if/bs_int_if.sv
 rtl/if/bs_wm_if.sv
 rtl/if/bs_srd_if.sv
 rtl/ram/bs_ram_1r1w.sv
-rtl/ram/bs_ram_1r1w_small.sv
+rtl/ram/bs_ram_1r1w_mask.sv
 rtl/ram/bs_ram_1r1w_pack.sv
 -f rtl/msr/files.f
 -f rtl/msr/sva.f

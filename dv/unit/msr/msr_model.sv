@@ -8,6 +8,16 @@ package msr_model_pkg;
   localparam int RING_HAAR = 1;
   localparam int EOF_CLOSE = 12;
   localparam int EOF_ROWS = 14;
+  localparam int REPLAY_START = 4;
+  localparam int REPLAY_SLACK = 24;
+
+  // Replay of a cut frame's last complete row, per scale
+  typedef enum int {
+    REPLAY_NONE,
+    REPLAY_PENDING,
+    REPLAY_DONE,
+    REPLAY_STOPPED
+  } replay_e;
 
   // Verdict on a row's liveness at one cycle
   typedef enum int {
@@ -31,6 +41,8 @@ package msr_model_pkg;
     int fbase[NUM_SCALES];
     int rows[NUM_SCALES];
     bit whole;
+    replay_e replay[NUM_SCALES];
+    longint close_cycle[NUM_SCALES];
 
     function new(int num, int width, int height, int line_period, int cut_line, int cut_len,
                  int seed);
@@ -69,7 +81,12 @@ package msr_model_pkg;
     endfunction
 
     function int haar_last(int s);
-      return whole ? rows[s] - 1 : rows[s] - 2;
+      return rows[s] - 1;
+    endfunction
+
+    // Cycle from which the frame reads as closed, -1 while not known
+    function longint closed_from(int s);
+      return (eof_cycle < 0 || replay[s] == REPLAY_PENDING) ? -1 : close_cycle[s];
     endfunction
 
     // Grid value with the border rule
@@ -103,6 +120,8 @@ package msr_model_pkg;
   class msr_model;
     msr_frame frames[$];
     int next_fbase[NUM_SCALES];
+    int replays = 0;
+    int replay_stops = 0;
     longint start_cycle[longint];
     longint complete_cycle[longint];
     int complete_frame[longint];
@@ -160,17 +179,86 @@ package msr_model_pkg;
       end
     endfunction
 
-    // Rows that pass without data at the end of a frame
+    // Rows that pass without data at the end of a frame, t_close being the frame's closure
+    // as seen at the watermarks
+    function void end_rows(msr_frame f, int s, longint t_close);
+      f.close_cycle[s] = t_close;
+      for (int seq = f.fbase[s]; seq <= f.fbase[s] + f.rows[s] + 1; seq++) begin
+        note_start(s, RING_SII, seq, t_close + EOF_ROWS - EOF_CLOSE);
+        note_complete(s, RING_SII, seq, -1, t_close + EOF_ROWS - EOF_CLOSE);
+      end
+      for (int seq = f.fbase[s] - 1; seq <= f.fbase[s] + f.rows[s]; seq++) begin
+        note_start(s, RING_HAAR, seq, t_close + EOF_ROWS - EOF_CLOSE);
+        note_complete(s, RING_HAAR, seq, -1, t_close + EOF_ROWS - EOF_CLOSE);
+      end
+    endfunction
+
+    // A cut frame with stored rows waits for the replay of its last row, which a next
+    // frame can still stop
     function void end_frame(msr_frame f, longint t);
       f.eof_cycle = t;
       for (int s = 0; s < NUM_SCALES; s++) begin
-        for (int seq = f.fbase[s]; seq <= f.fbase[s] + f.rows[s] + 1; seq++) begin
-          note_start(s, RING_SII, seq, t + EOF_ROWS);
-          note_complete(s, RING_SII, seq, -1, t + EOF_ROWS);
+        if (f.whole || f.rows[s] == 0) begin
+          f.replay[s] = REPLAY_NONE;
+          end_rows(f, s, t + EOF_CLOSE);
+        end else begin
+          f.replay[s] = REPLAY_PENDING;
         end
-        for (int seq = f.fbase[s] - 1; seq <= f.fbase[s] + f.rows[s]; seq++) begin
-          note_start(s, RING_HAAR, seq, t + EOF_ROWS);
-          note_complete(s, RING_HAAR, seq, -1, t + EOF_ROWS);
+      end
+    endfunction
+
+    // Last cycle of a scale's replay, in which a start of frame no longer stops it
+    function longint replay_end(msr_frame f, int s);
+      return f.eof_cycle + REPLAY_START + f.cols(s);
+    endfunction
+
+    function void replay_done(msr_frame f, int s);
+      int seq = f.fbase[s] + f.rows[s] - 1;
+      f.replay[s] = REPLAY_DONE;
+      replays++;
+      note_start(s, RING_HAAR, seq, f.eof_cycle + REPLAY_START);
+      note_complete(s, RING_HAAR, seq, f.num, replay_end(f, s) + 6);
+      end_rows(f, s, replay_end(f, s) + 11);
+    endfunction
+
+    // Start of frame at cycle t: a replay still running stops when the new frame is too
+    // narrow to leave it time
+    function void start_frame(msr_frame next, longint t);
+      foreach (frames[k]) begin
+        msr_frame f = frames[k];
+        if (f == next) continue;
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          if (f.replay[s] != REPLAY_PENDING) continue;
+          if (t + 1 >= replay_end(f, s) || next.width >= f.cols(s) + REPLAY_SLACK) begin
+            replay_done(f, s);
+          end else begin
+            f.replay[s] = REPLAY_STOPPED;
+            replay_stops++;
+            if (t >= f.eof_cycle + REPLAY_START) begin
+              note_start(s, RING_HAAR, f.fbase[s] + f.rows[s] - 1, f.eof_cycle + REPLAY_START);
+            end
+            end_rows(f, s, t + EOF_CLOSE);
+          end
+        end
+      end
+    endfunction
+
+    function bit any_pending();
+      foreach (frames[k]) begin
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          if (frames[k].replay[s] == REPLAY_PENDING) return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Replays that no start of frame met
+    function void settle(longint t);
+      foreach (frames[k]) begin
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          if (frames[k].replay[s] == REPLAY_PENDING && t > replay_end(frames[k], s)) begin
+            replay_done(frames[k], s);
+          end
         end
       end
     endfunction

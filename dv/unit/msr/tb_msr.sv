@@ -74,6 +74,7 @@ module tb_msr;
     int     row;
     int     col;
     bit     must_ok;
+    bit     open_rule;
   } read_t;
 
   read_t    pending          [NUM_PORTS][$];
@@ -86,6 +87,9 @@ module tb_msr;
   int       lost_rows = 0;
   int       must_rows = 0;
   int       cut_lost_rows = 0;
+  int       cut_flush_rows = 0;
+  int       open_rule_rows = 0;
+  int       open_rule_lost = 0;
   string    test_name;
 
   function automatic void fail(string msg);
@@ -101,17 +105,20 @@ module tb_msr;
     int ring = port / NUM_SCALES;
     msr_frame f = model.frame_at(rq.tag, rq.t);
     bit closed;
+    longint t_close;
     int last;
     int cols;
     checked++;
-    if (model.tag_unsure(rq.tag, rq.t)) return;
+    // Rows retired by a replay are known only once the replay has run or been stopped
+    if (model.tag_unsure(rq.tag, rq.t) || model.any_pending()) return;
     if (f == null) begin
       if (ok != 2'b00 || data != '0)
         fail($sformatf("port %0d answered for an unknown frame", port));
       return;
     end
-    if (f.eof_cycle >= 0 && rq.t > f.eof_cycle + EOF_CLOSE + GUARD) closed = 1'b1;
-    else if (f.eof_cycle < 0 || rq.t < f.eof_cycle + EOF_CLOSE - GUARD) closed = 1'b0;
+    t_close = f.closed_from(s);
+    if (t_close >= 0 && rq.t > t_close + GUARD) closed = 1'b1;
+    else if (t_close < 0 || rq.t < t_close - GUARD) closed = 1'b0;
     else return;
     last = (ring == RING_SII) ? f.rows[s] - 1 : f.haar_last(s);
     cols = f.cols(s);
@@ -171,6 +178,12 @@ module tb_msr;
         continue;
       end
       if (needed && state == ROW_LIVE) live_rows++;
+      if (needed && rq.open_rule && r <= last) begin
+        open_rule_rows++;
+        if (state != ROW_LIVE) open_rule_lost++;
+      end
+      if (needed && state == ROW_LIVE && ring == RING_HAAR && closed && !f.whole && r == last)
+        cut_flush_rows++;
       if (needed && state != ROW_LIVE) lost_rows++;
       for (int j = 0; j < 2; j++) begin
         int c = rq.col + j;
@@ -195,6 +208,7 @@ module tb_msr;
 
   // Read engine: planned reads go out at their cycle, responses are checked in order
   always @(negedge clk) begin
+    model.settle(cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rsp_valid[p]) begin
         if (pending[p].size() == 0) fail($sformatf("port %0d response without a request", p));
@@ -213,13 +227,15 @@ module tb_msr;
     end
   end
 
-  function automatic void plan(int port, longint t, int tag, int row, int col, bit must_ok);
+  function automatic void plan(int port, longint t, int tag, int row, int col, bit must_ok,
+                               bit open_rule = 1'b0);
     read_t rq;
     rq.t = t;
     rq.tag = tag;
     rq.row = row;
     rq.col = col;
     rq.must_ok = must_ok;
+    rq.open_rule = open_rule;
     for (int k = planned[port].size(); k >= 0; k--) begin
       if (k == 0 || planned[port][k-1].t <= t) begin
         planned[port].insert(k, rq);
@@ -284,6 +300,7 @@ module tb_msr;
               rows: '0
           };
           f.sof_cycle = cycle;
+          model.start_frame(f, cycle);
         end
         if (abort_cycle >= 0 && cycle >= abort_cycle) begin
           int_if.valid = 1'b0;
@@ -377,9 +394,13 @@ module tb_msr;
 
   function automatic longint time_left(msr_frame f, int s, int top_seq, int period);
     int nrows = (f.height + s + 1) / (s + 2);
+    return time_left_to(s, top_seq, period, wm.closed[s][f.tag] ? int'(wm.last_seq[s][f.tag])
+                                              : int'(wm.fbase[s][f.tag]) + nrows);
+  endfunction
+
+  // The same with a given last row of the frame
+  function automatic longint time_left_to(int s, int top_seq, int period, int frame_end);
     int newest = int'(wm.haar_newest[s]);
-    int frame_end = wm.closed[s][f.tag] ? int'(wm.last_seq[s][f.tag])
-                                        : int'(wm.fbase[s][f.tag]) + nrows;
     int rows_left = diff16(top_seq + HAAR_ROWS - 1, newest);
     int age = int'(wm.haar_age[s]);
     if (diff16(top_seq + HAAR_ROWS - 1, frame_end - FAST_ROWS + 1) >= 0) rows_left -= FAST_ROWS;
@@ -423,6 +444,58 @@ module tb_msr;
         break;
       end
     end
+  endtask
+
+  // A point of a frame that is cut short goes out by the scheduler's rule, which does not
+  // know of the cut. Its rows are read at the end of the time left by that rule, where the
+  // cut may have taken them, and at the end of the time left by the rule with the cut
+  // frame's last row as the frame end, where they must be live.
+  int cut_points = 0;
+  int exposed_points = 0;
+
+  task automatic cut_point(msr_frame f, int s, int vq);
+    int s0 = s + 2;
+    int nrows = (f.height + s0 - 1) / s0;
+    int last = f.rows[s] - 1;
+    int top = (vq - DESC_RADIUS_Q) >>> 8;
+    int bot = ((vq + DESC_RADIUS_Q) >>> 8) + 1;
+    int top_seq;
+    int bot_seq;
+    int period;
+    longint t_left;
+    longint t_known;
+    longint t_prev = -1;
+    longint still = 0;
+    if (top < -1) top = -1;
+    if (bot > nrows) bot = nrows;
+    while (cycle < f.sof_cycle + 4 || f.sof_cycle < 0) @(negedge clk);
+    top_seq = int'(wm.fbase[s][f.tag]) + top;
+    bot_seq = int'(wm.fbase[s][f.tag]) + bot;
+    period = s0 * ((cfg[0].line_period < cfg[1].line_period) ? int'(cfg[0].line_period)
+                                                               : int'(cfg[1].line_period));
+    forever begin
+      @(negedge clk);
+      if (!window_ready(f, s, bot_seq)) continue;
+      t_left = time_left(f, s, top_seq, period);
+      if (t_left < T_ORI) break;
+      still  = (t_left == t_prev) ? still + 1 : 0;
+      t_prev = t_left;
+      if (t_left <= T_ORI + 1 || still > 64) begin
+        t_known = time_left_to(s, top_seq, period, int'(wm.fbase[s][f.tag]) + last);
+        cut_points++;
+        if (t_known < T_ORI) exposed_points++;
+        for (int r = bot - 1; r >= top; r--) begin
+          plan(NUM_SCALES + s, cycle + t_left - 2 - (r - top), f.tag, r, 0, 1'b0, 1'b1);
+          if (t_known > bot - top + 2)
+            plan(NUM_SCALES + s, cycle + t_known - 2 - (r - top), f.tag, r, 0, r < last);
+        end
+        break;
+      end
+    end
+  endtask
+
+  task automatic cut_scale(msr_frame f, int s);
+    for (int v = f.rows[s] - 40; v <= f.rows[s] + 1; v++) cut_point(f, s, v * 256 + 204);
   endtask
 
   // Points at sub-pixel rows whose rotated window spans 35 rows, through the whole frame
@@ -639,11 +712,15 @@ module tb_msr;
         msr_frame cut;
         // Short lines on each phase of the sampled lines and early starts of frame, each
         // followed at once by a whole frame, then every block around the cut is read
-        for (int n = 0; n < 10; n++) begin
-          int cut_line = 30 + 7 * n + (n % 3);
-          cut = new_frame(64 + 2 * n, 100, 80, cut_line, (n % 4 == 3) ? 0 : 10 + 5 * n);
+        // The last two are 120 pixels wide, so that the 64-pixel frame after them stops the
+        // replay at s0 = 2.
+        for (int n = 0; n < 12; n++) begin
+          automatic int cut_line = (n < 10) ? 30 + 7 * n + (n % 3) : 5 * n - 9;
+          automatic int width = (n < 10) ? 64 + 2 * n : 120;
+          automatic int period = (n < 10) ? 80 : 130;
+          cut = new_frame(width, 100, period, cut_line, (n % 4 == 3) ? 0 : 10 + 5 * n);
           drive_frame(cut, 0);
-          drive_frame(new_frame(64, 40, 80, -1, 0), 30);
+          drive_frame(new_frame(64, 40, period, -1, 0), 30);
           for (int s = 0; s < NUM_SCALES; s++) begin
             for (int r = cut.rows[s] - 4; r <= cut.rows[s] + 3; r++) begin
               for (int c = -3; c <= cut.cols(s) + 2; c++) begin
@@ -654,8 +731,12 @@ module tb_msr;
           end
           wait_reads();
         end
-        $display("rows past a cut reported lost: %0d", cut_lost_rows);
+        $display("rows past a cut reported lost: %0d, flushed rows of cut frames read: %0d",
+                 cut_lost_rows, cut_flush_rows);
+        $display("replays %0d, stopped %0d", model.replays, model.replay_stops);
         if (cut_lost_rows == 0) fail("no read reached past a cut");
+        if (cut_flush_rows == 0) fail("no flushed row of a cut frame was read");
+        if (model.replay_stops == 0) fail("no replay was stopped");
       end
       "reset": begin
         msr_frame f;
@@ -710,6 +791,32 @@ module tb_msr;
             "deadline points %0d, dispatched %0d, %0d of them at the deadline, window rows %0d",
             points, tested_points, tight_points, must_rows);
         if (tight_points < points / 3) fail("too few points reached their deadline");
+      end
+      "cut_deadline": begin
+        msr_frame f;
+        // Frames of 200 lines cut by an early start of frame at line 151 and by a short
+        // line at line 121, which is sampled at s0 = 2, with points of every scale due
+        // around the cut. The next frame follows at once.
+        set_period(200);
+        for (int n = 0; n < 2; n++) begin
+          f = (n == 0) ? new_frame(64, 200, 200, 151, 0) : new_frame(64, 200, 200, 121, 30);
+          fork
+            begin
+              drive_frame(f, 0);
+              drive_frame(new_frame(64, 64, 200, -1, 0), 1600);
+            end
+            cut_scale(f, 0);
+            cut_scale(f, 1);
+            cut_scale(f, 2);
+            cut_scale(f, 3);
+          join
+          wait_reads();
+        end
+        $display("cut points %0d, %0d of them inside the cut's fast rows", cut_points,
+                 exposed_points);
+        $display("stored rows read by the open-frame rule %0d, lost %0d; rows that had to be live %0d",
+                 open_rule_rows, open_rule_lost, must_rows);
+        if (exposed_points == 0) fail("no point went out inside the cut's fast rows");
       end
       default: fail({"unknown test ", test_name});
     endcase
