@@ -286,7 +286,7 @@ module bs_msr_scale
   assign replay_last = replay_run && replay_col == replay_col_last;
   assign replay_stop = (replay_run || replay_wait != '0)
       && ((in_sof && (POS_W + 1)'(width) < replay_width_min) || frame_end);
-  assign replay_adv = replay_start && replay_adv_need && !replay_stop;
+  assign replay_adv = replay_start && replay_adv_need;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -234,7 +234,7 @@ package msr_model_pkg;
           end else begin
             f.replay[s] = REPLAY_STOPPED;
             replay_stops++;
-            if (t >= f.eof_cycle + REPLAY_START) begin
+            if (t + 1 >= f.eof_cycle + REPLAY_START) begin
               note_start(s, RING_HAAR, f.fbase[s] + f.rows[s] - 1, f.eof_cycle + REPLAY_START);
             end
             end_rows(f, s, t + EOF_CLOSE);

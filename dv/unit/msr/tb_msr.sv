@@ -711,15 +711,15 @@ module tb_msr;
       "cut": begin
         msr_frame cut;
         // Short lines on each phase of the sampled lines and early starts of frame, each
-        // followed at once by a whole frame, then every block around the cut is read
-        // The last two are 120 pixels wide, so that the 64-pixel frame after them stops the
-        // replay at s0 = 2.
+        // followed at once by a whole frame, then every block around the cut is read. The
+        // last two are 120 pixels wide, so that the 64-pixel frame after them stops the
+        // replay at s0 = 2, the second one after the replay has started its row.
         for (int n = 0; n < 12; n++) begin
           automatic int cut_line = (n < 10) ? 30 + 7 * n + (n % 3) : 5 * n - 9;
           automatic int width = (n < 10) ? 64 + 2 * n : 120;
           automatic int period = (n < 10) ? 80 : 130;
           cut = new_frame(width, 100, period, cut_line, (n % 4 == 3) ? 0 : 10 + 5 * n);
-          drive_frame(cut, 0);
+          drive_frame(cut, (n == 11) ? 2 : 0);
           drive_frame(new_frame(64, 40, period, -1, 0), 30);
           for (int s = 0; s < NUM_SCALES; s++) begin
             for (int r = cut.rows[s] - 4; r <= cut.rows[s] + 3; r++) begin
