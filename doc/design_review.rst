@@ -227,8 +227,9 @@ named here that does not pass yet is listed in the known issues.
        is dropped as ``ROW_LOST``. The store specification says that only points
        whose window reaches past the cut are affected.
      - Minor
-     - None in the dispatch, because a cut frame is outside the ingress contract. The
-       store specification must say that a cut retires up to three rows at once, so a
-       point dispatched less than three row periods earlier can be lost, and the model
-       must accept ``ROW_LOST`` for it.
-     - not yet covered
+     - None in the dispatch or the store, because the next frame's rows are written as
+       its lines arrive, and a cut frame is outside the ingress contract. The store
+       specification states that the contract holds for a cut frame with its ``Rf`` rows
+       in place of R, so only a point dispatched less than ``FAST_ROWS`` row periods
+       ahead of its deadline can be lost, and the unit model checks exactly that.
+     - ``msr_cut_deadline``

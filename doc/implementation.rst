@@ -415,7 +415,8 @@ in the RTL (a registered and replicated bank address per macro row, as the line 
 has) is not made yet. Weighted by their instance counts, the units add up to
 1,891,548 standard cells and 3,894 macros for the full-size build, from runs at the
 three commits above. Later changes to ``bs_iig``, ``bs_det`` (the epoch-only start
-token) and ``bs_sched`` (the per-stream credit bank) are not in these figures.
+token), ``bs_sched`` (the per-stream credit bank) and ``bs_msr`` (the three-row Haar
+producer buffer and the replay of cut frames) are not in these figures.
 
 Gate-level simulation
 ---------------------

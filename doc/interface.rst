@@ -136,7 +136,11 @@ frames are checked against the active ``WIDTH`` and ``HEIGHT``:
    * - More than ``HEIGHT`` lines
      - Extra lines are discarded until ``tuser``, ingress error counted
 
-A frame that ends early is processed as a frame of the lines received.
+A frame that ends early is processed as a frame of the lines received. At each scale the
+store keeps the lines up to the last complete line y for which y + 1 is a multiple of
+the cell size (2 to 5). A point whose window reaches below that line is dropped as
+``ROW_LOST``, and so can be a point that went out less than three row periods (three
+times the cell size in line periods) ahead of its deadline when the frame ended.
 
 Configuration and epochs
 ------------------------

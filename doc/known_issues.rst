@@ -80,10 +80,19 @@ Front end:
 
 Store and dispatch:
 
-- In a frame cut short, points whose window reaches past the last complete sampled
-  line are dropped as ``ROW_LOST``, even when every line they need was stored, because
-  a cut frame's last Haar row is not produced. A point dispatched less than three row
-  periods before a cut can also lose a row that it needed (review case S10).
+- A point dispatched less than ``FAST_ROWS`` (3) row periods ahead of its deadline can
+  lose a row to a cut that comes after its dispatch, and is dropped as ``ROW_LOST``,
+  because the scheduler cannot know the cut frame's last row in advance (review case
+  S10). In two cut frames of ``msr_cut_deadline``, 11 of 11,241 stored rows read at the
+  end of the time left by that rule were lost.
+- A cut frame's flushed Haar row is replayed from the Haar producer's buffer, which
+  takes one cycle per grid column after the cut. A next frame narrower than the
+  replayed row's columns plus 24 that starts during the replay stops it, and then the
+  cut frame's last row is reported lost. A next frame that also ends during the replay
+  leaves the cut frame without a closure, and its points that wait for the closure stay
+  queued until later rows make them miss their deadline.
+- Lines received after a cut frame's last complete sampled line (a partial block or the
+  line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
   kept and checked by the ring checker in simulation only.
 - Candidates must not arrive within 40 cycles of a start of frame that begins a new

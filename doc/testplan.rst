@@ -300,9 +300,9 @@ Where the specification leaves a point open, the testbench assumes the following
   line of blanking that the interface allows.
 - A frame cut at a line that is a multiple of 60, with its last five lines black, is
   processed exactly as a whole frame of the lines received, because every cell size then
-  samples the same last line and the last Haar row is zero over black lines.
-  ``top_cut_frames`` relies on this to use the model of whole
-  frames.
+  samples the last line received, and the store's flushed Haar row of the cut frame is
+  the last Haar row of that whole frame. ``top_cut_frames`` relies on this to use the
+  model of whole frames.
 
 Mutation table
 --------------

@@ -56,10 +56,13 @@ When ``Rf`` = 0 every value of the frame is zero. The clamp column ``C`` and cla
 ``C-1`` or row ``Rf-1``.
 
 A cut frame is different below its last row, because the image went on there but its
-lines were not stored. The rule above would answer with the wrong values, so every SII
-row from ``Rf`` on is reported lost instead (next sections). The engine then drops the
-point with reason ``ROW_LOST``. Only points whose window reaches past the cut are
-affected, and nothing of the frame is read with wrong data.
+lines were not stored. The Haar responses still follow the rule, so the flushed row of a
+cut frame (next section) takes the lines below its last complete sampled line as zero,
+as at the end of a whole frame. Reads of rows below the frame are not answered from the
+rule, though: every SII row and every Haar row from ``Rf`` on is reported lost (next
+sections), and the engine drops the point with reason ``ROW_LOST``. Only points whose
+window reaches past the last complete sampled line are affected. Lines received after
+that line, in a partial block or a line cut short, are not used.
 
 Haar responses
 --------------
@@ -77,14 +80,14 @@ half. ``S`` follows the border rule above. A half box covers at most ``2 s0 * s0
 pixels, at most 12,750 at ``s0`` = 5, so the low 16 bits of the modular sums are the
 exact signed responses. A read returns ``HX`` in bits [15:0] and ``HY`` in bits [31:16].
 
-Responses are stored for columns -1 to C-1 and rows -1 to ``Rf``-1 (whole frame) or
-``Rf``-2 (cut frame). In a whole frame everything outside that range reads zero. Note
-that the border rule itself makes ``HX`` and ``HY`` zero in column C and row R of a
-whole frame, so only the top and left margins hold nonzero responses. Row ``R-1`` of a
-whole frame is the flushed row: it uses the clamp row as its lower neighbour. A cut
-frame has no flushed row, because its row ``Rf-1`` would need SII row ``Rf``, which was
-never stored. Every Haar row of a cut frame from ``Rf-1`` on is therefore reported
-lost, like the SII rows from ``Rf`` on.
+Responses are stored for columns -1 to C-1 and rows -1 to ``Rf``-1. In a whole frame
+everything outside that range reads zero. Note that the border rule itself makes ``HX``
+and ``HY`` zero in column C and row R of a whole frame, so only the top and left margins
+hold nonzero responses. Row ``Rf-1`` is the flushed row: it uses the clamp row as its
+lower neighbour. In a whole frame it is written during the last line, and in a cut frame
+by a replay of SII row ``Rf-1`` after the end of frame (see write side timing). Every
+Haar row of a cut frame from ``Rf`` on is reported lost, like the SII rows from ``Rf`` on.
+A cut frame with ``Rf`` = 0 stores nothing, and its row -1 is never completed.
 
 For example, at ``s0`` = 2 and W = 64, column -1 of the Haar ring holds
 ``HX(-1, v) = S(0, v+1) - S(0, v-1)``, the sum of pixels 0 and 1 over the four lines
@@ -109,7 +112,7 @@ Both rings use the same numbers:
      - upper margin row -1
    * - ``fbase`` to ``fbase + Rf - 1``
      - grid rows 0 to Rf-1
-     - Haar rows 0 to Rf-1 (Rf-1 not written in a cut frame)
+     - Haar rows 0 to Rf-1
    * - ``fbase + Rf``
      - clamp row, never written
      - lower margin row, never written
@@ -157,7 +160,9 @@ cycle +2. Each sampled column is written at cycle +2 of its beat. The beat at co
 W-1 completes the row at cycle +2, so the row can be read from cycle +3.
 
 Haar ring. The Haar producer computes Haar row ``v-1`` while SII row ``v`` arrives,
-from SII rows ``v-2`` and ``v-1``, which it keeps in its own buffer, and row ``v``.
+from SII rows ``v-2`` and ``v-1``, which it keeps in its own buffer, and row ``v``. The
+buffer has three lanes and row ``v`` is written to lane ``v mod 3``, so a line that is
+cut short overwrites only the row that is no longer needed.
 On the last line of the frame (y = H-1) it also computes the flushed row ``R-1`` from
 rows ``R-2``, ``R-1`` and ``R-1`` again, and writes both rows side by side. The column-0
 beat of the sampled line starts Haar row ``v-1`` at cycle +2 (and on the last line the
@@ -169,10 +174,30 @@ End of frame. ``closed[f]`` and ``last_seq[f] = fbase + Rf - 1`` are visible fro
 +12 of the end-of-frame token. From cycle +12 on, one row per cycle in each ring, every
 row up to ``fbase + Rf + 1`` (SII) and ``fbase + Rf`` (Haar) that is not complete is
 started if needed and completed without a tag: the clamp, gap and lower margin rows,
-and in a cut frame the rows that were being written when it ended. In a whole frame the
-SII ring reaches ``fbase + Rf + 1`` at cycle +14 and the Haar ring ``fbase + Rf`` at +13.
-The next frame cannot start a row before this has finished, because its first sampled
-line starts at least W beats after its start of frame.
+and in a cut frame the rows that were started and not completed. In a whole frame
+the SII ring reaches ``fbase + Rf + 1`` at cycle +14 and the Haar ring ``fbase + Rf`` at
++13. The next frame cannot start a row before this has finished, because its first
+sampled line starts at least W beats after its start of frame.
+
+Replay. A cut frame with ``Rf`` >= 1 gets its flushed row from a replay of SII row
+``Rf-1``, which the Haar producer reads back from its buffer together with row ``Rf-2``.
+At cycle +4 of the end-of-frame token Haar row ``Rf-1`` is started, unless the line that
+was cut had already started it. The replay feeds one column per cycle from cycle +5 to
+``+C+4``, the row's values are written as in a last line, and it completes at cycle
+``+C+10``. Everything that a whole frame does at +12 and later then happens ``C+3``
+cycles later: ``closed`` and ``last_seq`` are visible from cycle ``+C+15``, and the end
+rows follow.
+
+The replay, the closure and the end rows must be over before the next frame's first
+sampled line, which starts at least W' beats after its start of frame (W' being the new
+width). A start-of-frame token in cycles +1 to ``+C+2`` therefore stops the replay when
+``W' < C + 24`` (``MSR_REPLAY_SLACK``). A stopped replay writes no more columns and does
+not complete its row, which the end rows then pass without a tag, and the frame closes
+at cycle +12 of that start-of-frame token instead. A token in cycle +1 or +2 stops the
+replay before it starts the row. An end-of-frame token of the next frame during the
+replay stops it too, and the cut frame is then never closed. For example, at ``s0`` = 2
+a cut 120-pixel frame (C = 60) followed at once by a 64-pixel frame loses its flushed
+row, and the same frame followed by an 84-pixel one keeps it.
 
 A ring can hold up to three started rows that are not yet complete. This happens when
 the last line follows the previous sampled line directly (a partial block of one line):
@@ -214,6 +239,27 @@ longer be dispatched at that time, although one full row period seems to remain.
 ``s0`` = 3 and H = 800 the last block holds two lines (798 and 799), so its row comes
 one line period after the previous one instead of three. Both cases fall under
 ``FAST_ROWS``.
+
+A frame that is cut short ends without notice. Its flushed and margin rows start within
+``C + 17`` cycles of the cut, and the next frame's rows start with its own lines, so rows
+can start up to about two row periods earlier than the contract above allows for a frame
+that was still open. For a cut frame the contract holds with ``Rf`` in place of R, that
+is with the ``FAST_ROWS`` term wherever one of rows ``n + 1`` to ``r + RING_ROWS`` is
+within its last three rows ``Rf-3`` to ``Rf-1`` or past them. The scheduler cannot know
+``Rf`` before the frame is closed, so a point dispatched before then without the
+``FAST_ROWS`` term can lose a row to the cut, and the engine drops it as ``ROW_LOST``.
+This can only happen to a point that was dispatched less than ``FAST_ROWS`` row periods
+ahead of its deadline. The store does not hold the rows back, because the next frame's
+first rows must be written when its lines arrive, and a cut frame is outside the
+ingress contract.
+
+For example (the geometry of ``msr_cut_deadline``), at ``s0`` = 2, W = 64 and a
+200-cycle line period, an early start of frame at line 151 cuts the frame to ``Rf`` =
+75. Haar row 73 completed at the end of line 149, and the end rows pass rows 74 and 75
+about 50 cycles after the cut. A point with top row 25 that went out 1,576 cycles before
+its open-frame deadline, when row 70 was the newest, finds row 25 retired when row 75
+starts. With ``Rf`` known, rows 72 to 74 bring in the ``FAST_ROWS`` term and the point
+would not have been dispatched.
 
 The SII ring never binds. A point's orientation rows start at ``floor(v) - 7``, so its
 first SII slot is taken back when SII row ``floor(v) + 35`` starts. Its Haar window
@@ -305,14 +351,15 @@ Parameters and memories
      - 25 * ceil((ceil(MAX_WIDTH / s0) + 1) / 2)
      - 32
    * - Haar producer buffer
-     - ceil(MAX_WIDTH / s0)
-     - 32 (low 16 bits of SII rows v-1 and v-2)
+     - max(ceil(MAX_WIDTH / s0), 86)
+     - 48 (low 16 bits of SII rows v, v-1 and v-2, one lane each)
 
 The banks sit behind ``bs_ram_1r1w_pack``, which puts two words in one 64-bit macro
 word and writes one of them under the macro's write mask, so a bank of 28- or 32-bit
 words takes half the macros it would take one word to a macro word. The Haar producer
-buffer sits behind ``bs_ram_1r1w_small``, which builds it from a macro even where it is
-4,096 bits or less, because a read port on flops is a full multiplexer.
+buffer sits behind ``bs_ram_1r1w_mask``, which writes one lane under the mask. Its depth
+is at least 86 words, so that the wrapper builds it from a macro even at 320 pixels,
+because a read port on flops is a full multiplexer.
 
 Reset
 -----
