@@ -394,15 +394,17 @@ module tb_msr;
 
   function automatic longint time_left(msr_frame f, int s, int top_seq, int period);
     int nrows = (f.height + s + 1) / (s + 2);
-    return time_left_to(s, top_seq, period, wm.closed[s][f.tag] ? int'(wm.last_seq[s][f.tag])
-                                              : int'(wm.fbase[s][f.tag]) + nrows);
+    return time_left_to(s, top_seq, period, wm.closed[s][f.tag],
+                        wm.closed[s][f.tag] ? int'(wm.last_seq[s][f.tag])
+                                            : int'(wm.fbase[s][f.tag]) + nrows);
   endfunction
 
   // The same with a given last row of the frame
-  function automatic longint time_left_to(int s, int top_seq, int period, int frame_end);
+  function automatic longint time_left_to(int s, int top_seq, int period, bit closed,
+                                          int frame_end);
     int newest = int'(wm.haar_newest[s]);
     int rows_left = diff16(top_seq + HAAR_ROWS - 1, newest);
-    int last_row = wm.closed[s][f.tag] ? frame_end : frame_end - 1;
+    int last_row = closed ? frame_end : frame_end - 1;
     int age = int'(wm.haar_age[s]);
     if (diff16(top_seq + HAAR_ROWS - 1, frame_end - FAST_ROWS + 1) >= 0) begin
       rows_left -= FAST_ROWS;
@@ -486,7 +488,7 @@ module tb_msr;
       still  = (t_left == t_prev) ? still + 1 : 0;
       t_prev = t_left;
       if (t_left <= T_ORI + 1 || still > 64) begin
-        t_known = time_left_to(s, top_seq, period, int'(wm.fbase[s][f.tag]) + last);
+        t_known = time_left_to(s, top_seq, period, 1'b0, int'(wm.fbase[s][f.tag]) + last);
         cut_points++;
         if (t_known < T_ORI) exposed_points++;
         for (int r = bot - 1; r >= top; r--) begin
