@@ -233,6 +233,26 @@ Hold is repaired at clock tree synthesis and again after global routing, to a ma
 delay to the clock tree and moved the worst hold path by 30 ps on the first ``bs_wr``
 run. The results below are from ``syn/pnr_check.py`` on each finished run.
 
+Until clock tree synthesis the ports are timed against the virtual clock ``clk_io`` of
+``syn/bs.sdc``, whose 200 ps of latency stands in for the SoC tree. A unit's own tree
+then turns out much longer and different per corner (``bs_iig``: about 650 ps at WC and
+440 ps at BC, of which 300 ps is the wire from the clock port to the middle of the
+block), so the fixed figure left every input a hold miss at WC and every output one at
+BC. The first ``bs_iig`` run needed 7,600 hold fixes and ``bs_sched`` 8,800. Since the
+far side of each port sits on the same balanced tree as our own flops,
+``syn/post_cts.tcl`` (run by the flow right after clock tree synthesis) now times the
+ports against the clock at the register whose latency is closest to the mean, with the
+same budgets, and runs the repair there. On ``bs_regs`` the hold fixes at that step
+went from 4,033 to 152.
+
+Units with many macros need two more settings. The macro clock tree had up to 400 ps of
+skew against the register tree on ``bs_iig``, so clock buffers are placed every 60 um
+(``CTS_BUF_DISTANCE``). Its leaf buffers also landed between macros packed with a 2 um
+halo, and legalization moved them by up to 200 um, so ``bs_iig`` is laid out with a halo
+of 6 um and 25 % core utilization, given on the command line::
+
+   make pnr PNR_TOP=bs_iig PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_iig MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=25
+
 .. list-table::
    :header-rows: 1
    :widths: 12 10 8 11 11 8 8 32
