@@ -21,8 +21,8 @@ cover: smtbmc yices
 induction: smtbmc yices
 
 [script]
-~induction: read_slang -DFORMAL --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_div.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv
-induction: read_slang -DFORMAL -DCLAIM_ONLY --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_div.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv
+~induction: read_slang -DFORMAL --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_hold.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv
+induction: read_slang -DFORMAL -DCLAIM_ONLY --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_hold.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv
 prep -top fv_sched
 # The deadline arithmetic of each head and the grid derivation are cut to free values:
 # the properties hold for every value of the head flags, caps and window rows, and the
@@ -40,7 +40,7 @@ rtl/if/bs_disp_if.sv
 rtl/if/bs_credit_if.sv
 rtl/ram/bs_ram_1r1w.sv
 rtl/adm/bs_adm_pkg.sv
-rtl/adm/bs_adm_div.sv
+rtl/adm/bs_adm_hold.sv
 rtl/adm/bs_adm_grid.sv
 rtl/adm/bs_adm_queue.sv
 rtl/adm/bs_adm.sv

@@ -1,7 +1,8 @@
 // Admission of one stream's candidates. A candidate passes a six-stage pipeline that finds
 // its grid cell and its window rows, then is admitted if its cell and frame are under their
 // caps and its scale's queue has room. Frame tokens travel the same pipeline, so each frame
-// is judged by its own epoch's settings, and an end of frame steps the threshold loop.
+// is judged by its own epoch's settings, and an end of frame steps the threshold loop. While
+// the grid of a new epoch is derived, whatever follows its start token waits in a short queue.
 /* verilator lint_off UNUSEDPARAM */
 // Frame limits come in through the configuration, and the scale queues are built for
 // every scale, so these parameters are kept only for the common port list.
@@ -35,26 +36,37 @@ module bs_adm
   localparam int QUOT_W = 20;
   localparam int TH_SUM_W = RESP_W + 2;
   localparam int DIFF_W = PTS_W + 1;
+  localparam int HOLD_COUNT_W = $clog2(ADM_HOLD_DEPTH + 1);
 
   // Frame context
-  logic                                       ctx_open;
-  logic                                       ctx_any;
-  logic    [        EPOCH_W-1:0]              ctx_epoch;
-  logic    [    FRAME_NUM_W-1:0]              ctx_frame_num;
+  logic                                        ctx_open;
+  logic                                        ctx_any;
+  logic     [        EPOCH_W-1:0]              ctx_epoch;
+  logic     [    FRAME_NUM_W-1:0]              ctx_frame_num;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the admission and threshold fields of the frame's bank are used here
-  bs_cfg_t                                    ctx_cfg;
+  bs_cfg_t                                     ctx_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Holding queue and the epoch seen at its output
+  logic                                        feed_valid;
+  bs_cand_t                                    feed_cand;
+  logic                                        feed_tok_valid;
+  bs_tok_t                                     feed_tok;
+  logic     [   HOLD_COUNT_W-1:0]              hold_count;
+  logic                                        feed_any;
+  logic     [        EPOCH_W-1:0]              feed_epoch;
+  logic                                        derive_start;
+
   // Grid
-  logic                                       grid_busy;
-  logic    [      MAX_CELLS-1:1][BOUND_W-1:0] col_bound;
-  logic    [      MAX_CELLS-1:1][BOUND_W-1:0] row_bound;
-  logic    [          CAP_W-1:0]              cell_cap;
-  logic    [     NUM_SCALES-1:0][  POS_W-1:0] nrows;
-  logic    [(1<<CELL_IDX_W)-1:0]              cell_fresh;
-  logic    [          CAP_W-1:0]              count_rd;
-  logic    [          PTS_W-1:0]              frame_count;
+  logic                                        grid_busy;
+  logic     [      MAX_CELLS-1:1][BOUND_W-1:0] col_bound;
+  logic     [      MAX_CELLS-1:1][BOUND_W-1:0] row_bound;
+  logic     [          CAP_W-1:0]              cell_cap;
+  logic     [     NUM_SCALES-1:0][  POS_W-1:0] nrows;
+  logic     [(1<<CELL_IDX_W)-1:0]              cell_fresh;
+  logic     [          CAP_W-1:0]              count_rd;
+  logic     [          PTS_W-1:0]              frame_count;
 
   // Pipeline stages 1 to 5
   logic s1_valid, s2_valid, s3_valid, s4_valid, s5_valid;
@@ -114,6 +126,39 @@ module bs_adm
 
   assign ctx_cfg = cfg[ctx_epoch[0]];
 
+  // Holding queue, stalled while the grid is derived
+  bs_adm_hold #(
+      .DEPTH(ADM_HOLD_DEPTH)
+  ) u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (cand.valid),
+      .in_cand      (cand.cand),
+      .in_tok_valid (cand.tok_valid),
+      .in_tok       (cand.tok),
+      .stall        (grid_busy),
+      .out_valid    (feed_valid),
+      .out_cand     (feed_cand),
+      .out_tok_valid(feed_tok_valid),
+      .out_tok      (feed_tok),
+      .count        (hold_count)
+  );
+
+  // A start token of a new epoch starts the grid as it enters stage 1. The epoch is tracked
+  // here as well as in the frame context, which only sees the token five cycles later.
+  assign derive_start = feed_tok_valid && !feed_tok.eof && !feed_tok.epoch_only &&
+      (!feed_any || (feed_tok.epoch != feed_epoch));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      feed_any   <= 1'b0;
+      feed_epoch <= '0;
+    end else if (feed_tok_valid && !feed_tok.eof) begin
+      feed_any   <= 1'b1;
+      feed_epoch <= feed_tok.epoch;
+    end
+  end
+
   // Stage 1: reciprocal products and cell bound compares
   function automatic logic [24:0] scale_recip(input logic [SCALE_W-1:0] scale);
     case (scale)
@@ -125,26 +170,26 @@ module bs_adm
   endfunction
 
   logic [QUOT_W-1:0] dividend;
-  assign dividend = {16'(cand.cand.y + 16'd8), 4'd0};
+  assign dividend = {16'(feed_cand.y + 16'd8), 4'd0};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s1_tok_valid <= 1'b0;
     end else begin
-      s1_valid <= cand.valid;
-      s1_tok_valid <= cand.tok_valid;
+      s1_valid <= feed_valid;
+      s1_tok_valid <= feed_tok_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_cand <= cand.cand;
-    s1_tok <= cand.tok;
-    s1_prod_hi <= PROD_W'(dividend[19:10]) * PROD_W'(scale_recip(cand.cand.scale));
-    s1_prod_lo <= PROD_W'(dividend[9:0]) * PROD_W'(scale_recip(cand.cand.scale));
+    s1_cand <= feed_cand;
+    s1_tok <= feed_tok;
+    s1_prod_hi <= PROD_W'(dividend[19:10]) * PROD_W'(scale_recip(feed_cand.scale));
+    s1_prod_lo <= PROD_W'(dividend[9:0]) * PROD_W'(scale_recip(feed_cand.scale));
     for (int i = 1; i < MAX_CELLS; i++) begin
-      s1_col_ge[i] <= col_bound[i] <= BOUND_W'(cand.cand.x[COORD_W-1:COORD_FRAC_W]);
-      s1_row_ge[i] <= row_bound[i] <= BOUND_W'(cand.cand.y[COORD_W-1:COORD_FRAC_W]);
+      s1_col_ge[i] <= col_bound[i] <= BOUND_W'(feed_cand.x[COORD_W-1:COORD_FRAC_W]);
+      s1_row_ge[i] <= row_bound[i] <= BOUND_W'(feed_cand.y[COORD_W-1:COORD_FRAC_W]);
     end
   end
 
@@ -381,12 +426,12 @@ module bs_adm
   bs_adm_grid u_grid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (sof_take && new_epoch),
-      .width    (cfg[s5_tok.epoch[0]].width),
-      .height   (cfg[s5_tok.epoch[0]].height),
-      .grid_x   (cfg[s5_tok.epoch[0]].grid_x),
-      .grid_y   (cfg[s5_tok.epoch[0]].grid_y),
-      .max_pts  (cfg[s5_tok.epoch[0]].max_pts),
+      .start    (derive_start),
+      .width    (cfg[feed_tok.epoch[0]].width),
+      .height   (cfg[feed_tok.epoch[0]].height),
+      .grid_x   (cfg[feed_tok.epoch[0]].grid_x),
+      .grid_y   (cfg[feed_tok.epoch[0]].grid_y),
+      .max_pts  (cfg[feed_tok.epoch[0]].max_pts),
       .busy     (grid_busy),
       .col_bound(col_bound),
       .row_bound(row_bound),
@@ -503,7 +548,7 @@ module bs_adm
   // Geometry limits come from the configuration, and the frame tag of a candidate
   // is taken from the candidate itself.
   logic unused;
-  assign unused = ^{grid_busy, s5_tok.truncated, s5_tok.rows, wm.sii_any, wm.sii_newest,
+  assign unused = ^{s5_tok.truncated, s5_tok.rows, wm.sii_any, wm.sii_newest,
                     wm.sii_oldest, wm.haar_any, wm.haar_newest, wm.haar_oldest, wm.haar_age,
                     wm.fbase_valid, wm.closed, wm.last_seq, s3_quot[QUOT_W-1],
                     s1_prod_hi[PROD_W-1:34], low_sum[23:0], th_sum[TH_SUM_W-1:RESP_W],

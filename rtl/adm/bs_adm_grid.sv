@@ -1,8 +1,11 @@
-// Grid cell bounds, cell cap and scaled row counts of one frame, derived at its start.
-// Three serial dividers run side by side, then the bounds floor(i * size / cells) are
-// built by adding the quotient and carrying the remainder, one bound per cycle.
+// Grid cell bounds, cell cap and scaled row counts of a new epoch's bank, derived when its
+// start token enters the admission pipeline. Every quotient by a grid size is a product
+// with a table reciprocal, on one shared multiplier. The bounds floor(i * size / cells) are
+// then built two per cycle by odd and even accumulators, and the cell cap is
+// ceil(ceil(max_pts / gx) / gy), which equals ceil(max_pts / (gx * gy)).
 module bs_adm_grid
   import bs_pkg::*;
+  import bs_adm_pkg::*;
 #(
     localparam int MAX_CELLS = 16,
     localparam int BOUND_W = POS_W + 1,
@@ -23,48 +26,68 @@ module bs_adm_grid
     output logic [NUM_SCALES-1:0][  POS_W-1:0] nrows
 );
 
-  localparam int CELLS_W = 2 * GRID_W - 1;
+  localparam int RECIP_SHIFT = 21;
+  localparam int RECIP_W = RECIP_SHIFT + 1;
+  localparam int NUM_W = PTS_W + 1;
+  localparam int PROD_W = NUM_W + RECIP_W;
+  localparam int ACC_W = POS_W + RECIP_W + 4;
+  localparam int STEP_W = $clog2(ADM_DERIVE_CYCLES + 1);
   localparam int IDX_W = $clog2(MAX_CELLS);
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_DIVIDE,
-    ST_BOUNDS
-  } state_e;
+  // Steps of the derivation, counted from 1 in the cycle after start
+  localparam int STEP_COL = 2;
+  localparam int STEP_ROW = 3;
+  localparam int STEP_CAP_SUM = 4;
+  localparam int STEP_ROWS = 4;
+  localparam int STEP_CAP = 6;
 
-  state_e state;
+  logic [STEP_W-1:0] step;
   logic [GRID_W-1:0] cells_x;
   logic [GRID_W-1:0] cells_y;
-  logic [CELLS_W-1:0] cells;
+  logic [RECIP_W-1:0] recip_x;
+  logic [RECIP_W-1:0] recip_y;
   logic [POS_W-1:0] width_q;
   logic [POS_W-1:0] height_q;
   logic [PTS_W-1:0] max_pts_q;
-  logic [IDX_W-1:0] index;
-  logic start_q;
+  logic [NUM_W-1:0] cap_num;
+  logic [POS_W:0] height_3;
+  logic [POS_W:0] height_5;
 
-  logic col_busy;
-  logic row_busy;
-  logic cap_busy;
-  logic [POS_W-1:0] col_quot;
-  logic [POS_W-1:0] row_quot;
-  logic [GRID_W-1:0] col_rem;
-  logic [GRID_W-1:0] row_rem;
-  logic [CAP_W-1:0] cap_quot;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The cap needs only the quotient
-  logic [CELLS_W-1:0] cap_rem;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_W-1:0] mul_a;
+  logic [RECIP_W-1:0] mul_b;
+  logic [PROD_W-1:0] prod;
+  logic [NUM_W-1:0] quot;
 
-  logic [BOUND_W-1:0] col_acc;
-  logic [BOUND_W-1:0] row_acc;
-  logic [GRID_W:0] col_carry;
-  logic [GRID_W:0] row_carry;
-  logic [GRID_W:0] col_carry_sum;
-  logic [GRID_W:0] row_carry_sum;
-  logic col_step;
-  logic row_step;
+  logic [ACC_W-1:0] col_odd, col_even, col_step;
+  logic [ACC_W-1:0] row_odd, row_even, row_step;
+  logic [IDX_W-1:0] col_index;
+  logic [IDX_W-1:0] row_index;
+  logic col_run;
+  logic row_run;
 
-  // Effective grid, 0 read as 1 and above 16 as 16
+  // ceil(2^21 / n) for the effective grid size n, 0 read as 1 and above 16 as 16. The
+  // product with any numerator below 2^17 shifted right by 21 is the exact floor quotient.
+  function automatic logic [RECIP_W-1:0] grid_recip(input logic [GRID_W-1:0] value);
+    case (value)
+      5'd0, 5'd1: return 22'd2097152;
+      5'd2: return 22'd1048576;
+      5'd3: return 22'd699051;
+      5'd4: return 22'd524288;
+      5'd5: return 22'd419431;
+      5'd6: return 22'd349526;
+      5'd7: return 22'd299594;
+      5'd8: return 22'd262144;
+      5'd9: return 22'd233017;
+      5'd10: return 22'd209716;
+      5'd11: return 22'd190651;
+      5'd12: return 22'd174763;
+      5'd13: return 22'd161320;
+      5'd14: return 22'd149797;
+      5'd15: return 22'd139811;
+      default: return 22'd131072;
+    endcase
+  endfunction
+
   function automatic logic [GRID_W-1:0] grid_limit(input logic [GRID_W-1:0] value);
     if (value == '0) begin
       return GRID_W'(1);
@@ -74,139 +97,161 @@ module bs_adm_grid
     return value;
   endfunction
 
+  // Step counter and bank fields
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      step <= '0;
       cells_x <= GRID_W'(1);
       cells_y <= GRID_W'(1);
-      cells <= CELLS_W'(1);
+      recip_x <= grid_recip(GRID_W'(1));
+      recip_y <= grid_recip(GRID_W'(1));
       width_q <= '0;
       height_q <= '0;
       max_pts_q <= '0;
-      start_q <= 1'b0;
     end else begin
-      start_q <= start;
       if (start) begin
-        cells_x <= grid_limit(grid_x);
-        cells_y <= grid_limit(grid_y);
-        cells <= CELLS_W'(grid_limit(grid_x)) * CELLS_W'(grid_limit(grid_y));
-        width_q <= width;
-        height_q <= height;
+        step <= STEP_W'(1);
+      end else if (step == STEP_W'(ADM_DERIVE_CYCLES)) begin
+        step <= '0;
+      end else if (step != '0) begin
+        step <= step + 1'b1;
+      end
+      if (start) begin
+        cells_x   <= grid_limit(grid_x);
+        cells_y   <= grid_limit(grid_y);
+        recip_x   <= grid_recip(grid_x);
+        recip_y   <= grid_recip(grid_y);
+        width_q   <= width;
+        height_q  <= height;
         max_pts_q <= max_pts;
       end
     end
   end
 
-  // Dividers start one cycle after the grid is latched
-  bs_adm_div #(
-      .NUM_W(POS_W),
-      .DEN_W(GRID_W)
-  ) u_col_div (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start_q),
-      .numerator  (width_q),
-      .denominator(cells_x),
-      .busy       (col_busy),
-      .quotient   (col_quot),
-      .remainder  (col_rem)
-  );
+  assign busy = step != '0;
 
-  bs_adm_div #(
-      .NUM_W(POS_W),
-      .DEN_W(GRID_W)
-  ) u_row_div (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start_q),
-      .numerator  (height_q),
-      .denominator(cells_y),
-      .busy       (row_busy),
-      .quotient   (row_quot),
-      .remainder  (row_rem)
-  );
-
-  bs_adm_div #(
-      .NUM_W(CAP_W),
-      .DEN_W(CELLS_W)
-  ) u_cap_div (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start_q),
-      .numerator  (CAP_W'(max_pts_q) + CAP_W'(cells) - CAP_W'(1)),
-      .denominator(cells),
-      .busy       (cap_busy),
-      .quotient   (cap_quot),
-      .remainder  (cap_rem)
-  );
-
-  // Bound i = bound i-1 + quotient, plus one when the remainders carry past the grid size
-  assign col_carry_sum = col_carry + {1'b0, col_rem};
-  assign row_carry_sum = row_carry + {1'b0, row_rem};
-  assign col_step = col_carry_sum >= {1'b0, cells_x};
-  assign row_step = row_carry_sum >= {1'b0, cells_y};
+  // Shared multiplier: column step, row step, then the two cap quotients
+  always_comb begin
+    case (step)
+      STEP_W'(1): begin
+        mul_a = NUM_W'(width_q);
+        mul_b = recip_x;
+      end
+      STEP_W'(2): begin
+        mul_a = NUM_W'(height_q);
+        mul_b = recip_y;
+      end
+      STEP_W'(3): begin
+        mul_a = cap_num;
+        mul_b = recip_x;
+      end
+      default: begin
+        mul_a = cap_num;
+        mul_b = recip_y;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
+    prod <= PROD_W'(mul_a) * PROD_W'(mul_b);
+  end
+
+  assign quot = prod[RECIP_SHIFT+:NUM_W];
+
+  always_ff @(posedge clk) begin
+    if (step == STEP_W'(1)) begin
+      cap_num  <= NUM_W'(max_pts_q) + NUM_W'(cells_x) - NUM_W'(1);
+      height_3 <= (POS_W + 1)'(height_q) + (POS_W + 1)'(2);
+      height_5 <= (POS_W + 1)'(height_q) + (POS_W + 1)'(4);
+    end else if (step == STEP_W'(STEP_CAP_SUM)) begin
+      cap_num <= quot + NUM_W'(cells_y) - NUM_W'(1);
+    end
+  end
+
+  // Cap and row counts change only once the start token has reached the decision stage,
+  // because candidates of the previous frame are still decided with the old ones.
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= ST_IDLE;
-      index <= '0;
-      col_acc <= '0;
-      row_acc <= '0;
-      col_carry <= '0;
-      row_carry <= '0;
-      col_bound <= '1;
-      row_bound <= '1;
       cell_cap <= '0;
+      nrows <= '0;
     end else begin
-      case (state)
-        ST_IDLE: begin
-          if (start) begin
-            state <= ST_DIVIDE;
-          end
-        end
-        ST_DIVIDE: begin
-          if (!start_q && !col_busy && !row_busy && !cap_busy) begin
-            state <= ST_BOUNDS;
-            index <= IDX_W'(1);
-            col_acc <= '0;
-            row_acc <= '0;
-            col_carry <= '0;
-            row_carry <= '0;
-            cell_cap <= cap_quot;
-          end
-        end
-        ST_BOUNDS: begin
-          col_acc <= col_acc + BOUND_W'(col_quot) + BOUND_W'(col_step);
-          row_acc <= row_acc + BOUND_W'(row_quot) + BOUND_W'(row_step);
-          col_carry <= col_step ? col_carry_sum - {1'b0, cells_x} : col_carry_sum;
-          row_carry <= row_step ? row_carry_sum - {1'b0, cells_y} : row_carry_sum;
-          col_bound[index] <= (GRID_W'(index) < cells_x) ?
-              col_acc + BOUND_W'(col_quot) + BOUND_W'(col_step) : '1;
-          row_bound[index] <= (GRID_W'(index) < cells_y) ?
-              row_acc + BOUND_W'(row_quot) + BOUND_W'(row_step) : '1;
-          index <= index + 1'b1;
-          if (index == IDX_W'(MAX_CELLS - 1)) begin
-            state <= ST_IDLE;
-          end
-        end
-        default: state <= ST_IDLE;
-      endcase
-      if (start) begin
-        state <= ST_DIVIDE;
+      if (step == STEP_W'(STEP_CAP)) begin
+        cell_cap <= CAP_W'(quot);
+      end
+      if (step == STEP_W'(STEP_ROWS)) begin
+        nrows[0] <= POS_W'(((POS_W + 1)'(height_q) + (POS_W + 1)'(1)) >> 1);
+        nrows[1] <= POS_W'(((POS_W + 15)'(height_3) * (POS_W + 15)'(21846)) >> 16);
+        nrows[2] <= POS_W'(((POS_W + 1)'(height_q) + (POS_W + 1)'(3)) >> 2);
+        nrows[3] <= POS_W'(((POS_W + 15)'(height_5) * (POS_W + 15)'(13108)) >> 16);
       end
     end
   end
 
-  assign busy = (state != ST_IDLE) || start;
-
-  // Scaled rows per frame: ceil(height / s0) by shift or by a rounded-up reciprocal
+  // Bounds, two per cycle. Bounds 1 and 2 come straight from the product, the odd and
+  // even accumulators then hold 3P and 4P and each adds 2P a cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      nrows <= '0;
-    end else if (start_q) begin
-      nrows[0] <= POS_W'(((POS_W + 1)'(height_q) + (POS_W + 1)'(1)) >> 1);
-      nrows[1] <= POS_W'(((POS_W + 15)'(height_q) + (POS_W + 15)'(2)) * (POS_W + 15)'(21846) >> 16);
-      nrows[2] <= POS_W'(((POS_W + 1)'(height_q) + (POS_W + 1)'(3)) >> 2);
-      nrows[3] <= POS_W'(((POS_W + 15)'(height_q) + (POS_W + 15)'(4)) * (POS_W + 15)'(13108) >> 16);
+      col_run   <= 1'b0;
+      row_run   <= 1'b0;
+      col_index <= '0;
+      row_index <= '0;
+      col_bound <= '1;
+      row_bound <= '1;
+    end else begin
+      if (step == STEP_W'(STEP_COL)) begin
+        col_run <= 1'b1;
+        col_index <= IDX_W'(3);
+        col_bound[1] <= (cells_x > GRID_W'(1)) ? BOUND_W'(prod >> RECIP_SHIFT) : '1;
+        col_bound[2] <= (cells_x > GRID_W'(2)) ? BOUND_W'(prod >> (RECIP_SHIFT - 1)) : '1;
+      end else if (col_run) begin
+        col_bound[col_index] <= (GRID_W'(col_index) < cells_x) ?
+            BOUND_W'(col_odd >> RECIP_SHIFT) : '1;
+        if (col_index != IDX_W'(MAX_CELLS - 1)) begin
+          col_bound[col_index+1] <= (GRID_W'(col_index) + GRID_W'(1) < cells_x) ?
+              BOUND_W'(col_even >> RECIP_SHIFT) : '1;
+        end
+        col_index <= col_index + IDX_W'(2);
+        if (col_index == IDX_W'(MAX_CELLS - 1)) begin
+          col_run <= 1'b0;
+        end
+      end
+
+      if (step == STEP_W'(STEP_ROW)) begin
+        row_run <= 1'b1;
+        row_index <= IDX_W'(3);
+        row_bound[1] <= (cells_y > GRID_W'(1)) ? BOUND_W'(prod >> RECIP_SHIFT) : '1;
+        row_bound[2] <= (cells_y > GRID_W'(2)) ? BOUND_W'(prod >> (RECIP_SHIFT - 1)) : '1;
+      end else if (row_run) begin
+        row_bound[row_index] <= (GRID_W'(row_index) < cells_y) ?
+            BOUND_W'(row_odd >> RECIP_SHIFT) : '1;
+        if (row_index != IDX_W'(MAX_CELLS - 1)) begin
+          row_bound[row_index+1] <= (GRID_W'(row_index) + GRID_W'(1) < cells_y) ?
+              BOUND_W'(row_even >> RECIP_SHIFT) : '1;
+        end
+        row_index <= row_index + IDX_W'(2);
+        if (row_index == IDX_W'(MAX_CELLS - 1)) begin
+          row_run <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step == STEP_W'(STEP_COL)) begin
+      col_step <= ACC_W'(prod) << 1;
+      col_odd  <= ACC_W'(prod) + (ACC_W'(prod) << 1);
+      col_even <= ACC_W'(prod) << 2;
+    end else if (col_run) begin
+      col_odd  <= col_odd + col_step;
+      col_even <= col_even + col_step;
+    end
+    if (step == STEP_W'(STEP_ROW)) begin
+      row_step <= ACC_W'(prod) << 1;
+      row_odd  <= ACC_W'(prod) + (ACC_W'(prod) << 1);
+      row_even <= ACC_W'(prod) << 2;
+    end else if (row_run) begin
+      row_odd  <= row_odd + row_step;
+      row_even <= row_even + row_step;
     end
   end
 

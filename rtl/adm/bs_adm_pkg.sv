@@ -5,8 +5,11 @@ package bs_adm_pkg;
   // Frame-relative row, -1 .. nrows
   localparam int ROW_W = POS_W + 1;
 
-  // Cycles from a start-of-frame token to valid grid bounds and cell cap
-  localparam int ADM_DERIVE_CYCLES = 40;
+  // Cycles after a new epoch's start token during which nothing enters the pipeline
+  localparam int ADM_DERIVE_CYCLES = 10;
+
+  // Holding queue entries, one for each of those cycles
+  localparam int ADM_HOLD_DEPTH = ADM_DERIVE_CYCLES;
 
   // Cycles from a pop to the next head when every scale refills at once
   localparam int ADM_HEAD_REFILL_MAX = 7;

@@ -1,21 +1,28 @@
-// Checker of bs_adm: one outcome per candidate, no candidate while the grid is derived,
-// ordered rows on every head, and the threshold inside its limits after each update.
+// Checker of bs_adm: one outcome per candidate, a holding queue that never overflows and
+// feeds nothing while the grid is derived, ordered rows on every head, and the threshold
+// inside its limits after each update.
 module bs_adm_sva
   import bs_pkg::*;
   import bs_adm_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         cand_take,
-    input logic                         grid_busy,
-    input bs_adm_evt_t                  evt,
-    input logic        [NUM_SCALES-1:0] head_valid,
-    input bs_point_t   [NUM_SCALES-1:0] heads,
-    input logic                         step_valid,
-    input logic                         init_load,
-    input logic        [    RESP_W-1:0] th_value,
-    input logic        [    RESP_W-1:0] th_max,
-    input logic        [    RESP_W-1:0] th_floor
+#(
+    localparam int HOLD_COUNT_W = $clog2(ADM_HOLD_DEPTH + 1)
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           in_valid,
+    input logic                           in_tok_valid,
+    input logic                           feed_valid,
+    input logic                           feed_tok_valid,
+    input logic        [HOLD_COUNT_W-1:0] hold_count,
+    input logic                           grid_busy,
+    input bs_adm_evt_t                    evt,
+    input logic        [  NUM_SCALES-1:0] head_valid,
+    input bs_point_t   [  NUM_SCALES-1:0] heads,
+    input logic                           step_valid,
+    input logic                           init_load,
+    input logic        [      RESP_W-1:0] th_value,
+    input logic        [      RESP_W-1:0] th_max,
+    input logic        [      RESP_W-1:0] th_floor
 );
 
   logic past_step;
@@ -47,8 +54,12 @@ module bs_adm_sva
     if (rst_n) begin
       assert ((int'(evt.admitted) + int'(evt.rej_cell) + int'(evt.rej_frame) +
                              int'(evt.rej_queue)) == int'(evt.candidate));
-      assert (!(cand_take && grid_busy));
-      assert (derive_age < ADM_DERIVE_CYCLES);
+      assert (!(in_valid && in_tok_valid));
+      assert (hold_count <= HOLD_COUNT_W'(ADM_HOLD_DEPTH));
+      assert (!((in_valid || in_tok_valid) && grid_busy &&
+                hold_count == HOLD_COUNT_W'(ADM_HOLD_DEPTH)));
+      assert (!((feed_valid || feed_tok_valid) && grid_busy));
+      assert (!grid_busy || derive_age < ADM_DERIVE_CYCLES);
       for (int s = 0; s < NUM_SCALES; s++) begin
         if (head_valid[s]) begin
           assert (seq_le(heads[s].ori_top, heads[s].ori_bot));
