@@ -159,6 +159,21 @@ module tb_adm;
     cand.tok_valid = 1'b0;
   endtask
 
+  // Epoch-only start token of a disabled frame that took an arm
+  task automatic send_epoch_only();
+    bs_tok_t value;
+    cur_epoch = (cur_epoch + 1) % 4;
+    value = '0;
+    value.epoch_only = 1'b1;
+    value.epoch = EPOCH_W'(cur_epoch);
+    value.frame = FTAG_W'(cur_frame);
+    value.frame_num = FRAME_NUM_W'(cur_frame_num);
+    cand.tok_valid = 1'b1;
+    cand.tok = value;
+    @(negedge clk);
+    cand.tok_valid = 1'b0;
+  endtask
+
   // Start of frame, optionally after the previous frame's end
   task automatic start_frame(input bit with_eof, input bit new_epoch);
     if (with_eof) send_tok(1'b1);
@@ -219,6 +234,12 @@ module tb_adm;
         end
       end
     end
+  end
+
+  // Fullest holding queue seen
+  int hold_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.hold_count) > hold_max) hold_max = int'(dut.hold_count);
   end
 
   function automatic bs_cfg_t make_bank(input int width, input int height, input int grid_x,
@@ -381,6 +402,89 @@ module tb_adm;
     end
   endtask
 
+  // Bursts of candidates from the first cycles after a start of frame that begins a new
+  // epoch, while the new bank's grid is derived. The bank changes every time, and the
+  // points lie in one cell, in two cells, on cell bounds or anywhere in the frame.
+  task automatic test_epoch();
+    int grids[10][2] = '{
+        '{16, 16},
+        '{1, 1},
+        '{0, 17},
+        '{3, 5},
+        '{7, 2},
+        '{16, 1},
+        '{5, 16},
+        '{11, 13},
+        '{2, 9},
+        '{6, 6}
+    };
+    cfg[0] = make_bank(320, 240, 4, 4, 48);
+    cfg[1] = cfg[0];
+    for (int round = 0; round < 120; round++) begin
+      int variant = round % 5;
+      int lead = round % (bs_adm_pkg::ADM_DERIVE_CYCLES + 3);
+      int pattern = (round / 5) % 4;
+      int count = (variant == 2) ? 3 : $urandom_range(12, 30);
+      int width, height, max_pts, gx, gy, ax, ay, bx, by;
+      bs_cfg_t bank;
+
+      // End of the previous frame, then the gap that bs_nms keeps after an end token
+      if (round > 0) begin
+        send_tok(1'b1);
+        idle(12);
+        if (variant == 3) begin
+          idle(QUIET_CYCLES);
+          send_epoch_only();
+        end
+      end
+
+      width = $urandom_range(64, 320);
+      height = $urandom_range(64, 240);
+      max_pts = $urandom_range(1, 60);
+      bank = make_bank(width, height, grids[round%10][0], grids[round%10][1], max_pts);
+      cfg[(cur_epoch+1)%2] = bank;
+      gx = grid_limit(int'(bank.grid_x));
+      gy = grid_limit(int'(bank.grid_y));
+      cell_point(bank, $urandom_range(0, gx - 1), $urandom_range(0, gy - 1), ax, ay);
+      cell_point(bank, $urandom_range(0, gx - 1), $urandom_range(0, gy - 1), bx, by);
+      start_frame(1'b0, 1'b1);
+      idle(lead);
+
+      for (int n = 0; n < count; n++) begin
+        int x, y;
+        case (pattern)
+          0: begin
+            x = ax;
+            y = ay;
+          end
+          1: begin
+            x = (n % 2 == 0) ? ax : bx;
+            y = (n % 2 == 0) ? ay : by;
+          end
+          2: begin
+            x = ($urandom_range(1, gx) * width) / gx - $urandom_range(0, 1);
+            y = ($urandom_range(1, gy) * height) / gy - $urandom_range(0, 1);
+          end
+          default: begin
+            x = $urandom_range(0, width - 1);
+            y = $urandom_range(0, height - 1);
+          end
+        endcase
+        send_cand(x, y, $urandom_range(0, 3));
+
+        // A frame of the same epoch starts while the first is still held
+        if (variant == 1 && n == 4) start_frame(1'b1, 1'b0);
+      end
+    end
+    send_tok(1'b1);
+
+    if (hold_max != bs_adm_pkg::ADM_HOLD_DEPTH) begin
+      $display("ERROR: holding queue reached %0d entries, expected %0d", hold_max,
+               bs_adm_pkg::ADM_HOLD_DEPTH);
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "cells";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -403,6 +507,7 @@ module tb_adm;
       "cells": test_cells();
       "sof": test_sof();
       "random": test_random();
+      "epoch": test_epoch();
       default: begin
         $display("ERROR: unknown test %s", test_name);
         errors++;
