@@ -86,9 +86,12 @@ Store and dispatch:
   periods before a cut can also lose a row that it needed (review case S10).
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
   kept and checked by the ring checker in simulation only.
-- Candidates must not arrive within 40 cycles of a start of frame that begins a new
-  epoch, while the grid of the new bank is worked out. This is asserted, not handled.
-  The detector's latency keeps legal input well away from it.
+- An end token that waits more than 5 cycles in the admission holding queue moves the
+  threshold only after ``bs_nms`` has resumed, so the first candidates of the next frame
+  are compared with the old threshold. The wait is that long only when a frame that
+  begins a new epoch ends within about 15 cycles of its start token at ``bs_adm``, which
+  takes a backlog in the suppression queue. ``adm_epoch`` holds such end tokens but does
+  not check the threshold, and no top-level test provokes the case.
 - At a frame end the completion of each of the three fast rows restarts the row age
   while the row count stays the same, so the deadline time can rise by up to one row
   period there. A head within one row period of its service time can be dropped as

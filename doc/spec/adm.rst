@@ -21,12 +21,12 @@ their own epoch even when ingress has already moved on. Candidates that arrive b
 first start-of-frame token after reset are ignored. They raise no event and are not
 counted.
 
-When a token that starts a new epoch arrives, the unit derives the grid bounds and the
-cell cap of the epoch's bank (next section). This takes ``ADM_DERIVE_CYCLES`` = 40
-cycles, and no candidate may arrive in that time. The detector cannot deliver a
-candidate that early in a frame, and a checker asserts that none arrives. A bank is only
-written when its epoch begins, so a frame that continues its epoch keeps the grid
-already derived, and its candidates may follow the token in the next cycle.
+When a token that starts a new epoch enters the pipeline, the unit derives the grid
+bounds, the cell cap and the scaled row counts of the epoch's bank (next section). For the
+``ADM_DERIVE_CYCLES`` = 10 cycles after that, nothing else enters the pipeline, and
+candidates and tokens that arrive meanwhile wait in the holding queue (section Holding
+queue). A bank is only written when its epoch begins, so a frame that continues its epoch
+keeps the grid already derived, and its candidates may follow the token in the next cycle.
 
 A frame's epoch starts a new epoch when it differs from the epoch of the previous
 start-of-frame token, or when it is the first frame after reset.
@@ -52,10 +52,55 @@ number of bounds ``bx[i] <= xi``, and in cell row ``cy``, the number of bounds
 ``by[j] <= yi``. For example ``width`` = 100 and ``gx`` = 3 give bounds 33 and 66, so
 pixel columns 0 to 32 are cell column 0, 33 to 65 column 1 and 66 and above column 2.
 
-The cell cap is ``ceil(max_pts / (gx * gy))``, computed as
-``floor((max_pts + gx * gy - 1) / (gx * gy))``, and the frame cap is ``max_pts``. Every
-quotient is found by a bit-serial restoring divider at the start of the frame, so no
-divide operator is used.
+The cell cap is ``ceil(max_pts / (gx * gy))`` and the frame cap is ``max_pts``.
+
+No divide operator is used. A quotient ``floor(a / n)`` by a grid size ``n`` is found as
+``(a * r[n]) >> 21`` with the constant ``r[n] = ceil(2^21 / n)``, which is exact for every
+``a`` below 2\ :sup:`17`. The bounds are ``(i * P) >> 21`` with ``P = width * r[gx]``
+(likewise for rows), accumulated for odd and even ``i`` side by side, so two bounds of
+each axis are ready per cycle. The cell cap is found as
+``ceil(ceil(max_pts / gx) / gy)``, which equals ``ceil(max_pts / (gx * gy))`` for positive
+integers, each ceiling being ``floor((a + n - 1) / n)``. The four products share one
+multiplier. Counted from the cycle after the start token enters stage 1, the last row
+bound is written in cycle 10, and the cell cap and row counts take their new values when
+the token reaches the decision stage or later, because the candidates of the previous
+frame still ahead of it are decided with the old ones.
+
+Holding queue
+-------------
+
+Candidates and tokens reach ``bs_adm`` on ``cand`` at most one per cycle, and the
+interface has no backpressure. They enter stage 1 of the pipeline through a holding queue
+of ``ADM_HOLD_DEPTH`` = 10 entries. While the queue is empty and the pipeline is free, an
+arrival enters stage 1 in the cycle it is on ``cand``, so in normal operation the queue
+adds no latency. In the ``ADM_DERIVE_CYCLES`` cycles after a new epoch's start token has
+entered stage 1, arrivals are written to the queue in order. After that the queue sends its
+head into stage 1 every cycle, with new arrivals joining its tail, until it is empty.
+
+A held candidate is handled exactly as if it had arrived on ``cand`` in the cycle it leaves
+the queue. Its cell, the counts it is judged by, the queue occupancy and every latency
+given below count from that cycle. For example, a new epoch's start token arrives in
+cycle 0 with the queue empty and enters stage 1. Candidates then arrive back to back. The
+ones of cycles 1 to 10 are held, the candidate of cycle 1 enters stage 1 in cycle 11 and
+is decided in cycle 16, and each later candidate of the burst enters 10 cycles after it
+arrived, until the input has a free cycle.
+
+The queue only grows while the pipeline is stalled, by at most one entry a cycle, so one
+stall fills at most ``ADM_DERIVE_CYCLES`` entries. Afterwards it sends one entry every
+cycle and receives at most one, so it never grows again. The sum of its entries and the
+stall cycles left falls by one in every cycle without an arrival. Every new-epoch start
+token except the first after reset comes after the end token of the previous frame, and
+``bs_nms`` sends nothing in the 12 cycles after an end token (detection front end,
+section Order and timing). Because 12 is at least ``ADM_DERIVE_CYCLES``, those cycles
+leave the queue empty and the pipeline free before the next new-epoch start token
+arrives. That token then enters stage 1 at once, so no stall starts with entries already
+waiting and ``ADM_HOLD_DEPTH`` = ``ADM_DERIVE_CYCLES`` entries are enough. A checker
+asserts that nothing arrives while the queue is full and stalled, that nothing enters
+stage 1 during a stall and that a candidate and a token never arrive in the same cycle.
+
+An end token that waits in the queue delays the threshold update by its wait. The new
+threshold is still in place for the next frame's first candidate when the wait is at most
+5 cycles (section Threshold loop).
 
 Admission decision
 ------------------
@@ -79,9 +124,9 @@ rejection:
      - queue full
      - ``rej_queue``
 
-The decision is made 5 cycles after the candidate is on ``cand``, with the counts and
+The decision is made 5 cycles after the candidate enters stage 1, with the counts and
 queue occupancy left by every earlier decision and every pop before that cycle, and its
-events are visible 6 cycles after the candidate. A candidate that passes all three is admitted, and the cell count, the frame count and
+events are visible 6 cycles after it entered. A candidate that passes all three is admitted, and the cell count, the frame count and
 the queue occupancy each go up by one. Only admitted points count towards the caps. The
 queue occupancy counts every entry from its admission until ``bs_sched`` pops it, head
 included. Every candidate pulses ``evt.candidate`` and exactly one of ``evt.admitted``,
@@ -178,8 +223,8 @@ of frame ``f`` with ``A`` points admitted in that frame the next threshold is
 with ``min_pts``, ``th_min``, ``th_max`` and ``th_gain`` from the bank of the frame
 that ended. If ``th_min`` exceeds ``th_max``, ``th_max`` wins. ``th`` and
 ``th.threshold`` take ``th_next`` and ``th.frame`` becomes ``f + 1`` (modulo 4) 7 cycles
-after the token is on ``cand``. A start-of-frame token that starts a new epoch shows
-``th_init`` 6 cycles after it is on ``cand``, and wins over an update in the same cycle. Because the threshold is the integrator state itself and is clamped
+after the token enters stage 1. A start-of-frame token that starts a new epoch shows
+``th_init`` 6 cycles after it enters stage 1, and wins over an update in the same cycle. Because the threshold is the integrator state itself and is clamped
 every frame, the loop cannot wind up beyond its limits.
 
 ``bs_nms`` sees a start-of-frame token before ``bs_adm`` does. For the first frame of a
@@ -207,5 +252,5 @@ are in token order, so every ``admit`` of a frame comes before its ``eof``.
 Reset
 -----
 
-Reset empties the queues, closes the frame context, clears every count and sets the
+Reset empties the holding queue and the scale queues, closes the frame context, clears every count and sets the
 threshold to 0. No head is valid and no event is raised while ``rst_n`` is low.
