@@ -19,11 +19,12 @@ cover: smtbmc yices
 [script]
 read_slang -DFORMAL --top fv_sched_adm bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_hold.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched_adm.sv
 prep -top fv_sched_adm
-# The deadline arithmetic of each head and the grid derivation are cut to free values:
-# the properties hold for every value of the head flags, caps and window rows, and the
-# arithmetic itself is checked against the reference in simulation.
+# The deadline arithmetic of each head and the results of the grid derivation are cut to
+# free values: the properties hold for every value of the head flags, caps and window
+# rows, and the arithmetic itself is checked against the reference in simulation. The
+# grid's busy count is kept, because it stalls the holding queue.
 cutpoint fv_sched_adm/w:*u_eval.ready fv_sched_adm/w:*u_eval.dead fv_sched_adm/w:*u_eval.time_left
-cutpoint fv_sched_adm/w:*u_grid.busy fv_sched_adm/w:*u_grid.col_bound fv_sched_adm/w:*u_grid.row_bound fv_sched_adm/w:*u_grid.cell_cap fv_sched_adm/w:*u_grid.nrows
+cutpoint fv_sched_adm/w:*u_grid.col_bound fv_sched_adm/w:*u_grid.row_bound fv_sched_adm/w:*u_grid.cell_cap fv_sched_adm/w:*u_grid.nrows
 cutpoint fv_sched_adm/w:*u_adm.s1_prod_hi fv_sched_adm/w:*u_adm.s1_prod_lo
 
 [files]
