@@ -88,10 +88,11 @@ Store and dispatch:
   kept and checked by the ring checker in simulation only.
 - An end token that waits more than 5 cycles in the admission holding queue moves the
   threshold only after ``bs_nms`` has resumed, so the first candidates of the next frame
-  are compared with the old threshold. The wait is that long only when a frame that
-  begins a new epoch ends within about 15 cycles of its start token at ``bs_adm``, which
-  takes a backlog in the suppression queue. ``adm_epoch`` holds such end tokens but does
-  not check the threshold, and no top-level test provokes the case.
+  are compared with the old threshold. The wait is that long only when ``cand`` has
+  fewer than 5 idle cycles between the start token of a frame that begins a new epoch
+  and that frame's end token, which takes a backlog in the suppression queue.
+  ``adm_epoch`` holds such end tokens but does not check the threshold, and no
+  top-level test provokes the case.
 - At a frame end the completion of each of the three fast rows restarts the row age
   while the row count stays the same, so the deadline time can rise by up to one row
   period there. A head within one row period of its service time can be dropped as
