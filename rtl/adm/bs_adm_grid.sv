@@ -44,6 +44,8 @@ module bs_adm_grid
   logic [STEP_W-1:0] step;
   logic [GRID_W-1:0] cells_x;
   logic [GRID_W-1:0] cells_y;
+  logic [GRID_W-1:0] cells_x_less;
+  logic [GRID_W-1:0] cells_y_less;
   logic [RECIP_W-1:0] recip_x;
   logic [RECIP_W-1:0] recip_y;
   logic [POS_W-1:0] width_q;
@@ -97,12 +99,24 @@ module bs_adm_grid
     return value;
   endfunction
 
+  // Effective grid size less one, kept so that later steps need a single add or compare
+  function automatic logic [GRID_W-1:0] grid_limit_less(input logic [GRID_W-1:0] value);
+    if (value == '0) begin
+      return '0;
+    end else if (value > GRID_W'(MAX_CELLS)) begin
+      return GRID_W'(MAX_CELLS - 1);
+    end
+    return value - 1'b1;
+  endfunction
+
   // Step counter and bank fields
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step <= '0;
       cells_x <= GRID_W'(1);
       cells_y <= GRID_W'(1);
+      cells_x_less <= '0;
+      cells_y_less <= '0;
       recip_x <= grid_recip(GRID_W'(1));
       recip_y <= grid_recip(GRID_W'(1));
       width_q <= '0;
@@ -117,12 +131,14 @@ module bs_adm_grid
         step <= step + 1'b1;
       end
       if (start) begin
-        cells_x   <= grid_limit(grid_x);
-        cells_y   <= grid_limit(grid_y);
-        recip_x   <= grid_recip(grid_x);
-        recip_y   <= grid_recip(grid_y);
-        width_q   <= width;
-        height_q  <= height;
+        cells_x <= grid_limit(grid_x);
+        cells_y <= grid_limit(grid_y);
+        cells_x_less <= grid_limit_less(grid_x);
+        cells_y_less <= grid_limit_less(grid_y);
+        recip_x <= grid_recip(grid_x);
+        recip_y <= grid_recip(grid_y);
+        width_q <= width;
+        height_q <= height;
         max_pts_q <= max_pts;
       end
     end
@@ -160,11 +176,11 @@ module bs_adm_grid
 
   always_ff @(posedge clk) begin
     if (step == STEP_W'(1)) begin
-      cap_num  <= NUM_W'(max_pts_q) + NUM_W'(cells_x) - NUM_W'(1);
+      cap_num  <= NUM_W'(max_pts_q) + NUM_W'(cells_x_less);
       height_3 <= (POS_W + 1)'(height_q) + (POS_W + 1)'(2);
       height_5 <= (POS_W + 1)'(height_q) + (POS_W + 1)'(4);
     end else if (step == STEP_W'(STEP_CAP_SUM)) begin
-      cap_num <= quot + NUM_W'(cells_y) - NUM_W'(1);
+      cap_num <= quot + NUM_W'(cells_y_less);
     end
   end
 
@@ -207,7 +223,7 @@ module bs_adm_grid
         col_bound[col_index] <= (GRID_W'(col_index) < cells_x) ?
             BOUND_W'(col_odd >> RECIP_SHIFT) : '1;
         if (col_index != IDX_W'(MAX_CELLS - 1)) begin
-          col_bound[col_index+1] <= (GRID_W'(col_index) + GRID_W'(1) < cells_x) ?
+          col_bound[col_index+1] <= (GRID_W'(col_index) < cells_x_less) ?
               BOUND_W'(col_even >> RECIP_SHIFT) : '1;
         end
         col_index <= col_index + IDX_W'(2);
@@ -225,7 +241,7 @@ module bs_adm_grid
         row_bound[row_index] <= (GRID_W'(row_index) < cells_y) ?
             BOUND_W'(row_odd >> RECIP_SHIFT) : '1;
         if (row_index != IDX_W'(MAX_CELLS - 1)) begin
-          row_bound[row_index+1] <= (GRID_W'(row_index) + GRID_W'(1) < cells_y) ?
+          row_bound[row_index+1] <= (GRID_W'(row_index) < cells_y_less) ?
               BOUND_W'(row_even >> RECIP_SHIFT) : '1;
         end
         row_index <= row_index + IDX_W'(2);

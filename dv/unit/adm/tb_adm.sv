@@ -403,21 +403,10 @@ module tb_adm;
   endtask
 
   // Bursts of candidates from the first cycles after a start of frame that begins a new
-  // epoch, while the new bank's grid is derived. The bank changes every time, and the
-  // points lie in one cell, in two cells, on cell bounds or anywhere in the frame.
+  // epoch, while the new bank's grid is derived. The bank changes every time, with every
+  // grid size from 0 to 17 on both axes, and the points lie in one cell, in two cells, on
+  // cell bounds or anywhere in the frame.
   task automatic test_epoch();
-    int grids[10][2] = '{
-        '{16, 16},
-        '{1, 1},
-        '{0, 17},
-        '{3, 5},
-        '{7, 2},
-        '{16, 1},
-        '{5, 16},
-        '{11, 13},
-        '{2, 9},
-        '{6, 6}
-    };
     cfg[0] = make_bank(320, 240, 4, 4, 48);
     cfg[1] = cfg[0];
     for (int round = 0; round < 120; round++) begin
@@ -441,7 +430,7 @@ module tb_adm;
       width = $urandom_range(64, 320);
       height = $urandom_range(64, 240);
       max_pts = $urandom_range(1, 60);
-      bank = make_bank(width, height, grids[round%10][0], grids[round%10][1], max_pts);
+      bank = make_bank(width, height, round % 18, (round * 5 + 7) % 18, max_pts);
       cfg[(cur_epoch+1)%2] = bank;
       gx = grid_limit(int'(bank.grid_x));
       gy = grid_limit(int'(bank.grid_y));
