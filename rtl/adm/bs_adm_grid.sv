@@ -30,7 +30,7 @@ module bs_adm_grid
   localparam int RECIP_W = RECIP_SHIFT + 1;
   localparam int NUM_W = PTS_W + 1;
   localparam int PROD_W = NUM_W + RECIP_W;
-  localparam int ACC_W = POS_W + RECIP_W + 4;
+  localparam int ACC_W = POS_W + RECIP_SHIFT;
   localparam int STEP_W = $clog2(ADM_DERIVE_CYCLES + 1);
   localparam int IDX_W = $clog2(MAX_CELLS);
 
@@ -64,6 +64,10 @@ module bs_adm_grid
   logic [ACC_W-1:0] row_odd, row_even, row_step;
   logic [IDX_W-1:0] col_index;
   logic [IDX_W-1:0] row_index;
+  logic [MAX_CELLS:1][BOUND_W-1:0] col_fill;
+  logic [MAX_CELLS:1][BOUND_W-1:0] row_fill;
+  logic [1:0][BOUND_W-1:0] col_pair;
+  logic [1:0][BOUND_W-1:0] row_pair;
   logic col_run;
   logic row_run;
 
@@ -203,53 +207,66 @@ module bs_adm_grid
     end
   end
 
-  // Bounds, two per cycle. Bounds 1 and 2 come straight from the product, the odd and
-  // even accumulators then hold 3P and 4P and each adds 2P a cycle.
+  // Bounds, two per cycle into a shift register, so that pair (2k + 1, 2k + 2) lands in
+  // its place after the last of the eight pairs. Bounds 1 and 2 come straight from the
+  // product, then the odd and even accumulators hold 3P and 4P and each adds 2P a cycle.
+  // Slot 16 only passes bound 16 on, which no grid uses.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       col_run   <= 1'b0;
       row_run   <= 1'b0;
       col_index <= '0;
       row_index <= '0;
-      col_bound <= '1;
-      row_bound <= '1;
+      col_fill  <= '1;
+      row_fill  <= '1;
     end else begin
       if (step == STEP_W'(STEP_COL)) begin
-        col_run <= 1'b1;
+        col_run   <= 1'b1;
         col_index <= IDX_W'(3);
-        col_bound[1] <= (cells_x > GRID_W'(1)) ? BOUND_W'(prod >> RECIP_SHIFT) : '1;
-        col_bound[2] <= (cells_x > GRID_W'(2)) ? BOUND_W'(prod >> (RECIP_SHIFT - 1)) : '1;
+        col_fill  <= {col_pair, col_fill[MAX_CELLS:3]};
       end else if (col_run) begin
-        col_bound[col_index] <= (GRID_W'(col_index) < cells_x) ?
-            BOUND_W'(col_odd >> RECIP_SHIFT) : '1;
-        if (col_index != IDX_W'(MAX_CELLS - 1)) begin
-          col_bound[col_index+1] <= (GRID_W'(col_index) < cells_x_less) ?
-              BOUND_W'(col_even >> RECIP_SHIFT) : '1;
-        end
         col_index <= col_index + IDX_W'(2);
+        col_fill  <= {col_pair, col_fill[MAX_CELLS:3]};
         if (col_index == IDX_W'(MAX_CELLS - 1)) begin
           col_run <= 1'b0;
         end
       end
 
       if (step == STEP_W'(STEP_ROW)) begin
-        row_run <= 1'b1;
+        row_run   <= 1'b1;
         row_index <= IDX_W'(3);
-        row_bound[1] <= (cells_y > GRID_W'(1)) ? BOUND_W'(prod >> RECIP_SHIFT) : '1;
-        row_bound[2] <= (cells_y > GRID_W'(2)) ? BOUND_W'(prod >> (RECIP_SHIFT - 1)) : '1;
+        row_fill  <= {row_pair, row_fill[MAX_CELLS:3]};
       end else if (row_run) begin
-        row_bound[row_index] <= (GRID_W'(row_index) < cells_y) ?
-            BOUND_W'(row_odd >> RECIP_SHIFT) : '1;
-        if (row_index != IDX_W'(MAX_CELLS - 1)) begin
-          row_bound[row_index+1] <= (GRID_W'(row_index) < cells_y_less) ?
-              BOUND_W'(row_even >> RECIP_SHIFT) : '1;
-        end
         row_index <= row_index + IDX_W'(2);
+        row_fill  <= {row_pair, row_fill[MAX_CELLS:3]};
         if (row_index == IDX_W'(MAX_CELLS - 1)) begin
           row_run <= 1'b0;
         end
       end
     end
+  end
+
+  // Next pair, even bound first. Bounds at or past the grid size never match.
+  always_comb begin
+    if (step == STEP_W'(STEP_COL)) begin
+      col_pair[0] = (cells_x > GRID_W'(1)) ? BOUND_W'(prod >> RECIP_SHIFT) : '1;
+      col_pair[1] = (cells_x > GRID_W'(2)) ? BOUND_W'(prod >> (RECIP_SHIFT - 1)) : '1;
+    end else begin
+      col_pair[0] = (GRID_W'(col_index) < cells_x) ? BOUND_W'(col_odd >> RECIP_SHIFT) : '1;
+      col_pair[1] = (GRID_W'(col_index) < cells_x_less) ? BOUND_W'(col_even >> RECIP_SHIFT) : '1;
+    end
+    if (step == STEP_W'(STEP_ROW)) begin
+      row_pair[0] = (cells_y > GRID_W'(1)) ? BOUND_W'(prod >> RECIP_SHIFT) : '1;
+      row_pair[1] = (cells_y > GRID_W'(2)) ? BOUND_W'(prod >> (RECIP_SHIFT - 1)) : '1;
+    end else begin
+      row_pair[0] = (GRID_W'(row_index) < cells_y) ? BOUND_W'(row_odd >> RECIP_SHIFT) : '1;
+      row_pair[1] = (GRID_W'(row_index) < cells_y_less) ? BOUND_W'(row_even >> RECIP_SHIFT) : '1;
+    end
+  end
+
+  for (genvar i = 1; i < MAX_CELLS; i++) begin : g_bound
+    assign col_bound[i] = col_fill[i];
+    assign row_bound[i] = row_fill[i];
   end
 
   always_ff @(posedge clk) begin
