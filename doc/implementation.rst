@@ -322,8 +322,12 @@ Three rounds were run. The first synthesized commit ``e5a0c83`` (``bs_regs``,
 ``bs_nms``, ``bs_sri`` and ``bs_wr``; ``bs_wr`` and ``bs_regs`` at ``931e7c5``, whose RTL
 of those two units is the same). The second synthesized commit ``1e8caf3``, after the
 line buffer, store and dispatch changes (``bs_sched``, ``bs_iig``, ``bs_msr``,
-``bs_det``), and the third commit ``4191b69`` (``bs_adm``, ``bs_sri``). ``bs_engine`` has no size parameters, so its full-size figure is the one of
-the table above. The table gives one instance of each unit, and "Count" is the number
+``bs_det``), and the third commit ``4191b69`` (``bs_adm``, ``bs_sri``). ``bs_adm`` was
+synthesized again at ``056469d`` with ``make synth SYNTH_UNITS=bs_adm``, after the holding
+queue (4,820 cells) and the grid by reciprocals (8,499 cells, against 5,040 for the grid
+with serial dividers) were added. At ``4191b69`` it had 19,355 cells and 579.6 ps of
+slack. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
+table above. The table gives one instance of each unit, and "Count" is the number
 of instances in ``bs_top``.
 
 .. list-table::
@@ -374,11 +378,11 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_adm``
      - 4
-     - 19,355
+     - 27,509
      - 8
-     - 579.6
-     - ``cand.cand[56]`` (port) to ``s1_prod_hi[27]``, 21 cells, fanout 10
-     - ``4191b69``
+     - 458.4
+     - ``u_grid/step[1]`` to ``u_grid/prod[36]``, 37 cells, fanout 10
+     - ``056469d``
    * - ``bs_sched``
      - 1
      - 81,284
@@ -413,8 +417,8 @@ misses by 156 ps after floorplan: the Haar ring's bank write address is one unbu
 net per bit with a fanout of 64, which placement will buffer, but the fix that belongs
 in the RTL (a registered and replicated bank address per macro row, as the line buffer
 has) is not made yet. Weighted by their instance counts, the units add up to
-1,891,548 standard cells and 3,894 macros for the full-size build, from runs at the
-three commits above. Later changes to ``bs_iig``, ``bs_det`` (the epoch-only start
+1,924,164 standard cells and 3,894 macros for the full-size build, from runs at the
+four commits above. Later changes to ``bs_iig``, ``bs_det`` (the epoch-only start
 token) and ``bs_sched`` (the per-stream credit bank) are not in these figures.
 
 Gate-level simulation
