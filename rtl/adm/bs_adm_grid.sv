@@ -41,6 +41,11 @@ module bs_adm_grid
   localparam int STEP_ROWS = 4;
   localparam int STEP_CAP = 6;
 
+  // The stall ends with the last pair of row bounds
+  if (STEP_ROW + MAX_CELLS / 2 - 1 != ADM_DERIVE_CYCLES) begin : g_step_check
+    $error("ADM_DERIVE_CYCLES does not match the last row bound step");
+  end
+
   logic [STEP_W-1:0] step;
   logic [GRID_W-1:0] cells_x;
   logic [GRID_W-1:0] cells_y;
