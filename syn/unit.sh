@@ -2,12 +2,15 @@
 # Synthesize one unit of the layout build (or, with BS_SIZE=full, of the full-size build)
 # on its own and time it after floorplan.
 # Usage: syn/unit.sh <module> [orfs-target]   (run from the repository, or set BS_ROOT)
+# A sub-module takes its parameters from BS_PARAMS and its run name from BS_NAME, for
+# example BS_NAME=bs_msr_scale2 BS_PARAMS="S0 2 MAX_WIDTH 320" syn/unit.sh bs_msr_scale.
 set -euo pipefail
 top=$1
 target=${2:-floorplan}
+name=${BS_NAME:-$top}
 root=${BS_ROOT:-$PWD}
 flow=${FLOW_HOME:-/opt/orfs/flow}
-work=${BS_WORK:-$root/build/pnr}/$top
+work=${BS_WORK:-$root/build/pnr}/$name
 
 # Parameters of the build, only those each unit declares
 if [ "${BS_SIZE:-layout}" = full ]; then
@@ -24,7 +27,8 @@ else
     *) params="" ;;
   esac
 fi
+params=${BS_PARAMS-$params}
 
 make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" BS_ROOT="$root" WORK_HOME="$work" \
-  NUM_CORES="${NUM_CORES:-2}" BS_TOP="$top" BS_NICKNAME="$top" BS_PARAMS="$params" \
+  NUM_CORES="${NUM_CORES:-2}" BS_TOP="$top" BS_NICKNAME="$name" BS_PARAMS="$params" \
   SYNTH_MEMORY_MAX_BITS="${SYNTH_MEMORY_MAX_BITS:-8192}" "$target"
