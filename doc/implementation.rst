@@ -91,6 +91,9 @@ For example, the record writer is laid out with::
 
    make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr JOBS=2
 
+The units over about 50,000 cells (``bs_msr``, ``bs_det``, ``bs_nms`` and
+``bs_engine``) are laid out as the sub-units listed under Sub-units for layout.
+
 A unit's interface ports are elaborated by slang (``--allow-toplevel-iface-ports``)
 with the interface's default parameters, because a top-level interface port cannot be
 given parameters. This changes a few widths from the ones ``bs_top`` uses: the Haar
@@ -179,7 +182,7 @@ gives the largest fanout on the worst path.
      - 117,035
      - 100
      - -1,681.0
-     - ``u_solve/dn[8]`` to ``u_solve/rcp0[0]``, the reciprocal seed, since replaced by a table (see below); not repeated at this size
+     - ``u_solve/dn[8]`` to ``u_solve/rcp0[0]``, the reciprocal seed, since replaced by a table (see below); measured again under Sub-units for layout
      - 86, 10
    * - ``bs_sched``
      - 40,008
@@ -220,6 +223,306 @@ commit. Later changes that touch these units only slightly are not in the figure
 ``bs_sched`` was measured before its per-stream credit bank and frame-end count,
 ``bs_iig`` and ``bs_adm`` before the epoch-only start token of a disabled frame, and
 ``bs_regs`` at the start of this work, its RTL unchanged since.
+
+Sub-units for layout
+--------------------
+
+A layout run of about 30,000 cells routes in an hour here, and one of 60,000 cells
+takes 18 GB of the machine's 24 GB. The units over about 50,000 cells (``bs_msr``,
+``bs_det``, ``bs_nms`` and ``bs_engine``) are therefore laid out as sub-units. A
+sub-unit is a module of the RTL as it stands, given the parameter values that it has
+in the layout build, for example one ``bs_msr_scale`` with ``S0`` of 2 and
+``MAX_WIDTH`` of 320. We took the largest modules inside each unit that stay under
+50,000 cells, and went one level further down where a module was over, as in
+``bs_ori`` and ``bs_desc``. The RTL was not split for layout.
+
+``syn/unit.sh`` takes a sub-module's parameters from ``BS_PARAMS`` and names the run
+after ``BS_NAME``, so that one module can be run with several sets of values. Every
+sub-unit in the table below was synthesized on its own and taken through the first
+floorplan step with the RTL of commit ``9a88fe9``, by the two commands below with the
+run name, module and parameters of its row. Each run took 1 to 5 minutes with two
+cores.
+
+::
+
+   BS_NAME=<run> BS_PARAMS="<params>" syn/unit.sh <module> \
+       $PWD/build/pnr/<run>/results/asap7/<run>/base/2_1_floorplan.odb
+   syn/synth_report.sh build/pnr/<run> <run> <module>
+
+The layout of a sub-unit uses the same three values as ``PNR_NAME``, ``PNR_TOP`` and
+``PNR_PARAMS``, for example::
+
+   make pnr PNR_TOP=bs_msr_scale PNR_PARAMS="S0 2 MAX_WIDTH 320" PNR_NAME=bs_msr_scale2 PNR_JOBS=2
+
+A module without parameters must be given an empty ``PNR_PARAMS=``, because the default
+is the parameter list of ``bs_top`` in the layout build, which the module does not
+declare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 30 18 10 6 9
+
+   * - Unit
+     - Run and module
+     - Parameters
+     - Module in the unit
+     - Std cells
+     - Macros
+     - WNS (ps)
+   * - ``bs_msr``
+     - ``bs_msr_scale2``, ``bs_msr_scale``
+     - ``S0 2 MAX_WIDTH 320``
+     - ``g_scale[0].g_on.u_scale``
+     - 21,384
+     - 65
+     - +674.8
+   * -
+     - ``bs_msr_scale3``, ``bs_msr_scale``
+     - ``S0 3 MAX_WIDTH 320``
+     - ``g_scale[1].g_on.u_scale``
+     - 20,472
+     - 45
+     - +506.5
+   * -
+     - ``bs_msr_scale4``, ``bs_msr_scale``
+     - ``S0 4 MAX_WIDTH 320``
+     - ``g_scale[2].g_on.u_scale``
+     - 18,732
+     - 37
+     - +607.3
+   * -
+     - ``bs_msr_scale5``, ``bs_msr_scale``
+     - ``S0 5 MAX_WIDTH 320``
+     - ``g_scale[3].g_on.u_scale``
+     - 18,361
+     - 30
+     - +575.6
+   * - ``bs_nms``
+     - ``bs_nms_rows``, ``bs_nms_rows``
+     - ``NUM_STREAMS 2 MAX_WIDTH 320 OCTAVE2_EN 1 DET_LANES 1``
+     - ``u_rows``
+     - 37,917
+     - 72
+     - +869.8
+   * -
+     - ``bs_nms_fifo``, ``bs_nms_fifo``
+     - ``DEPTH 512 HOLD_FREE 64``
+     - ``u_fifo``
+     - 5,686
+     - 28
+     - +1,193.8
+   * -
+     - ``bs_nms_solve``, ``bs_nms_solve``
+     - none
+     - ``u_solve``
+     - 76,393
+     - 0
+     - +189.3
+   * - ``bs_engine``
+     - ``bs_norm``, ``bs_norm``
+     - ``ENGINE_ID 0``
+     - ``u_norm``
+     - 33,076
+     - 0
+     - +643.6
+   * -
+     - ``bs_desc_addr``, ``bs_desc_addr``
+     - none
+     - ``u_desc.u_addr``
+     - 7,165
+     - 0
+     - +637.9
+   * -
+     - ``bs_desc_acc``, ``bs_desc_acc``
+     - none
+     - ``u_desc.u_acc``
+     - 56,160
+     - 0
+     - +538.4
+   * -
+     - ``bs_ori_haar``, ``bs_ori_haar``
+     - none
+     - ``g_ori.u_ori.u_haar``
+     - 14,908
+     - 0
+     - +761.2
+   * -
+     - ``bs_ori_weight``, ``bs_ori_weight``
+     - none
+     - ``g_ori.u_ori.u_weight``
+     - 6,891
+     - 0
+     - +449.9
+   * -
+     - ``bs_ori_bin_cordic``, ``bs_ori_cordic``
+     - ``IN_W 25 CW 27 COMPANION 0 PAYLOAD_W 2``
+     - ``g_ori.u_ori.u_bin_cordic``
+     - 10,639
+     - 0
+     - +836.6
+   * -
+     - ``bs_ori_sector``, ``bs_ori_sector``
+     - none
+     - ``g_ori.u_ori.u_sector``
+     - 27,746
+     - 0
+     - +355.0
+   * -
+     - ``bs_ori_final_cordic``, ``bs_ori_cordic``
+     - ``IN_W 27 CW 29 COMPANION 1 PAYLOAD_W 1``
+     - ``g_ori.u_ori.u_final_cordic``
+     - 16,484
+     - 0
+     - +796.1
+   * - ``bs_det``
+     - ``bs_det_sched``, ``bs_det_sched``
+     - ``NUM_STREAMS 2 DET_LANES 1``
+     - ``u_sched``
+     - 8,120
+     - 0
+     - +667.5
+   * -
+     - ``bs_det_read``, ``bs_det_read``
+     - ``NUM_STREAMS 2 DET_LANES 1``
+     - ``u_read``
+     - 27,067
+     - 0
+     - +1,157.1
+   * -
+     - ``bs_det_filter9``, ``bs_det_filter``
+     - ``L 9 LANES 1 EVEN_ONLY 0``
+     - ``g_filter[0].u_filter``
+     - 10,310
+     - 0
+     - +939.7
+   * -
+     - ``bs_det_filter15``, ``bs_det_filter``
+     - ``L 15 LANES 1 EVEN_ONLY 0``
+     - ``g_filter[1].u_filter``
+     - 10,843
+     - 0
+     - +845.5
+   * -
+     - ``bs_det_filter21``, ``bs_det_filter``
+     - ``L 21 LANES 1 EVEN_ONLY 0``
+     - ``g_filter[2].u_filter``
+     - 11,797
+     - 0
+     - +798.4
+   * -
+     - ``bs_det_filter27``, ``bs_det_filter``
+     - ``L 27 LANES 1 EVEN_ONLY 0``
+     - ``g_filter[3].u_filter``
+     - 13,334
+     - 0
+     - +798.4
+   * -
+     - ``bs_det_filter39``, ``bs_det_filter``
+     - ``L 39 LANES 1 EVEN_ONLY 1``
+     - ``g_filter[4].u_filter``
+     - 13,678
+     - 0
+     - +751.3
+   * -
+     - ``bs_det_filter51``, ``bs_det_filter``
+     - ``L 51 LANES 1 EVEN_ONLY 1``
+     - ``g_filter[5].u_filter``
+     - 14,264
+     - 0
+     - +678.2
+
+Standard cells are counted after synthesis and the slack is the worst setup slack at
+WC after the floorplan step, as in Results per unit. No sub-unit has a RAM array over
+4,096 bits left in flops. The worst path of ``bs_msr_scale3`` and
+``bs_msr_scale5`` runs from the Haar producer to a Haar bank macro through the
+unbuffered bank address, with a fanout of 32, the problem listed for the full-size
+``bs_msr`` under Problems found. The worst path of ``bs_nms_solve`` starts at its entry
+port, whose 706 ps input delay stands in for the queue register that feeds it inside
+``bs_nms``. In the whole ``bs_nms`` the worst path ends in the same stage
+(``u_solve/mag1[21]``) with +587.3 ps.
+
+Four sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
+``bs_desc_addr``, ``bs_ori_weight`` and ``bs_det_sched``). None of them can share a run
+with a neighbour, because no module of the RTL holds the two together below the size
+limit, so each is a short run of its own.
+
+Two sub-units have interface ports, which are elaborated with the interface's default
+parameters as described under Running the flow: the Haar read port of
+``bs_msr_scale`` is 28 bits wide instead of 32, and the response port of
+``bs_nms_rows`` has 2 lanes instead of 1. The other sub-units have flat ports of
+exactly the widths they have in ``bs_top``.
+
+The whole units were synthesized again on the same commit, by the same two commands
+with the unit as run and module and the parameters of its row in the table of
+``PNR_TOP`` values (``ENGINE_ID 0`` for ``bs_ori`` and ``bs_desc``), and ``bs_nms`` by
+``syn/unit.sh bs_nms``. The next table gives each of them with the logic that is left
+outside its sub-units and is therefore not laid out. That logic is sized as the whole
+less its sub-units, both counted in the same run. ``bs_ori`` and ``bs_desc`` stand
+for ``bs_engine``, which was not synthesized again as a whole and adds only the OR of
+the three busy outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 10 7 9 48 15
+
+   * - Module
+     - Std cells
+     - Macros
+     - WNS (ps)
+     - Not laid out
+     - Std cells
+   * - ``bs_msr``
+     - 78,856
+     - 177
+     - +513.4
+     - Input register of the integral stream and the frame size, shared by the four
+       scales
+     - 199
+   * - ``bs_nms``
+     - 119,649
+     - 100
+     - +587.3
+     - Frame state, threshold and candidate registers of each stream (``g_out``)
+     - 1,156
+   * - ``bs_det``
+     - 112,419
+     - 0
+     - +695.2
+     - Beat descriptors beside the filters, border marks and the response register
+     - 3,261
+   * - ``bs_ori``
+     - 82,784
+     - 0
+     - +765.7
+     - Held point, sample position products, lattice requests, answer tracking, the
+       weight delay line and the rounded output
+     - 6,265
+   * - ``bs_desc``
+     - 66,040
+     - 0
+     - +507.0
+     - Point contexts, response counters, abort and the transfer of the sums to
+       ``bs_norm``
+     - 2,434
+
+The worst path of ``bs_nms`` runs from ``u_fifo/ptr_pipe[10]`` through 30 cells, so
+the reciprocal table has removed the miss of 1,681 ps that ``bs_nms`` had at this size
+before.
+
+Two sub-units are themselves over 50,000 cells and have no modules inside that could
+stand in for them:
+
+- ``bs_nms_solve`` (76,393 cells) is one module, the 24-stage pipeline of the sub-pixel
+  solve. By the figures above its layout would take well over 18 GB, more than one
+  run can have beside the others on this machine.
+- ``bs_desc_acc`` (56,160 cells) holds twelve ``bs_desc_mul`` multipliers of 2,495 to
+  2,860 cells (31,360 together). The other 24,800 cells are the module's own logic
+  (saturation, the adders and registers of the 64 sums, and their readout), so runs
+  of the multipliers alone would leave most of it out. It can be laid out whole when
+  no other large run shares the machine.
+
+Neither can be brought under 50,000 cells without splitting its RTL into modules, which
+has not been done for layout alone.
 
 Layout
 ------
@@ -488,7 +791,8 @@ These are the problems in the RTL that the runs above show, worst first.
    * - ``bs_engine``
      - ``rtl/ori``, ``rtl/desc``, ``rtl/norm``
      - 181,442 standard cells per engine, over the size that routes in about two
-       hours here, so it must be laid out as its three sub-units.
+       hours here, so it must be laid out as the sub-units listed under Sub-units for
+       layout.
    * - ``bs_sched``, ``bs_norm``
      - ``rtl/sched/bs_sched_pkg.sv`` (256 x 17), ``rtl/norm/bs_norm_tab_pkg.sv``
        (512 x 16)

@@ -38,7 +38,10 @@ Missed targets and missing features
        have no finished layout: ``bs_adm`` was stopped by the machine running out of
        memory in detailed routing, ``bs_regs`` and ``bs_sched`` had not finished, and
        the units over about 50,000 cells (``bs_det``, ``bs_msr``, ``bs_nms``,
-       ``bs_engine``) have not been laid out, whole or as sub-units.
+       ``bs_engine``) have not been laid out, whole or as sub-units. Their sub-units
+       are chosen and synthesized (Implementation, Sub-units for layout), but two of
+       them are still over 50,000 cells with no module inside to split along:
+       ``bs_nms_solve`` (76,393 cells) and ``bs_desc_acc`` (56,160).
    * - Full-size synthesis, ``make synth``
      - The full-size ``bs_msr`` misses by 156 ps after floorplan, on the Haar ring's bank
        write address, which fans out to 64 macro pins per bit unbuffered. It needs a

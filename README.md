@@ -97,8 +97,9 @@ Outside CI:
 
 The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
 `make pnr` lays it out unit by unit from one configuration (`syn/config.mk`) and one
-set of constraints (`syn/bs.sdc`). The units and their parameters are listed in
-`doc/implementation.rst`.
+set of constraints (`syn/bs.sdc`), and the units over about 50,000 cells as sub-units,
+which are modules of their RTL. The units, sub-units and their parameters are listed
+in `doc/implementation.rst`.
 
 ## Features
 
@@ -141,7 +142,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
 | Faults of the mutation table caught | 30, at most 2 waived | 29 caught, 1 waived as equivalent, none survive | `make mutants` |
 | RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 142 passing tests, every cover point reached | `make coverage` |
-| Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`); `bs_nms` timed at full size only since its fix | `syn/unit.sh`, see `doc/implementation.rst` |
+| Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +273 ps (`bs_wr`) to +766 ps (`bs_engine`), except `bs_msr` at -156 ps, a known issue | `make synth`, see `doc/implementation.rst` |
 | Units through layout with every sign-off check | every unit | none: `bs_wr` is routed with no DRC violation and +173 ps of setup slack, and misses hold by 2.4 ps on one output port at BC; the other units are not finished | `make pnr`, see `doc/implementation.rst`, a known issue |
 
