@@ -258,7 +258,7 @@ Read ports
 
 Each scale has one SII port and one Haar port (``bs_srd_if``). A request gives the frame
 tag and the top-left grid point ``(row, col)`` of a 2x2 block. Exactly
-``STORE_RD_LAT`` = 3 cycles later the response holds ``rsp_data[i][j]``, the value at
+``STORE_RD_LAT`` = 4 cycles later the response holds ``rsp_data[i][j]``, the value at
 ``(row + i, col + j)``, and ``rsp_row_ok[i]`` for row ``row + i``. A request can be
 given every cycle.
 

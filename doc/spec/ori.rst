@@ -46,7 +46,7 @@ For an oriented point accepted in cycle 0:
    * - ``sii_done`` pulse
      - 239
    * - ``ori_o.valid`` first high
-     - ``ORI_LAT`` = 318
+     - ``ORI_LAT`` = 319
 
 ``ORI_LAT`` is within ``ENG_ORI_CYCLES_MAX`` = 320. An upright point reads nothing and
 pulses no ``sii_done``, as in a build without orientation units. Its ``ori_o.valid``

@@ -7,7 +7,7 @@ reads the Haar ring of one store. A lane request names a store and a scaled-grid
 position, and ``bs_sri`` sends the top-left grid point of the surrounding 2x2 block to
 that store's read port, takes the four values back and interpolates them bilinearly.
 Every lane accepts one request per clock and answers each request exactly
-``SRI_LAT`` = ``STORE_RD_LAT`` + 7 = 10 cycles later, in request order. Nothing in
+``SRI_LAT`` = ``STORE_RD_LAT`` + 7 = 11 cycles later, in request order. Nothing in
 ``bs_sri`` can stall.
 
 Store selection

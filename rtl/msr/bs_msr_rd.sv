@@ -1,8 +1,8 @@
 // Read port of one ring: border rule, row tag check and the four parity banks.
 // Stage 0 maps the two requested rows to stored rows and finds their distance from the
-// newest started row. Stage 1 turns the distance into a slot, compares the slot's tag and
-// enables only the banks of needed, live rows. The banks answer in stage 3, where the
-// constants of the border rule are merged in. Rows past the last stored row of a frame
+// newest started row. Stage 1 turns the distance into a slot. Stage 2 compares the slot's
+// tag and enables only the banks of needed, live rows. The banks answer in stage 4, where
+// the constants of the border rule are merged in. Rows past the last stored row of a frame
 // that was cut short are reported lost, because the lines they need were never stored.
 module bs_msr_rd
   import bs_pkg::*;
@@ -151,33 +151,79 @@ module bs_msr_rd
     s1_top_slot <= top_slot;
   end
 
-  // Stage 1: slots, tag check, bank enables
-  logic signed [RING_SLOT_W:0]                       slot_diff  [2];
-  logic        [          1:0][RING_SLOT_W-1:0]      slot;
-  logic        [          1:0]                       live;
-  logic        [          1:0]                       need;
-  logic        [          1:0]                       row_rd;
-  logic        [          1:0]                       col_rd;
-  logic        [          1:0]                       row_ok;
-  logic        [          1:0][            1:0]      value_zero;
-  logic        [          1:0][            1:0][1:0] value_bank;
+  // Stage 1: slots
+  logic signed [RING_SLOT_W:0]                  slot_diff[2];
+  logic        [          1:0][RING_SLOT_W-1:0] slot;
+  logic        [          1:0]                  dist_ok;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       slot_diff[i] = $signed({1'b0, s1_top_slot}) -
           $signed({1'b0, s1_row_dist[i][RING_SLOT_W-1:0]});
       slot[i] = (slot_diff[i] < 0) ? RING_SLOT_W'(slot_diff[i] + ROWS) : RING_SLOT_W'(slot_diff[i]);
-      live[i] = !s1_row_lost[i] && (s1_row_dist[i] < ROWSEQ_W'(ROWS)) && tag_valid[slot[i]]
-          && (tag_frame[slot[i]] == s1_frame);
-      need[i] = !s1_row_out[i] && !(&s1_col_const);
-      row_rd[i] = s1_frame_ok && need[i] && live[i] && !(i == 1 && s1_row_dup);
-      col_rd[i] = !s1_col_const[i] && !(i == 1 && s1_col_dup);
-      row_ok[i] = s1_frame_ok && (!need[i] || live[i]);
+      dist_ok[i] = s1_row_dist[i] < ROWSEQ_W'(ROWS);
+    end
+  end
+
+  logic                                         s2_valid;
+  logic        [     FTAG_W-1:0]                s2_frame;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [  MSR_IDX_W-1:0]                s2_row_phys  [2];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         s2_frame_ok;
+  logic        [            1:0]                s2_row_out;
+  logic        [            1:0]                s2_row_lost;
+  logic        [            1:0]                s2_col_const;
+  logic        [            1:0][MSR_IDX_W-1:0] s2_col_idx;
+  logic        [            1:0]                s2_dist_ok;
+  logic        [            1:0][RING_SLOT_W-1:0] s2_slot;
+  logic                                         s2_row_dup;
+  logic                                         s2_col_dup;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_frame <= s1_frame;
+    s2_row_phys <= s1_row_phys;
+    s2_frame_ok <= s1_frame_ok;
+    s2_row_out <= s1_row_out;
+    s2_row_lost <= s1_row_lost;
+    s2_col_const <= s1_col_const;
+    s2_col_idx <= s1_col_idx;
+    s2_dist_ok <= dist_ok;
+    s2_slot <= slot;
+    s2_row_dup <= s1_row_dup;
+    s2_col_dup <= s1_col_dup;
+  end
+
+  // Stage 2: tag check, bank enables
+  logic [1:0]           live;
+  logic [1:0]           need;
+  logic [1:0]           row_rd;
+  logic [1:0]           col_rd;
+  logic [1:0]           row_ok;
+  logic [1:0][1:0]      value_zero;
+  logic [1:0][1:0][1:0] value_bank;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      live[i] = !s2_row_lost[i] && s2_dist_ok[i] && tag_valid[s2_slot[i]]
+          && (tag_frame[s2_slot[i]] == s2_frame);
+      need[i] = !s2_row_out[i] && !(&s2_col_const);
+      row_rd[i] = s2_frame_ok && need[i] && live[i] && !(i == 1 && s2_row_dup);
+      col_rd[i] = !s2_col_const[i] && !(i == 1 && s2_col_dup);
+      row_ok[i] = s2_frame_ok && (!need[i] || live[i]);
     end
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
-        value_zero[i][j] = !s1_frame_ok || s1_row_out[i] || s1_col_const[j] || !live[i];
-        value_bank[i][j] = {slot[i][0], s1_col_idx[j][0]};
+        value_zero[i][j] = !s2_frame_ok || s2_row_out[i] || s2_col_const[j] || !live[i];
+        value_bank[i][j] = {s2_slot[i][0], s2_col_idx[j][0]};
       end
     end
   end
@@ -189,50 +235,50 @@ module bs_msr_rd
     bank_rd_addr = '0;
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
-        if (s1_valid && row_rd[i] && col_rd[j]) begin
+        if (s2_valid && row_rd[i] && col_rd[j]) begin
           bank_rd_en[value_bank[i][j]]   = 1'b1;
-          bank_rd_addr[value_bank[i][j]] = row_base(slot[i]) + BANK_ADDR_W'(s1_col_idx[j] >> 1);
+          bank_rd_addr[value_bank[i][j]] = row_base(s2_slot[i]) + BANK_ADDR_W'(s2_col_idx[j] >> 1);
         end
       end
     end
   end
 
-  // Stages 2 and 3: bank access
-  logic                 s2_valid;
+  // Stages 3 and 4: bank access
   logic                 s3_valid;
-  logic [1:0]           s2_row_ok;
+  logic                 s4_valid;
   logic [1:0]           s3_row_ok;
-  logic [1:0][1:0]      s2_zero;
+  logic [1:0]           s4_row_ok;
   logic [1:0][1:0]      s3_zero;
-  logic [1:0][1:0][1:0] s2_bank;
+  logic [1:0][1:0]      s4_zero;
   logic [1:0][1:0][1:0] s3_bank;
+  logic [1:0][1:0][1:0] s4_bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
       s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
       s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s2_row_ok <= row_ok;
-    s2_zero   <= value_zero;
-    s2_bank   <= value_bank;
-    s3_row_ok <= s2_row_ok;
-    s3_zero   <= s2_zero;
-    s3_bank   <= s2_bank;
+    s3_row_ok <= row_ok;
+    s3_zero   <= value_zero;
+    s3_bank   <= value_bank;
+    s4_row_ok <= s3_row_ok;
+    s4_zero   <= s3_zero;
+    s4_bank   <= s3_bank;
   end
 
-  assign rsp_valid  = s3_valid;
-  assign rsp_row_ok = s3_row_ok;
+  assign rsp_valid  = s4_valid;
+  assign rsp_row_ok = s4_row_ok;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
-        rsp_data[i][j] = s3_zero[i][j] ? '0 : bank_rd_data[s3_bank[i][j]];
+        rsp_data[i][j] = s4_zero[i][j] ? '0 : bank_rd_data[s4_bank[i][j]];
       end
     end
   end

@@ -39,7 +39,7 @@ package bs_ori_pkg;
   localparam int TRIG_SHIFT = 4;
 
   // Acceptance to result of an oriented point, in cycles
-  localparam int ORI_LAT = 318;
+  localparam int ORI_LAT = 319;
 
   // Sample position: 2**26 / s0 rounded up, per scale index
   localparam logic [26:0] SCALE_RECIP[NUM_SCALES] = '{

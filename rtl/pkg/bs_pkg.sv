@@ -46,7 +46,7 @@ package bs_pkg;
   localparam int DESC_RADIUS_Q = 4164;
   // The same radius in units of 2**-SMP_FRAC_W
   localparam int SMP_RADIUS_Q = DESC_RADIUS_Q << (SMP_FRAC_W - FRAC_W);
-  localparam int STORE_RD_LAT = 3;
+  localparam int STORE_RD_LAT = 4;
   // Rows that may complete in a ring without a full row period, at one frame boundary
   localparam int FAST_ROWS = 3;
 
