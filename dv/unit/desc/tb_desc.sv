@@ -82,7 +82,7 @@ module tb_desc #(
   end
 
   // Orientation lane: integrals of no particular image, answered after SRI_LAT cycles
-  localparam int ORI_LAT = 10;
+  localparam int ORI_LAT = bs_sri_pkg::SRI_LAT;
   logic [ORI_LAT-1:0] ori_rsp_valid;
   logic [ORI_LAT-1:0] ori_rsp_last;
   int sii_done_count;

@@ -7,7 +7,7 @@ module tb_ori;
 
   localparam int ENGINES = 2;
   localparam int STORES = TB_STREAMS * NUM_SCALES;
-  localparam int ORI_LAT = 318;
+  localparam int ORI_LAT = 319;
   localparam longint WATCHDOG = 400000;
 
   logic   clk = 1'b0;
