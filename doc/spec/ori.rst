@@ -46,7 +46,7 @@ For an oriented point accepted in cycle 0:
    * - ``sii_done`` pulse
      - 239
    * - ``ori_o.valid`` first high
-     - ``ORI_LAT`` = 318
+     - ``ORI_LAT`` = 319
 
 ``ORI_LAT`` is within ``ENG_ORI_CYCLES_MAX`` = 320, and the unit's checker stops
 elaboration when it is not. An upright point reads nothing and
