@@ -11,9 +11,12 @@ class bs_tb_camera_job;
   int long_line_row = -1;
   int early_tuser_row = -1;
   int early_line_row = -1;
+  // Lone tuser beats right before the first pixel, each discarded by the next
+  int lone_tusers = 0;
 
   // Filled in by the camera
   longint unsigned sof_cycle;
+  longint unsigned first_line_cycle;
   longint unsigned eof_cycle;
   int frame_index = -1;
   bit lost_beats;
@@ -94,7 +97,7 @@ class bs_tb_camera;
   endtask
 
   // One beat at the next negedge; the handshake is judged just before the posedge
-  task beat(bs_tb_camera_job job, byte unsigned data, bit user, bit last);
+  task beat(bs_tb_camera_job job, byte unsigned data, bit user, bit last, bit counted = 1'b1);
     @(negedge vif.clk);
     vif.tvalid = 1'b1;
     vif.tdata  = data;
@@ -108,7 +111,7 @@ class bs_tb_camera;
     end else if (vif.tready !== 1'b1 && tready_checks) begin
       bs_tb_log::error($sformatf("stream %0d tready low out of reset", stream));
     end
-    if (user && sys.rst_n === 1'b1) frames_started++;
+    if (user && counted && sys.rst_n === 1'b1) frames_started++;
   endtask
 
   task idle_cycle();
@@ -147,8 +150,13 @@ class bs_tb_camera;
       int slack;
       if (i == job.short_line_row) length = job.frame.width / 2;
       if (i == job.long_line_row) length = job.frame.width + 8;
+      if (i == 0) begin
+        while (sys.cycle + 1 + 64'(job.lone_tusers) < line_start) idle_cycle();
+        repeat (job.lone_tusers) beat(job, 8'h00, 1'b1, 1'b0, 1'b0);
+      end
       while (sys.cycle + 1 < line_start) idle_cycle();
       last_line_start = sys.cycle + 1;
+      if (i == 0) job.first_line_cycle = last_line_start;
       sof_sent = 1'b1;
       slack = job.line_period - length - 2;
       for (int x = 0; x < length; x++) begin

@@ -245,6 +245,26 @@ class bs_tb_frame;
     return frame;
   endfunction
 
+  // Periodic pattern of one tile, anchored at the top left pixel
+  static function bs_tb_frame tiled(int width, int height, int tile[8][8], int size_x, int size_y,
+                                    string name);
+    bs_tb_frame frame = new(width, height, name);
+    foreach (frame.pix[i]) frame.pix[i] = byte'(tile[(i/width)%size_y][(i%width)%size_x]);
+    foreach (frame.level[i]) frame.level[i] = real'(frame.pix[i]);
+    return frame;
+  endfunction
+
+  // Bright dots on a square lattice
+  static function bs_tb_frame dots(int width, int height, int spacing);
+    bs_tb_frame frame = new(width, height, "dots");
+    foreach (frame.pix[i]) begin
+      bit dot = ((i % width) % spacing == 0) && ((i / width) % spacing == 0);
+      frame.pix[i] = dot ? 8'd200 : 8'd50;
+      frame.level[i] = real'(frame.pix[i]);
+    end
+    return frame;
+  endfunction
+
   // Blobs in the last rows that can hold maxima, so points are still queued at end of frame
   static function bs_tb_frame bottom_blobs(int width, int height, real sigma);
     bs_tb_frame frame = new(width, height, "bottom");

@@ -54,6 +54,8 @@ class bs_tb_model;
   function void run(int stream, bs_tb_camera_job job);
 `ifdef BS_TB_TLM
     bs_tlm_pkg::bs_tlm_point points[$];
+    int grid_x;
+    int grid_y;
     if (!enabled || !tracking[stream]) return;
     if (job.short_line_row >= 0 || job.long_line_row >= 0 || job.early_tuser_row >= 0 ||
         job.early_line_row >= 0) begin
@@ -61,6 +63,10 @@ class bs_tb_model;
       return;
     end
     models[stream].run_frame(job.frame.pix, job.frame.width, job.frame.height, points);
+    grid_x = models[stream].active.grid_x;
+    grid_y = models[stream].active.grid_y;
+    grid_x = (grid_x == 0) ? 1 : (grid_x > 16 ? 16 : grid_x);
+    grid_y = (grid_y == 0) ? 1 : (grid_y > 16 ? 16 : grid_y);
     foreach (points[i]) begin
       bs_tb_expect point = new();
       point.stream = stream;
@@ -69,6 +75,9 @@ class bs_tb_model;
       point.x = points[i].x;
       point.y = points[i].y;
       point.capped = points[i].capped;
+      point.grid_cell = points[i].grid_cell;
+      point.max_pts = models[stream].active.max_pts;
+      point.cell_cap = (point.max_pts + grid_x * grid_y - 1) / (grid_x * grid_y);
       foreach (point.rec[b]) point.rec[b] = points[i].rec[b];
       scoreboard.add_expected(point);
     end

@@ -3,6 +3,10 @@ package bs_tb_pkg;
 
   import "DPI-C" function string bs_tb_getenv(input string name);
 
+  // Cycles with the suppression hold high and its rising edges, counted by bs_tb_hold_probe
+  longint unsigned nms_hold_cycles = 0;
+  int unsigned nms_hold_raised = 0;
+
   `include "bs_tb_defs.svh"
   `include "bs_tb_cfg.svh"
   `include "bs_tb_frame.svh"
@@ -19,6 +23,7 @@ package bs_tb_pkg;
   `include "bs_tb_cut.svh"
   `include "bs_tb_cover.svh"
   `include "bs_tb_rearm.svh"
+  `include "bs_tb_dense.svh"
   `include "bs_tb_run.svh"
 
 endpackage

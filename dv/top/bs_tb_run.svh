@@ -32,6 +32,10 @@ task automatic bs_tb_run_test(bs_tb_env env);
     "top_cut_frames": test_cut_frames(env);
     "top_limits": test_limits(env);
     "top_cover": test_cover(env);
+    "top_nms_hold": test_nms_hold(env);
+    "top_caps_queue": test_caps_queue(env);
+    "top_rearm_discarded": test_rearm_discarded(env);
+    "top_rearm_wrap": test_rearm_wrap(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask

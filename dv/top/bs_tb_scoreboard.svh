@@ -75,6 +75,11 @@ class bs_tb_expect;
   bit capped;
   bit matched;
   byte unsigned rec[REC_BYTES];
+  // Admission context of its frame, and the cycle its record was complete
+  int grid_cell;
+  int cell_cap;
+  int max_pts;
+  longint unsigned record_cycle;
 
   function string key();
     return $sformatf("%0d/%0d/%0d/%0d/%0d", stream, frame_num, scale, x, y);
@@ -136,6 +141,8 @@ class bs_tb_scoreboard;
 
   // Expected records from the transaction-level model
   bs_tb_expect expected[string];
+  // The same points per stream in the order bs_nms emits them
+  bs_tb_expect emit_order[4][$];
   int expected_total[4];
   int expected_admitted[4];
   int matched[4];
@@ -187,6 +194,7 @@ class bs_tb_scoreboard;
     foreach (slots[addr]) slots[addr].start();
     foreach (halted[k]) halted[k] = 1'b0;
     expected.delete();
+    foreach (emit_order[k]) emit_order[k].delete();
     foreach (expected_total[k]) begin
       expected_total[k] = 0;
       expected_admitted[k] = 0;
@@ -373,6 +381,7 @@ class bs_tb_scoreboard;
     if (point.capped) capped_records[record.stream].push_back(where);
     else if (!point.matched) matched[record.stream]++;
     point.matched = 1'b1;
+    point.record_cycle = record.cycle;
     for (int i = 0; i < REC_BYTES; i++) begin
       if (record.bytes[i] != point.rec[i]) begin
         bs_tb_log::error(
@@ -387,6 +396,7 @@ class bs_tb_scoreboard;
 
   function void add_expected(bs_tb_expect point);
     expected[point.key()] = point;
+    emit_order[point.stream].push_back(point);
     expected_total[point.stream]++;
     if (!point.capped) expected_admitted[point.stream]++;
   endfunction
@@ -415,6 +425,99 @@ class bs_tb_scoreboard;
                       ));
     end
     capped_records[stream].delete();
+  endfunction
+
+  // Admission replayed candidate by candidate on a stream that dropped nothing, so that every
+  // admitted point has a record. A candidate without a record that passes both caps at its
+  // turn was rejected by a full queue. Its decision comes after the line that completes its
+  // detector row started, so the points of its scale whose records were complete by then had
+  // left the queue, and QUEUE_DEPTH others must still have been in it. first_line holds the
+  // start cycle of line 0 of every frame number, and period the line period.
+  function void replay_admission(int stream, bs_tb_stats stats, int queue_depth,
+                                 longint unsigned first_line[int], int period, int height);
+    int cell_count[256];
+    int frame_admitted = 0;
+    int frame = -1;
+    int admitted = 0;
+    int rej_cell = 0;
+    int rej_frame = 0;
+    int rej_queue = 0;
+    bs_tb_expect earlier[4][$];
+    if (stats.dropped() != 0) begin
+      bs_tb_log::error($sformatf(
+                       "stream %0d dropped %0d points, so admission cannot be replayed",
+                       stream,
+                       stats.dropped()
+                       ));
+      return;
+    end
+    foreach (emit_order[stream][i]) begin
+      bs_tb_expect point = emit_order[stream][i];
+      if (point.frame_num != frame) begin
+        frame = point.frame_num;
+        frame_admitted = 0;
+        foreach (cell_count[c]) cell_count[c] = 0;
+      end
+      if (point.matched) begin
+        if (cell_count[point.grid_cell] >= point.cell_cap || frame_admitted >= point.max_pts)
+          bs_tb_log::error($sformatf(
+                           "record of a point that its cell (%0d of %0d) or frame (%0d of %0d) rejects at its turn: stream %0d frame %0d scale %0d x %0d y %0d",
+                           cell_count[point.grid_cell],
+                           point.cell_cap,
+                           frame_admitted,
+                           point.max_pts,
+                           stream,
+                           point.frame_num,
+                           point.scale,
+                           point.x,
+                           point.y
+                           ));
+        cell_count[point.grid_cell]++;
+        frame_admitted++;
+        admitted++;
+        earlier[point.scale].push_back(point);
+      end else if (cell_count[point.grid_cell] >= point.cell_cap) begin
+        rej_cell++;
+      end else if (frame_admitted >= point.max_pts) begin
+        rej_frame++;
+      end else begin
+        int line = (point.y >> 4) + 24;
+        longint unsigned decided;
+        int in_queue = 0;
+        rej_queue++;
+        if (line > height - 1) line = height - 1;
+        if (!first_line.exists(point.frame_num)) begin
+          bs_tb_log::error($sformatf("no line timing of frame %0d", point.frame_num));
+          continue;
+        end
+        decided = first_line[point.frame_num] + 64'(line) * 64'(period);
+        foreach (earlier[point.scale][j]) begin
+          if (earlier[point.scale][j].record_cycle >= decided) in_queue++;
+        end
+        if (in_queue < queue_depth)
+          bs_tb_log::error($sformatf(
+                           "queue-full rejection with at most %0d points of its scale queued: stream %0d frame %0d scale %0d x %0d y %0d",
+                           in_queue,
+                           stream,
+                           point.frame_num,
+                           point.scale,
+                           point.x,
+                           point.y
+                           ));
+      end
+    end
+    bs_tb_log::info($sformatf(
+                    "stream %0d admission replayed: %0d admitted, rejected %0d by cell, %0d by frame, %0d by a full queue",
+                    stream,
+                    admitted,
+                    rej_cell,
+                    rej_frame,
+                    rej_queue
+                    ));
+    if (stats.admitted != admitted || stats.rej_cell != rej_cell || stats.rej_frame != rej_frame ||
+        stats.rej_queue != rej_queue)
+      bs_tb_log::error($sformatf("stream %0d statistics differ from the replay: %s", stream,
+                                 stats.sprint()));
   endfunction
 
   function bit capped_pending();
