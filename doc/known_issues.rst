@@ -71,12 +71,10 @@ Front end:
 - The suppression row RAMs are addressed by stream and beat padded to a power of two,
   about 1.3 Mb more than needed in the default build, and the full-size build tiles
   them into 512 ``fakeregfile_128x64`` macros, which will be hard to place.
-- No test raises the detector's hold, which only very dense rows of maxima can cause.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
-  (``top_rearm_disabled``). No test takes an arm on a ``tuser`` beat that is then
-  discarded, or four disabled arms in a row, where the 2-bit epoch wraps.
+  (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
 
 Store and dispatch:
 
@@ -113,9 +111,10 @@ Engines and writer:
 
 Testbench:
 
-- On a stream with queue-full rejections, up to that many records of points that the
-  model caps are accepted, and their bytes are compared. Only a one-engine run has
-  cap and queue-full rejections on one stream, and no listed test does.
+- On a stream with both queue-full rejections and drops, up to that many records of
+  points that the model caps are accepted, and their bytes are compared, because a
+  dropped point and a point rejected by a full queue both leave no record. Only
+  ``top_caps_queue``, which drops nothing, replays admission exactly.
 - The recall of ``top_accuracy`` is read from 95 correspondences, where one match is
   worth 0.011.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not

@@ -26,7 +26,8 @@ Testbench
      - One per stream. A frame starts a line every ``LINE_PERIOD`` cycles, also across
        frames, and never waits. ``tready`` must be high whenever ``rst_n`` is high and
        low in reset. Faults can be injected: short line, long line, early ``tuser``,
-       early line start, extra lines.
+       early line start, extra lines, and lone ``tuser`` beats right before the first
+       pixel of a frame.
    * - AXI memory
      - Accepts AW and W with random ``awready`` and ``wready``, answers B after a random
        latency (in order per ID), and can answer chosen bursts with SLVERR. It checks
@@ -44,10 +45,11 @@ Testbench
        rejects by a cap is an error only on a stream whose ``STAT_REJ_QUEUE`` is 0,
        because the model has no scale queue and a queue-full rejection leaves cap room
        for a later candidate. Such records are judged when that count is read, at the
-       end of a test or before a reset. A slot may not be rewritten before
-       software has read it. Every record goes to ``<test>_records.txt`` and every frame
-       to ``<test>_manifest.txt`` in the build folder, in the format of
-       ``dv/model/compare.py``.
+       end of a test or before a reset. On a stream that drops nothing, every admitted
+       point has a record, and ``top_caps_queue`` replays admission exactly (see below).
+       A slot may not be rewritten before software has read it. Every record goes to
+       ``<test>_records.txt`` and every frame to ``<test>_manifest.txt`` in the build
+       folder, in the format of ``dv/model/compare.py``.
    * - Ring reader
      - Behaves like firmware: reads ``RING_PROD``, takes the records from the consumer
        index up to it, writes ``RING_CONS`` with the ring epoch, and drains the old
@@ -130,6 +132,17 @@ reach the block whole.
      - ``top_rearm_disabled``
      - Both arms taken, both epochs of ``EPOCH`` follow, the disabled frame counts nothing
        and leaves ``THRESHOLD`` alone, records match the model after the second arm
+   * - Arms taken on a start of frame right behind a lone ``tuser`` beat, which is
+       discarded: the stream stopped, started again, then one frame without an arm
+     - ``top_rearm_discarded``
+     - Each lone beat counts one ingress error and no timing error, both arms taken with
+       ``EPOCH`` following, the disabled frame counts nothing, records match the model
+   * - Four arms with ``ENABLE`` = 0 in a row, each moving the ring, so that the epoch and
+       the ring epoch wrap, then an arm with ``ENABLE`` = 1 on a fifth ring
+     - ``top_rearm_wrap``
+     - ``EPOCH``, ``RING_PROD``, ``RING_FINAL`` and ``RING_STATUS`` follow every arm,
+       ``THRESHOLD`` and the statistics stay unchanged while stopped, records match the
+       model on the fifth ring
    * - One stream end to end
      - ``top_smoke``
      - Records match the model
@@ -217,6 +230,14 @@ reach the block whole.
        between frames, at 320 pixels, at mixed widths and at 1,280 pixels
      - ``top_limits``, ``top_limits_mixed``, ``top_limits_wide``
      - Records match the model, no drop, no ingress, timing or overrun error
+   * - Suppression hold, with four 1,280-pixel streams of a tile that brings more than one
+       maximum per detector beat in some rows
+     - ``top_nms_hold``
+     - Hold raised at least once, candidates and records match the model, no ingress,
+       timing or overrun error
+   * - Cell cap, frame cap and full queue on one stream through one engine
+     - ``top_caps_queue``
+     - Every rejection reason counted, and the admission replay equals the statistics
    * - Every drop reason but ``ROW_LOST``, every scale index and angle octant, eight
        bursts outstanding: a small ring left unread over three short frames, a window of
        six records, an error response, and ``wready`` held low for 40,000 cycles under
@@ -257,6 +278,28 @@ that the streams together load the detector to exactly its stated capacity, rais
 where the lag-row rule of the front end asks for more. Frames are 64 lines high and the
 next frame starts four line periods after the last line of the previous one started.
 
+The hold test needs the widest frames. The suppression queue gains only where a detector
+beat brings two maxima, one of each octave, and the hold needs more than 320 entries queued
+in the default build. Our tile of 8 x 8 pixels puts maxima of scales 0 and 1 at every even
+column of some rows and octave 2 maxima among them, so that such a row brings more entries
+than it has beats. The gain of one row stays well below 320 entries even at 1,280 pixels,
+and the next row of that stream has few maxima, so all four streams run the tile on the
+same line timing (2,880 cycles) and the detector takes their dense rows back to back. The
+test prints how often the hold was raised and for how many cycles. The hold is seen by
+``bs_tb_hold_probe``, which is bound into every ``bs_resp_if`` and counts the cycles and
+rising edges of ``hold``.
+
+The admission replay of ``top_caps_queue`` walks the model's candidates in the order
+``bs_nms`` emits them, with the cell and frame counts of the admitted points, which are
+those with a record. A record of a candidate that a cap rejects at its turn is an error. A
+candidate without a record that passes both caps was rejected by a full queue. Its decision
+comes after the start of line ``y + 24`` of its frame (the last line at most), so the points
+of its scale whose records were complete by then had left the queue, and at least
+``QUEUE_DEPTH`` others must remain. The replayed admissions and the three rejection counts
+must equal the statistics. The stream sends dots three pixels apart on a grid of 4 x 1
+cells with ``MAX_PTS`` = 78, so the first rows with candidates fill the queue of scale 0
+and three cells, and the fourth cell reaches the frame cap once the engine takes points.
+
 Cover points
 ------------
 
@@ -285,6 +328,8 @@ drop counters read nonzero over APB (``cp_scale_0`` to ``cp_scale_3``, ``cp_octa
        ``DEADLINE`` or ``STALE``)
    * - Eight bursts outstanding
      - ``top_cover``, and the largest count printed at the end of every test
+   * - Suppression hold
+     - ``top_nms_hold``, counted by ``bs_tb_hold_probe``
    * - Ring moved by a re-arm, ring kept by a re-arm
      - ``top_reconfig``
 

@@ -151,12 +151,23 @@ class bs_tb_camera;
       if (i == job.short_line_row) length = job.frame.width / 2;
       if (i == job.long_line_row) length = job.frame.width + 8;
       if (i == 0) begin
+        if (line_start < sys.cycle + 1 + 64'(job.lone_tusers))
+          line_start = sys.cycle + 1 + 64'(job.lone_tusers);
         while (sys.cycle + 1 + 64'(job.lone_tusers) < line_start) idle_cycle();
         repeat (job.lone_tusers) beat(job, 8'h00, 1'b1, 1'b0, 1'b0);
       end
       while (sys.cycle + 1 < line_start) idle_cycle();
       last_line_start = sys.cycle + 1;
-      if (i == 0) job.first_line_cycle = last_line_start;
+      if (i == 0) begin
+        job.first_line_cycle = last_line_start;
+        if (job.lone_tusers > 0)
+          bs_tb_log::debug($sformatf(
+                           "stream %0d: %0d lone tuser beats, first line at cycle %0d",
+                           stream,
+                           job.lone_tusers,
+                           last_line_start
+                           ));
+      end
       sof_sent = 1'b1;
       slack = job.line_period - length - 2;
       for (int x = 0; x < length; x++) begin

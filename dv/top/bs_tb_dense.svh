@@ -1,9 +1,9 @@
 // Dense maxima: the suppression hold, and admission with full queues and caps together
 
 // An 8 x 8 tile whose maxima alternate between scales 0 and 1 at every even column of some
-// rows, with octave 2 maxima on top. It was found by a search over tile values that
-// maximizes the maxima of one detector row, and brings 779 queue entries in a row of 1,280
-// pixels, which the detector sends in 656 cycles.
+// rows, with octave 2 maxima on top, so that such a row brings more queue entries than it
+// has beats. It was found by a search over tile values for the most maxima in one detector
+// row.
 localparam int DENSE_TILE[8][8] = '{
     '{161, 88, 189, 87, 119, 65, 255, 37},
     '{89, 113, 173, 192, 225, 164, 188, 226},
@@ -15,10 +15,10 @@ localparam int DENSE_TILE[8][8] = '{
     '{85, 91, 153, 7, 225, 24, 51, 91}
 };
 
-// The suppression queue gains about 120 entries in each dense row, so one stream never fills
-// it. Every stream sends the tile at the widest frame on the same line timing, and the
-// detector runs their dense rows back to back, which raises the hold in the third row of
-// a line. A frame of generated texture follows on every stream.
+// One stream's dense row adds too few entries to the suppression queue to raise the hold.
+// Every stream sends the tile at the widest frame on the same line timing, so that the
+// detector runs their dense rows back to back. A frame of generated texture follows on
+// every stream.
 task automatic test_nms_hold(bs_tb_env env);
   int width = env.build.max_width < 1280 ? env.build.max_width : 1280;
   int height = 64;

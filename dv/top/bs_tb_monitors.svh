@@ -153,7 +153,8 @@ class bs_tb_irq_monitor;
       regs.sread(stream, SREG_ERR_STATUS, errors);
       errors_seen[stream] |= errors[4:0];
       regs.swrite(stream, SREG_ERR_STATUS, errors);
-      bs_tb_log::debug($sformatf("stream %0d error status %b", stream, errors[4:0]));
+      bs_tb_log::debug($sformatf(
+                       "stream %0d error status %b at cycle %0d", stream, errors[4:0], sys.cycle));
     end
     if (status[IRQ_RING_THRESH]) begin
       thresh_irqs[stream]++;
