@@ -649,7 +649,8 @@ line buffer, store and dispatch changes (``bs_sched``, ``bs_iig``, ``bs_msr``,
 synthesized again at ``056469d`` with ``make synth SYNTH_UNITS=bs_adm``, after the holding
 queue (4,820 cells) and the grid by reciprocals (8,499 cells, against 5,040 for the grid
 with serial dividers) were added. At ``4191b69`` it had 19,355 cells and 579.6 ps of
-slack. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
+slack. ``bs_msr`` was synthesized again at ``31371f6`` with ``make synth SYNTH_UNITS=bs_msr``,
+after the registered bank write port and the four-cycle read. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
 table above. The table gives one instance of each unit, and "Count" is the number
 of instances in ``bs_top``.
 
@@ -694,11 +695,12 @@ of instances in ``bs_top``.
      - ``e5a0c83``
    * - ``bs_msr``
      - 4
-     - 131,976
+     - 140,652
      - 622
-     - -156.4
-     - ``u_haar/h_col[0]`` of scale 2 to a Haar ring bank macro, 8 cells, fanout 64
-     - ``1e8caf3``
+     - 124.5
+     - ``u_haar_ring/u_rd/s2_slot[0]`` of scale 2 to a Haar bank's read address, 21 cells,
+       fanout 33
+     - ``31371f6``
    * - ``bs_adm``
      - 4
      - 27,509
@@ -735,15 +737,17 @@ of instances in ``bs_top``.
      - ``out_epoch[2]`` to ``s1_tag[3]``, 34 cells, fanout 10
      - ``931e7c5``
 
-No RAM array over 4,096 bits is left in flops in any unit. The full-size ``bs_msr``
-misses by 156 ps after floorplan: the Haar ring's bank write address is one unbuffered
-net per bit with a fanout of 64, which placement will buffer, but the fix that belongs
-in the RTL (a registered and replicated bank address per macro row, as the line buffer
-has) is not made yet. Weighted by their instance counts, the units add up to
-1,924,164 standard cells and 3,894 macros for the full-size build, from runs at the
-four commits above. Later changes to ``bs_iig``, ``bs_det`` (the epoch-only start
-token), ``bs_sched`` (the per-stream credit bank) and ``bs_msr`` (the three-row Haar
-producer buffer and the replay of cut frames) are not in these figures.
+No RAM array over 4,096 bits is left in flops in any unit, and every unit meets timing
+after floorplan. ``bs_msr`` missed by 156 ps at ``1e8caf3``, because the Haar ring's bank
+write address was one unbuffered net per bit with a fanout of 64. Its RAM wrapper now
+registers the write port once per group of macro rows (at most 16 macros per net) and
+forwards a write to a read of the same entry in the cycle it lands, and the read port
+forms the slot in a stage of its own, which made the store's read latency four cycles.
+The engine rate is unchanged (``top_perf_engine``, 580.6 cycles per record). Weighted by
+their instance counts, the units add up to 1,958,868 standard cells and 3,894 macros for
+the full-size build, from runs at the five commits above. Later changes to ``bs_iig``,
+``bs_det`` (the epoch-only start token) and ``bs_sched`` (the per-stream credit bank and
+the deadline age at a frame end) are not in these figures.
 
 Gate-level simulation
 ---------------------
@@ -801,11 +805,6 @@ These are the problems in the RTL that the runs above show, worst first.
    * - Unit
      - Where
      - Problem
-   * - ``bs_msr``
-     - ``rtl/msr/bs_msr_ring.sv``, Haar ring write address
-     - At full size the bank write address fans out to 64 macro pins per bit and
-       misses by 156 ps after floorplan. It needs a register and one copy per macro
-       row, as the line buffer's write side has.
    * - ``bs_nms``
      - ``rtl/nms/bs_nms_rows.sv``, row RAMs
      - At full size the four row RAMs (octave 1, 4,096 x 272 bits, and octave 2,

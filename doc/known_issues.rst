@@ -43,10 +43,9 @@ Missed targets and missing features
        them are still over 50,000 cells with no module inside to split along:
        ``bs_nms_solve`` (76,393 cells) and ``bs_desc_acc`` (56,160).
    * - Full-size synthesis, ``make synth``
-     - The full-size ``bs_msr`` misses by 156 ps after floorplan, on the Haar ring's bank
-       write address, which fans out to 64 macro pins per bit unbuffered. It needs a
-       registered copy per macro row. The units were synthesized at three different commits,
-       so the full-size total of about 1.9 million cells is not from one commit.
+     - Every unit meets timing after floorplan, but the units were synthesized at five
+       different commits, so the full-size total of about 2.0 million cells is not from
+       one commit.
    * - Gate level, ``make gate``
      - Only the ``bs_wr``, ``bs_regs`` and ``bs_nms`` netlists have been simulated.
        No top-level test has run on a netlist, because the layout build is far too

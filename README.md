@@ -143,7 +143,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | Faults of the mutation table caught | 30, at most 2 waived | 29 caught, 1 waived as equivalent, none survive | `make mutants` |
 | RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 142 passing tests, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
-| Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +273 ps (`bs_wr`) to +766 ps (`bs_engine`), except `bs_msr` at -156 ps, a known issue | `make synth`, see `doc/implementation.rst` |
+| Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
 | Units through layout with every sign-off check | every unit | none: `bs_wr` is routed with no DRC violation and +173 ps of setup slack, and misses hold by 2.4 ps on one output port at BC; the other units are not finished | `make pnr`, see `doc/implementation.rst`, a known issue |
 
 ## Status
