@@ -77,6 +77,13 @@ pnr:
 	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)"
 	python3 syn/pnr_check.py build/pnr/$(PNR_NAME) $(PNR_NAME)
 
+# Slack per corner of a run that finished before the flow printed it
+.PHONY: pnr-corners
+pnr-corners:
+	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" run \
+	  RUN_SCRIPT=$(CURDIR)/syn/corner_slack.tcl RUN_LOG_NAME_STEM=6_corner_slack
+	python3 syn/pnr_check.py build/pnr/$(PNR_NAME) $(PNR_NAME)
+
 # The full-size build is synthesized unit by unit, because one flat run is several
 # million cells. Memory is capped per run.
 SYNTH_MEM_KB ?= 10000000

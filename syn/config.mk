@@ -44,6 +44,9 @@ export CTS_BUF_DISTANCE = 60
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(BS_ROOT)/syn/post_cts.tcl
 
+# Worst slack per corner, which the flow's own metrics give only over both corners
+export POST_FINAL_REPORT_TCL = $(BS_ROOT)/syn/corner_slack.tcl
+
 # Hold is repaired before detailed routing, which then adds delay to the clock tree
 # and moved the worst hold path by 30 ps on bs_wr. Repair to that margin instead of 0.
 export HOLD_SLACK_MARGIN ?= 30

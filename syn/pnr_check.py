@@ -47,6 +47,21 @@ def log_text(stage):
 final_log = log_text("6_report")
 corners = [c for c in ("WC", "BC") if f"read_liberty -corner {c} " in final_log]
 
+# Worst slack per corner, from syn/corner_slack.tcl at the end of the flow, or run on
+# the finished database into 6_corner_slack.log
+corner_slack = {}
+for stage in ("6_report", "6_corner_slack"):
+    path = logs / f"{stage}.log"
+    if path.exists():
+        for line in path.read_text(errors="replace").split("\n"):
+            if line.startswith("Corner slack "):
+                _, _, corner, _, setup, _, hold = line.split()
+                corner_slack[corner] = (float(setup), float(hold))
+for corner in ("WC", "BC"):
+    if corner not in corner_slack:
+        print(f"no slack of corner {corner} in {logs} (syn/corner_slack.tcl)")
+        sys.exit(1)
+
 # The detailed router step stops with an error on any unrouted net, so a clean route
 # log followed by a final report means every net is routed.
 route_log = log_text("5_2_route")
@@ -64,6 +79,10 @@ checks = [
     ("setup worst slack, WC and BC (ps)", metric("finish__timing__setup__ws"), lambda v: v >= 0),
     ("hold worst slack, WC and BC (ps)", metric("finish__timing__hold__ws"), lambda v: v >= 0),
     ("corners in final timing", " ".join(corners) or "none", lambda v: v == "WC BC"),
+    ("setup worst slack, WC (ps)", corner_slack["WC"][0], lambda v: v >= 0),
+    ("setup worst slack, BC (ps)", corner_slack["BC"][0], lambda v: v >= 0),
+    ("hold worst slack, WC (ps)", corner_slack["WC"][1], lambda v: v >= 0),
+    ("hold worst slack, BC (ps)", corner_slack["BC"][1], lambda v: v >= 0),
     ("router DRC violations", metric("detailedroute__route__drc_errors"), lambda v: v == 0),
     ("unrouted nets reported", unrouted, lambda v: v == 0),
     ("standard cells", metric("finish__design__instance__count__stdcell"), lambda v: True),
