@@ -1,11 +1,19 @@
-// Directed test of the synthesized register file (4 streams, 3 engines) in Icarus.
+// Directed test of the synthesized register file in Icarus, full size or layout build.
 // The netlist starts from X, and every control output must be known once reset ends.
 `timescale 1ns / 1ps
 module tb_regs_gate;
   import bs_pkg::*;
 
+`ifdef BS_GATE_LAYOUT
+  localparam int NUM_STREAMS = 2;
+  localparam int NUM_ENGINES = 1;
+  localparam int STREAM = 1;
+`else
   localparam int NUM_STREAMS = 4;
   localparam int NUM_ENGINES = 3;
+  localparam int STREAM = 2;
+`endif
+  localparam logic [11:0] STREAM_BASE = 12'(16'h100 * (STREAM + 1));
 
   logic                                               clk = 1'b0;
   logic                                               rst_n;
@@ -47,7 +55,22 @@ module tb_regs_gate;
 
   always #1.1765 clk = !clk;
 
+`ifdef BS_GATE_RTL
+`ifdef BS_GATE_LAYOUT
+  bs_regs #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_ENGINES(NUM_ENGINES),
+      .MAX_WIDTH  (320),
+      .DET_LANES  (1)
+  ) dut (
+`else
+  bs_regs #(
+      .QUEUE_DEPTH(64)
+  ) dut (
+`endif
+`else
   bs_regs dut (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .psel         (psel),
@@ -193,39 +216,41 @@ module tb_regs_gate;
       end
     end
 
-    // Identity, shadow registers of stream 2, write-only and unmapped registers
+    // Identity, shadow registers of the last stream, write-only and unmapped registers
     expect_read(12'h000, 32'h4253_5246, 1'b0);
     expect_read(12'h004, 32'h0001_0000, 1'b0);
-    expect_read(12'h30C, 32'd1, 1'b0);
-    expect_read(12'h314, 32'h0000_0101, 1'b0);
-    write(12'h338, 32'hDEAD_BEEF, 1'b0);
-    write(12'h33C, 32'hFFFF_FF84, 1'b0);
-    write(12'h340, 32'h1234_5679, 1'b0);
-    write(12'h328, 32'h8765_432F, 1'b0);
-    expect_read(12'h338, 32'hDEAD_BEEF, 1'b0);
-    expect_read(12'h33C, 32'h0000_0084, 1'b0);
-    expect_read(12'h340, 32'h1234_5679, 1'b0);
-    expect_read(12'h328, 32'h8765_4320, 1'b0);
-    write(12'h37C, 32'd1, 1'b0);
-    expect_read(12'h37C, 32'd0, 1'b0);
+    expect_read(STREAM_BASE + 12'h00C, 32'd1, 1'b0);
+    expect_read(STREAM_BASE + 12'h014, 32'h0000_0101, 1'b0);
+    write(STREAM_BASE + 12'h038, 32'hDEAD_BEEF, 1'b0);
+    write(STREAM_BASE + 12'h03C, 32'hFFFF_FF84, 1'b0);
+    write(STREAM_BASE + 12'h040, 32'h1234_5679, 1'b0);
+    write(STREAM_BASE + 12'h028, 32'h8765_432F, 1'b0);
+    expect_read(STREAM_BASE + 12'h038, 32'hDEAD_BEEF, 1'b0);
+    expect_read(STREAM_BASE + 12'h03C, 32'h0000_0084, 1'b0);
+    expect_read(STREAM_BASE + 12'h040, 32'h1234_5679, 1'b0);
+    expect_read(STREAM_BASE + 12'h028, 32'h8765_4320, 1'b0);
+    write(STREAM_BASE + 12'h07C, 32'd1, 1'b0);
+    expect_read(STREAM_BASE + 12'h07C, 32'd0, 1'b0);
     expect_read(12'h0FC, 32'd0, 1'b1);
     write(12'h000, 32'd5, 1'b1);
 
-    // Arm stream 2 and take the arm at a start of frame
-    write(12'h348, 32'd1, 1'b0);
+    // Arm the last stream and take the arm at a start of frame
+    write(STREAM_BASE + 12'h048, 32'd1, 1'b0);
     repeat (2) @(posedge clk);
-    if (arm_pending[2] !== 1'b1) begin
+    if (arm_pending[STREAM] !== 1'b1) begin
       fail("arm not pending");
     end
-    epoch_switch[2] <= 1'b1;
+    epoch_switch[STREAM] <= 1'b1;
     @(posedge clk);
-    epoch_switch[2] <= 1'b0;
-    in_epoch[2] <= 2'd1;
+    epoch_switch[STREAM] <= 1'b0;
+    in_epoch[STREAM] <= 2'd1;
     repeat (2) @(posedge clk);
-    if (cfg[2][1].win_base !== 40'h84_DEAD_BEEF || cfg[2][1].win_limit !== 40'h00_1234_5679
-        || cfg[2][1].ring_base !== 40'h00_8765_4320) begin
-      fail($sformatf("bank 1 of stream 2: window %h to %h, ring %h", cfg[2][1].win_base,
-                     cfg[2][1].win_limit, cfg[2][1].ring_base));
+    if (cfg[STREAM][1].win_base !== 40'h84_DEAD_BEEF
+        || cfg[STREAM][1].win_limit !== 40'h00_1234_5679
+        || cfg[STREAM][1].ring_base !== 40'h00_8765_4320) begin
+      fail($sformatf("bank 1 of stream %0d: window %h to %h, ring %h", STREAM,
+                     cfg[STREAM][1].win_base, cfg[STREAM][1].win_limit,
+                     cfg[STREAM][1].ring_base));
     end
     if (unknown_outputs() != "") begin
       fail({"unknown at the end:", unknown_outputs()});
