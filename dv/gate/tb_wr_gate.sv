@@ -1,11 +1,17 @@
-// Directed test of the synthesized record writer (4 streams, 3 engines) in Icarus.
+// Directed test of the synthesized record writer in Icarus, full size or layout build.
 // The netlist starts from X, and every control output must be known once reset ends.
 `timescale 1ns / 1ps
 module tb_wr_gate;
   import bs_pkg::*;
 
+`ifdef BS_GATE_LAYOUT
+  localparam int NUM_STREAMS = 2;
+  localparam int NUM_ENGINES = 1;
+`else
   localparam int NUM_STREAMS = 4;
   localparam int NUM_ENGINES = 3;
+`endif
+  localparam int LAST_ENGINE = NUM_ENGINES - 1;
   localparam int STREAM = 1;
   localparam logic [39:0] RING_BASE = 40'h84_0000_0F80;
   localparam int RING_RECORDS = 100;
@@ -60,7 +66,11 @@ module tb_wr_gate;
 
   always #1.1765 clk = !clk;
 
+`ifdef BS_GATE_RTL
+  bs_wr_flat dut (
+`else
   bs_wr dut (
+`endif
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg                     (cfg),
@@ -74,6 +84,7 @@ module tb_wr_gate;
       .\rec[0].frame           (rec_frame[0]),
       .\rec[0].epoch           (rec_epoch[0]),
       .\rec[0].slot            (rec_slot[0]),
+`ifndef BS_GATE_LAYOUT
       .\rec[1].valid           (rec_valid[1]),
       .\rec[1].beat            (rec_beat[1]),
       .\rec[1].data            (rec_data[1]),
@@ -88,6 +99,7 @@ module tb_wr_gate;
       .\rec[2].frame           (rec_frame[2]),
       .\rec[2].epoch           (rec_epoch[2]),
       .\rec[2].slot            (rec_slot[2]),
+`endif
       .\credit.release_valid   (release_valid),
       .\credit.release_slot    (release_slot),
       .\credit.ring_fill       (ring_fill),
@@ -288,7 +300,7 @@ module tb_wr_gate;
 
     // Two records: the first crosses a 4 KB boundary
     send_record(0, 0, 0);
-    send_record(2, 3, 1);
+    send_record(LAST_ENGINE, 3, 1);
     for (int cycle = 0; cycle < 400 && prod_idx[STREAM] != 2; cycle++) begin
       @(posedge clk);
       #0.1;
