@@ -112,7 +112,7 @@ gate:
 
 # The same testbenches on the RTL at the layout-build sizes in Verilator. Units with
 # interface ports go through a wrapper in dv/gate/flat that flattens them as synthesis does.
-GATE_RTL_UNITS ?= bs_wr bs_regs bs_adm bs_iig bs_sched
+GATE_RTL_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched
 .PHONY: gate-rtl
 gate-rtl:
 	@mkdir -p build/gate-rtl

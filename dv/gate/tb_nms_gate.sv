@@ -1,11 +1,19 @@
-// Directed test of the synthesized suppression stage (4 streams, 1280 columns, two
-// lanes) in Icarus: one isolated peak must give one candidate at its own position.
+// Directed test of the synthesized suppression stage in Icarus, full size (4 streams, two
+// lanes) or layout build (2 streams, one lane): one isolated peak must give one candidate
+// at its own position.
 // The netlist starts from X, and every control output must be known once reset ends.
 `timescale 1ns / 1ps
 module tb_nms_gate;
   import bs_pkg::*;
 
+`ifdef BS_GATE_LAYOUT
+  localparam int NUM_STREAMS = 2;
+  localparam int DET_LANES = 1;
+`else
   localparam int NUM_STREAMS = 4;
+  localparam int DET_LANES = 2;
+`endif
+  // The response port has the interface's default two lanes in either netlist
   localparam int LANES = 2;
   localparam int MAPS = 6;
   localparam int WIDTH = 16;
@@ -39,7 +47,11 @@ module tb_nms_gate;
 
   always #1.1765 clk = !clk;
 
+`ifdef BS_GATE_RTL
+  bs_nms_flat dut (
+`else
   bs_nms dut (
+`endif
       .clk                 (clk),
       .rst_n               (rst_n),
       .cfg                 (cfg),
@@ -59,18 +71,11 @@ module tb_nms_gate;
       .\th[0].frame        (th_frame[0]),
       .\th[1].threshold    (th_threshold[1]),
       .\th[1].frame        (th_frame[1]),
+`ifndef BS_GATE_LAYOUT
       .\th[2].threshold    (th_threshold[2]),
       .\th[2].frame        (th_frame[2]),
       .\th[3].threshold    (th_threshold[3]),
       .\th[3].frame        (th_frame[3]),
-      .\cand[0].valid      (cand_valid[0]),
-      .\cand[0].cand       (cand[0]),
-      .\cand[0].tok_valid  (cand_tok_valid[0]),
-      .\cand[0].tok        (cand_tok[0]),
-      .\cand[1].valid      (cand_valid[1]),
-      .\cand[1].cand       (cand[1]),
-      .\cand[1].tok_valid  (cand_tok_valid[1]),
-      .\cand[1].tok        (cand_tok[1]),
       .\cand[2].valid      (cand_valid[2]),
       .\cand[2].cand       (cand[2]),
       .\cand[2].tok_valid  (cand_tok_valid[2]),
@@ -78,7 +83,16 @@ module tb_nms_gate;
       .\cand[3].valid      (cand_valid[3]),
       .\cand[3].cand       (cand[3]),
       .\cand[3].tok_valid  (cand_tok_valid[3]),
-      .\cand[3].tok        (cand_tok[3])
+      .\cand[3].tok        (cand_tok[3]),
+`endif
+      .\cand[0].valid      (cand_valid[0]),
+      .\cand[0].cand       (cand[0]),
+      .\cand[0].tok_valid  (cand_tok_valid[0]),
+      .\cand[0].tok        (cand_tok[0]),
+      .\cand[1].valid      (cand_valid[1]),
+      .\cand[1].cand       (cand[1]),
+      .\cand[1].tok_valid  (cand_tok_valid[1]),
+      .\cand[1].tok        (cand_tok[1])
   );
 
   int errors = 0;
@@ -116,14 +130,14 @@ module tb_nms_gate;
   endtask
 
   task automatic send_row(input int y);
-    for (int x = 0; x < WIDTH; x += LANES) begin
+    for (int x = 0; x < WIDTH; x += DET_LANES) begin
       while (hold) @(posedge clk);
       resp_valid <= 1'b1;
       resp_stream <= STREAM_W'(STREAM);
       resp_y <= POS_W'(y);
       resp_x <= POS_W'(x);
-      resp_eol <= (x + LANES >= WIDTH);
-      for (int lane = 0; lane < LANES; lane++) begin
+      resp_eol <= (x + DET_LANES >= WIDTH);
+      for (int lane = 0; lane < DET_LANES; lane++) begin
         for (int map = 0; map < MAPS; map++) begin
           resp_resp[(lane*MAPS+map)*32+:32] <= response(x + lane, y, map);
           resp_lap[lane*MAPS+map] <= 1'b1;
