@@ -88,7 +88,7 @@ synth:
 # layout run, else its make synth netlist (full-size build). Each unit has a directed
 # testbench in dv/gate, told the build by BS_GATE_LAYOUT, that also checks its control
 # outputs after reset from X.
-GATE_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched
+GATE_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri
 STDCELL_V   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 .PHONY: gate
@@ -112,7 +112,7 @@ gate:
 
 # The same testbenches on the RTL at the layout-build sizes in Verilator. Units with
 # interface ports go through a wrapper in dv/gate/flat that flattens them as synthesis does.
-GATE_RTL_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched
+GATE_RTL_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri
 .PHONY: gate-rtl
 gate-rtl:
 	@mkdir -p build/gate-rtl
