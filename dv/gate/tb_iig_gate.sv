@@ -298,7 +298,12 @@ module tb_iig_gate;
         if (int_tok_seen >= int_tok_sent || int_tok !== expected.tok) begin
           fail($sformatf("int_o token %0d: %h", int_tok_seen, int_tok));
         end else if (int_valid !== 1'b1 || (!int_tok.eof && (int_x !== 0 || int_y !== 0))) begin
-          fail($sformatf("int_o token %0d not with its pixel", int_tok_seen));
+          // The start token goes with pixel (0, 0), the end token with the last pixel
+          string kind;
+          if (int_tok.eof) kind = "end";
+          else kind = "start";
+          fail($sformatf("int_o %s token %0d in a cycle with pixel valid %b at (%0d, %0d)",
+                         kind, int_tok_seen, int_valid, int_x, int_y));
         end
         int_tok_seen++;
       end
