@@ -107,7 +107,7 @@ gate:
 	    && vvp -n build/gate/$$unit.vvp >> build/gate/$$unit.log 2>&1; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if grep -q "^PASS $$tb" build/gate/$$unit.log; then echo "PASS   $$unit, $$seconds s"; \
-	  else echo "FAILED $$unit, see build/gate/$$unit.log"; tail -5 build/gate/$$unit.log; fail=1; fi; \
+	  else echo "FAILED $$unit, $$seconds s, see build/gate/$$unit.log"; tail -5 build/gate/$$unit.log; fail=1; fi; \
 	done; exit $$fail
 
 # The same testbenches on the RTL at the layout-build sizes in Verilator. Units with
@@ -124,7 +124,7 @@ gate-rtl:
 	    && build/gate-rtl/$$unit/sim >> build/gate-rtl/$$unit.log 2>&1; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if grep -q "^PASS $$tb" build/gate-rtl/$$unit.log; then echo "PASS   $$unit, $$seconds s"; \
-	  else echo "FAILED $$unit, see build/gate-rtl/$$unit.log"; tail -5 build/gate-rtl/$$unit.log; fail=1; fi; \
+	  else echo "FAILED $$unit, $$seconds s, see build/gate-rtl/$$unit.log"; tail -5 build/gate-rtl/$$unit.log; fail=1; fi; \
 	done; exit $$fail
 
 .PHONY: pnr-synth

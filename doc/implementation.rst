@@ -53,9 +53,12 @@ Running the flow
        totals by instance count (``SYNTH_UNITS`` picks units, ``SYNTH_MEM_KB`` caps
        the memory of each run, 10 GB by default)
    * - ``make gate``
-     - Directed Icarus testbenches in ``dv/gate`` on the netlists of ``GATE_UNITS``
-       (default ``bs_wr bs_regs bs_nms``) from ``make synth``, with the ASAP7 cell models
-       and ``syn/models``
+     - Directed Icarus testbenches in ``dv/gate`` on the netlists of ``GATE_UNITS``, each
+       from its layout run if there is one, else from ``make synth``, with the ASAP7 cell
+       models and ``syn/models``
+   * - ``make gate-rtl``
+     - The same testbenches on the RTL of ``GATE_RTL_UNITS`` at the layout-build sizes,
+       in Verilator with the bound checkers
    * - ``syn/unit.sh <module> [target]``
      - ORFS up to ``target`` (default ``floorplan``) on one unit with the layout-build
        parameters that unit declares (the full-size ones with ``BS_SIZE=full``),
@@ -420,46 +423,188 @@ token) and ``bs_sched`` (the per-stream credit bank) are not in these figures.
 Gate-level simulation
 ---------------------
 
-``make gate`` simulates the synthesized netlists of ``bs_wr``, ``bs_regs`` and
-``bs_nms`` from ``make synth`` in Icarus Verilog 13, with the ASAP7 standard cell models
-(``*RVT*.v`` and ``empty.v`` from the platform) and the macro models in
-``syn/models``. Every flop of the netlist starts at X. Each unit has a directed
-testbench in ``dv/gate``, because the unit testbenches use classes and concurrent
-assertions that Icarus does not run. Both testbenches hold reset for 10 cycles and
-then check in each of the next 20 cycles that every control output is known.
+``make gate`` simulates unit netlists in Icarus Verilog 13, with the ASAP7 standard cell
+models (``*RVT*.v`` and ``empty.v`` from the platform) and the macro models in
+``syn/models``. Every flop of a netlist starts at X. For each unit of ``GATE_UNITS``
+(default ``bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri``) the target takes the
+first of these netlists that exists and prints which one it used:
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 85
+   :widths: 55 45
 
    * - Netlist
+     - Build
+   * - ``build/pnr/<unit>/results/asap7/<unit>/base/6_final.v``
+     - Layout build, finished layout (``make pnr PNR_NAME=<unit>``)
+   * - ``1_2_yosys.v`` in the same folder
+     - Layout build, synthesis of that run (``make pnr`` or ``syn/unit.sh <unit>``)
+   * - ``build/synth/<unit>/results/asap7/<unit>/base/1_2_yosys.v``
+     - Full size (``make synth``)
+
+A unit with none of them fails. For a netlist of the layout build the testbench is
+compiled with ``BS_GATE_LAYOUT``, which selects the layout-build sizes of the
+testbench's ports and traffic.
+
+Each unit has a directed testbench ``dv/gate/tb_<unit>_gate.sv``, because the unit
+testbenches use classes and concurrent assertions that Icarus does not run. Every one
+holds reset for 10 cycles, checks that no valid, request or event leaves the unit in
+reset, and checks in each of the next 20 cycles that every control output is known.
+It then drives traffic, compares the outputs with values it works out itself from the
+unit's specification, and prints ``PASS tb_<unit>_gate`` only when every check holds.
+A unit's interface ports are flat ports of its netlist (``\q.head``,
+``\disp[0].valid``), and an unpacked array in an interface, such as ``q.head``, is
+flattened with element 0 in the top bits.
+
+``make gate-rtl`` runs the same testbenches on the RTL in Verilator with the bound
+checkers, at the layout-build sizes. The units with interface ports are wrapped by the
+modules in ``dv/gate/flat``, which flatten them under the netlist's names and keep the
+interfaces' default parameters, as a unit's own synthesis does. A testbench that passes
+on the RTL and fails on a netlist therefore points at the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Unit
      - Test
    * - ``bs_wr``
      - Ring of stream 1 with 100 records at ``0x8_4000_0F80``, taken by an output epoch
-       change. Engine 0 writes a record into slot 0 and engine 2 one into slot 3. The
-       first record crosses a 4 KB boundary and must go out as bursts of 8 and 1 beats
-       at ``0x8_4000_0F80`` and ``0x8_4000_1000``, the second as 9 beats at
-       ``0x8_4000_1010``. Every W beat is compared with the data written, and the
-       test ends with producer index 2, fill level 2, two resolves as emitted, two
-       slot releases and ``idle`` high.
+       change. Engine 0 writes a record into slot 0 and the last engine one into slot 3.
+       The first record crosses a 4 KB boundary and must go out as bursts of 8 and 1
+       beats at ``0x8_4000_0F80`` and ``0x8_4000_1000``, the second as 9 beats at
+       ``0x8_4000_1010``. Every W beat is compared with the data written, and the test
+       ends with producer index 2, fill level 2, two resolves as emitted, two slot
+       releases and ``idle`` high.
    * - ``bs_regs``
-     - Reads of ``ID``, ``VERSION`` and the reset values of ``WEIGHT`` and ``GRID``,
-       write and read back of the window and ring base registers, a write and a read
-       of ``STAT_CLEAR``, an unmapped read and a write to ``ID`` (both with
-       ``pslverr``), then an arm taken at an epoch switch and the window and ring
+     - Reads of ``ID``, ``VERSION`` and the reset values of ``WEIGHT`` and ``GRID`` of
+       the last stream, write and read back of its window and ring base registers, a
+       write and a read of ``STAT_CLEAR``, an unmapped read and a write to ``ID`` (both
+       with ``pslverr``), then an arm taken at an epoch switch and the window and ring
        settings checked in active bank 1.
    * - ``bs_nms``
-     - A start of frame token for stream 0, five rows of 16 columns with every
-       response 1 except 100 in map 1 at column 6, row 2, and an end of frame token.
-       Exactly one candidate must follow the start token, at x = 6.0 and y = 2.0
-       (``0x0060`` and ``0x0020`` in 12.4), scale 0, response 100 and frame tag 1,
-       before the end token, and the other streams must stay silent.
+     - A start of frame token for stream 0, five rows of 16 columns (two a beat at full
+       size, one in the layout build) with every response 1 except 100 in map 1 at
+       column 6, row 2, and an end of frame token. Exactly one candidate must follow
+       the start token, at x = 6.0 and y = 2.0 (``0x0060`` and ``0x0020`` in 12.4),
+       scale 0, response 100 and frame tag 1, before the end token, and the other
+       streams must stay silent.
+   * - ``bs_adm``
+     - Bank 0 is 320 x 240 pixels in 4 x 3 cells with a cell cap of 2 and a frame cap
+       of 20, bank 1 is 100 x 64 in 3 x 2 cells with a cap of 1 (column bounds 33 and
+       66). A candidate before the first start of frame must be ignored. Then four
+       frames: 40 candidates at repeatable random positions and scales, some back to
+       back, a frame of the same epoch whose candidates follow the token at once while
+       scale 2 is not popped, so that its queue fills (16 entries in the layout build,
+       64 at full size), a new epoch with points at the cell bounds and the frame
+       borders, where the window rows clamp and the frame base of scale 2 wraps, and a
+       frame of tag 0. Every outcome (admitted, cell cap, frame cap, queue full), every
+       popped head in full, with its rows as sequence numbers, the ledger pulses and
+       the threshold after each end of frame are compared (76 candidates, 44 admitted).
+   * - ``bs_iig``
+     - Frame 0 at epoch 1 (64 x 32 pixels, line period 80). Frame 1, whose second row
+       starts 5 cycles early (one timing error) and whose third row is cut by
+       ``tlast`` at column 19 (one ingress error, end token truncated with 2 rows),
+       followed by 10 stray beats that count no error. A disabled frame that takes an
+       arm, which may only send an epoch-only token to the line buffer side. Frame 2 at
+       epoch 3 (96 x 32, period 112), whose rows wrap the line buffer slots, then two
+       stray beats (one ingress error). Every integral on ``int_o``, both token
+       streams, the progress outputs and the epoch are compared, and after frames 0 and
+       2 the line buffer is read back at words 0 to 47 in every slot.
+   * - ``bs_sched``
+     - Streams 0 and 1 on engine 0, with watermarks that make every head ready and
+       keep frame ends out of reach, so that a head's time left is its rows times
+       ``s0`` times the line period. The engine model takes one point at a time and
+       raises ``ready`` 16 cycles after its last point, so that every decision sees
+       settled flags. 24 live points (stream 0 oriented at weight 1, stream 1 upright at
+       weight 3) must be dispatched in the order of a reference of the fair-share rule
+       (credit floor, smallest virtual time, least recently served), earliest deadline
+       first within a stream. Then a dead head on each stream, one dropped as
+       ``DEADLINE`` and one as ``RING_FULL`` while the ring of stream 1 is full and
+       holds back its live head, and a new epoch on stream 0 that makes a frame 0 head
+       stale and moves ``out_epoch``. Every pop must be one dispatch or one drop with
+       its reason, frame and epoch, and the record slot, the upright flag, the claim at
+       dispatch and ``frame_done`` are checked.
+   * - ``bs_sri``
+     - Layout build only. Engine 0 holds six of the eight stores; one store is free
+       and one belongs to another engine, and those two and the absent stores of stream
+       2 see constant reads only. For 600 cycles both lanes make a request in 4 cycles
+       of 5, at positions from 4 cells outside the frame to 40 cells into it. Every
+       store port request (row, column, frame tag) is compared in the cycle it is due,
+       the store models answer 3 cycles later with hashed words and a row that is not
+       live now and then, and every response is compared 10 cycles after its request
+       (``rsp_ok``, ``rsp_last`` and the interpolated value).
 
-All three pass. The ``bs_regs`` and ``bs_nms`` testbenches also passed on the RTL in
-Verilator (``bs_nms`` through a wrapper that flattens its interface ports, which is not
-kept), while the ``bs_wr`` testbench has run on the netlist only. The whole
-layout build, at over 700,000 cells, is far too large to simulate at gate level in
-about an hour, so no top-level test has been run on a netlist.
+The unit's Haar ports have the interface's default 28-bit words, so the ``bs_sri``
+netlist reads the 112 bits of a block zero-extended into four 32-bit words, and the top
+half of the last word is always 0. The testbench computes its expected values from the
+words as the netlist reads them. This is a property of the unit's own synthesis only,
+because ``bs_top`` gives the port its 32-bit words.
+
+Results
+~~~~~~~
+
+All runs are of the netlists of commit ``9a88fe9``: ``bs_adm``, ``bs_iig`` and
+``bs_regs`` from the synthesis of their layout runs, and ``bs_wr``, ``bs_nms``,
+``bs_sched`` and ``bs_sri`` synthesized with ``syn/unit.sh <unit> synth``, all at the
+layout-build parameters. No layout had finished, so no ``6_final.v`` was simulated. The
+cycles run from the end of reset, and the run time is the wall-clock time of compile and
+simulation on a machine shared with three layout runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 12 12 52
+
+   * - Unit
+     - Cycles
+     - ``make gate``
+     - ``make gate-rtl``
+     - Result
+   * - ``bs_wr``
+     - 73
+     - 3 s
+     - 10 s
+     - Pass on both
+   * - ``bs_regs``
+     - 59
+     - 3 s
+     - 19 s
+     - Pass on both
+   * - ``bs_nms``
+     - 154
+     - 21 s
+     - 21 s
+     - Pass on both
+   * - ``bs_adm``
+     - 406
+     - 4 s
+     - 22 s
+     - Pass on both
+   * - ``bs_iig``
+     - 7,062
+     - 17 s
+     - 22 s
+     - Fails on both, 6 errors, every one a token of ``int_o``: each start token
+       leaves with pixel (1, 0) instead of pixel (0, 0), and each end token one cycle
+       after the frame's last pixel. Every integral, the line buffer read-back, the
+       line buffer tokens, the events and the epoch pass. See the known issues.
+   * - ``bs_sched``
+     - 1,593
+     - 10 s
+     - 26 s
+     - Pass on both
+   * - ``bs_sri``
+     - 634
+     - 38 s
+     - 22 s
+     - Pass on both
+
+``make gate`` took 92 s for all seven units and ``make gate-rtl`` 143 s, most of it
+Verilator builds. Every netlist left reset with every control output known. The whole
+layout build, at over 700,000 cells, is far too large to simulate at gate level in about
+an hour, so no top-level test has been run on a netlist. ``bs_det``, ``bs_msr`` and
+``bs_engine`` have no gate-level testbench, and the ``bs_sri`` testbench has no
+full-size form.
 
 Problems found
 --------------
@@ -536,5 +681,6 @@ Not run
 The following parts of sign-off have not been run: a layout of any unit that passes
 every check of ``syn/pnr_check.py``, placement and routing of ``bs_iig``, ``bs_det``,
 ``bs_nms``, ``bs_msr``, ``bs_sri`` and ``bs_engine`` (or of sub-units of the larger
-ones), a flat synthesis of the full-size build, and a gate-level run of any netlist but
-those of ``bs_wr``, ``bs_regs`` and ``bs_nms``.
+ones), a flat synthesis of the full-size build, a gate-level run of a finished layout
+(``6_final.v``), and a gate-level run of ``bs_det``, ``bs_msr``, ``bs_engine`` or of
+the whole build.

@@ -20,6 +20,15 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+   * - ``tb_iig_gate``
+     - ``bs_iig`` sends each start-of-frame token on ``int_o`` with pixel (1, 0) and
+       each end-of-frame token one cycle after the frame's last pixel, while the
+       specification pairs them with pixel (0, 0) and with the last pixel. The token
+       pipeline has one register more than the pixel pipeline. It fails on the RTL
+       (``make gate-rtl``) and on the netlist (``make gate``) alike, and every other
+       check of the test passes. ``bs_msr`` takes no harm as written, because no store
+       samples column 0 or row 0 and the frame base it derives at the end token is the
+       same either way.
 
 Missed targets and missing features
 -----------------------------------
@@ -45,9 +54,12 @@ Missed targets and missing features
        registered copy per macro row. The units were synthesized at three different commits,
        so the full-size total of about 1.9 million cells is not from one commit.
    * - Gate level, ``make gate``
-     - Only the ``bs_wr``, ``bs_regs`` and ``bs_nms`` netlists have been simulated.
-       No top-level test has run on a netlist, because the layout build is far too
-       large for an hour of Icarus.
+     - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
+       ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, all from synthesis,
+       because no layout had finished. ``bs_det``, ``bs_msr`` and ``bs_engine`` have no
+       gate-level testbench, and ``tb_sri_gate`` runs on the layout build only. No
+       top-level test has run on a netlist, because the layout build is far too large
+       for an hour of Icarus.
    * - Formal depth
      - Claim exclusivity and pop accounting are proved unbounded by k-induction on
        ``bs_sched``. Bounded wait is proved at weights 3 and 1 to depth 40 with a credit
@@ -118,6 +130,15 @@ Testbench:
   cap and queue-full rejections on one stream, and no listed test does.
 - The recall of ``top_accuracy`` is read from 95 correspondences, where one match is
   worth 0.011.
+- A unit synthesized on its own gets the default widths of its interface ports, so the
+  ``bs_sri`` netlist reads a Haar block as 112 bits zero-extended into four 32-bit
+  words. ``tb_sri_gate`` checks that netlist as it is, and no gate-level run covers the
+  Haar port that ``bs_top`` builds.
+- ``tb_sri_gate`` sends reads that are not constant only to stores its engine holds,
+  because the checker of ``bs_sri`` asserts that, so ``rsp_ok`` = 0 for a read that is
+  not granted is not tested at gate level. ``tb_sched_gate`` runs one engine with one
+  point at a time and checks the decision only where the flags of every head have
+  settled.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at

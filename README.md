@@ -93,7 +93,8 @@ Outside CI:
 |---|---|
 | `make pnr` | OpenROAD flow on one unit of the layout build (`PNR_TOP`, `PNR_PARAMS`, `PNR_NAME`), then the sign-off checks of `syn/pnr_check.py` |
 | `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan, added up by instance count (`syn/synth_units.sh`) |
-| `make gate` | Unit netlists from `make synth` in Icarus with the ASAP7 cell models, each with a directed testbench that also checks every control output after reset from X |
+| `make gate` | Unit netlists in Icarus with the ASAP7 cell models, from each unit's layout run if there is one, else from `make synth`, each with a directed testbench that also checks every control output after reset from X |
+| `make gate-rtl` | The same testbenches on the RTL in Verilator, at the layout-build sizes |
 
 The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
 `make pnr` lays it out unit by unit from one configuration (`syn/config.mk`) and one
