@@ -26,9 +26,9 @@ Failing tests
        specification pairs them with pixel (0, 0) and with the last pixel. The token
        pipeline has one register more than the pixel pipeline. It fails on the RTL
        (``make gate-rtl``) and on the netlist (``make gate``) alike, and every other
-       check of the test passes. ``bs_msr`` takes no harm as written, because no store
-       samples column 0 or row 0 and the frame base it derives at the end token is the
-       same either way.
+       check of the test passes. Read from its RTL, ``bs_msr`` takes no harm as written,
+       because no store samples column 0 or row 0 and the frame base it derives at the
+       end token is the same either way. No test has run with the tokens in step.
 
 Missed targets and missing features
 -----------------------------------
