@@ -544,12 +544,14 @@ because ``bs_top`` gives the port its 32-bit words.
 Results
 ~~~~~~~
 
-All runs are of the netlists of commit ``9a88fe9``: ``bs_adm``, ``bs_iig`` and
+The netlists are of the layout build at commit ``9a88fe9``: ``bs_adm``, ``bs_iig`` and
 ``bs_regs`` from the synthesis of their layout runs, and ``bs_wr``, ``bs_nms``,
-``bs_sched`` and ``bs_sri`` synthesized with ``syn/unit.sh <unit> synth``, all at the
-layout-build parameters. No layout had finished, so no ``6_final.v`` was simulated. The
-cycles run from the end of reset, and the run time is the wall-clock time of compile and
-simulation on a machine shared with three layout runs.
+``bs_sched`` and ``bs_sri`` synthesized with ``syn/unit.sh <unit> synth``. None of the
+layout runs of this commit had finished. The ``bs_wr`` testbench also ran on the
+``6_final.v`` of the second ``bs_wr`` layout in the table above (18,305 cells, commit
+``3bd6659``, whose ``bs_wr`` RTL is the same) and passed in 2 s. The cycles run from the
+end of reset, and the run time is the wall-clock time of compile and simulation on a
+machine shared with three layout runs.
 
 .. list-table::
    :header-rows: 1

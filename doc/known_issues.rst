@@ -55,8 +55,9 @@ Missed targets and missing features
        so the full-size total of about 1.9 million cells is not from one commit.
    * - Gate level, ``make gate``
      - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
-       ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, all from synthesis,
-       because no layout had finished. ``bs_det``, ``bs_msr`` and ``bs_engine`` have no
+       ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
+       of the finished layouts only that of ``bs_wr``. ``bs_det``, ``bs_msr`` and
+       ``bs_engine`` have no
        gate-level testbench, and ``tb_sri_gate`` runs on the layout build only. No
        top-level test has run on a netlist, because the layout build is far too large
        for an hour of Icarus.
