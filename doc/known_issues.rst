@@ -57,10 +57,9 @@ Missed targets and missing features
      - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
        ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
        of the finished layouts only that of ``bs_wr``. ``bs_det``, ``bs_msr`` and
-       ``bs_engine`` have no
-       gate-level testbench, and ``tb_sri_gate`` runs on the layout build only. No
-       top-level test has run on a netlist, because the layout build is far too large
-       for an hour of Icarus.
+       ``bs_engine`` have no gate-level testbench, and ``tb_sri_gate`` runs on the
+       layout build only. No top-level test has run on a netlist, because the layout
+       build is far too large for an hour of Icarus.
    * - Formal depth
      - Claim exclusivity and pop accounting are proved unbounded by k-induction on
        ``bs_sched``. Bounded wait is proved at weights 3 and 1 to depth 40 with a credit
