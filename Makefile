@@ -86,8 +86,8 @@ synth:
 # Gate-level runs of unit netlists in Icarus with the ASAP7 cell models. A unit's netlist
 # is its finished layout (build/pnr/<unit>, layout build), else the synthesis of that
 # layout run, else its make synth netlist (full-size build). Each unit has a directed
-# testbench in dv/gate, told the build by BS_GATE_LAYOUT, that also checks its control
-# outputs after reset from X.
+# testbench in dv/gate, compiled with BS_GATE_LAYOUT for a layout-build netlist, that
+# also checks its control outputs after reset from X.
 GATE_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri
 STDCELL_V   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
