@@ -204,6 +204,10 @@ module tb_nms_gate;
 
     // Reset from X
     repeat (10) @(posedge clk);
+    #0.1;
+    if (cand_valid !== '0 || cand_tok_valid !== '0) begin
+      fail("candidate or token in reset");
+    end
     rst_n = 1'b1;
     for (int cycle = 0; cycle < 20; cycle++) begin
       @(posedge clk);
