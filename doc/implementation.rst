@@ -602,7 +602,13 @@ machine shared with three layout runs.
      - Pass on both
 
 ``make gate`` took 92 s for all seven units and ``make gate-rtl`` 143 s, most of it
-Verilator builds. Every netlist left reset with every control output known. The whole
+Verilator builds. The testbenches of ``bs_adm``, ``bs_wr``, ``bs_regs``, ``bs_iig`` and
+``bs_sched`` were also run at full size, without ``BS_GATE_LAYOUT``, on netlists of the
+same commit synthesized into ``build/synth`` by ``BS_SIZE=full BS_WORK=build/synth
+syn/unit.sh <unit> synth`` (the synthesis step of ``make synth``). All but ``bs_iig``
+pass, in 3 to 29 s, and ``bs_iig`` fails with the same six token errors. At full size
+the ``bs_adm`` queue of 64 entries does not fill, so that run has no queue-full
+rejection. Every netlist left reset with every control output known. The whole
 layout build, at over 700,000 cells, is far too large to simulate at gate level in about
 an hour, so no top-level test has been run on a netlist. ``bs_det``, ``bs_msr`` and
 ``bs_engine`` have no gate-level testbench, and the ``bs_sri`` testbench has no
