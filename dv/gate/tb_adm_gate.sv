@@ -95,6 +95,7 @@ module tb_adm_gate;
   endfunction
 
   int errors = 0;
+  bit unknown_seen = 1'b0;
   int cycles = 0;
 
   task automatic fail(input string what);
@@ -320,6 +321,10 @@ module tb_adm_gate;
   always @(negedge clk) begin
     if (rst_n) begin
       cycles <= cycles + 1;
+      if (!unknown_seen && unknown_outputs() != "") begin
+        fail({"unknown in traffic:", unknown_outputs()});
+        unknown_seen = 1'b1;
+      end
       if (evt.candidate === 1'b1) begin
         outcome_e seen;
         if (evt.admitted + evt.rej_cell + evt.rej_frame + evt.rej_queue != 1) begin

@@ -82,6 +82,7 @@ module tb_iig_gate;
   );
 
   int errors = 0;
+  bit unknown_seen = 1'b0;
   int cycles = 0;
 
   task automatic fail(input string what);
@@ -277,6 +278,10 @@ module tb_iig_gate;
   always @(negedge clk) begin
     if (rst_n) begin
       cycles <= cycles + 1;
+      if (!unknown_seen && unknown_outputs() != "") begin
+        fail({"unknown in traffic:", unknown_outputs()});
+        unknown_seen = 1'b1;
+      end
       if (tready !== 1'b1) fail("tready low out of reset");
       if (int_valid === 1'b1) begin
         pixel_t seen;

@@ -223,6 +223,7 @@ module tb_sched_gate;
   );
 
   int errors = 0;
+  bit unknown_seen = 1'b0;
   int cycles = 0;
 
   task automatic fail(input string what);
@@ -460,6 +461,10 @@ module tb_sched_gate;
   always @(negedge clk) begin
     if (rst_n) begin
       cycles <= cycles + 1;
+      if (!unknown_seen && unknown_outputs() != "") begin
+        fail({"unknown in traffic:", unknown_outputs()});
+        unknown_seen = 1'b1;
+      end
 
       // Queue side: the head leaves one cycle after its pop, the next one 2 cycles later
       for (int k = 0; k < 2; k++) begin

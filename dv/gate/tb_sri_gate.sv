@@ -190,6 +190,7 @@ module tb_sri_gate;
   );
 
   int errors = 0;
+  bit unknown_seen = 1'b0;
   int cycle = 0;
   int sent = REQUESTS;
 
@@ -365,6 +366,10 @@ module tb_sri_gate;
       int now;
       int later;
       now = cycle % 4;
+      if (!unknown_seen && unknown_outputs() != "") begin
+        fail({"unknown in traffic:", unknown_outputs()});
+        unknown_seen = 1'b1;
+      end
       later = (cycle + STORE_RD_LAT) % 4;
 
       store_valid = due_valid[now];
