@@ -449,9 +449,9 @@ testbench's ports and traffic.
 Each unit has a directed testbench ``dv/gate/tb_<unit>_gate.sv``, because the unit
 testbenches use classes and concurrent assertions that Icarus does not run. Every one
 holds reset for 10 cycles, checks that no valid, request or event leaves the unit in
-reset, and checks in each of the next 20 cycles that every control output is known, and
-the testbenches of ``bs_adm``, ``bs_iig``, ``bs_sched`` and ``bs_sri`` keep checking it
-in every cycle of the traffic.
+reset, and checks in each of the next 20 cycles that every control output is known. All
+but the ``bs_regs`` testbench, which checks once more at the end, keep checking this
+while the traffic runs.
 It then drives traffic, compares the outputs with values it works out itself from the
 unit's specification, and prints ``PASS tb_<unit>_gate`` only when every check holds.
 A unit's interface ports are flat ports of its netlist (``\q.head``,
