@@ -649,6 +649,11 @@ These are the problems in the RTL that the runs above show, worst first.
        (512 x 16)
      - Constant tables over 4,096 bits, inferred as read-only memories. They are
        legal, but they need ``SYNTH_MEMORY_MAX_BITS`` of 8,192.
+   * - ``bs_iig``
+     - ``rtl/iig/bs_iig.sv``, ``int_o`` tokens
+     - The token pipeline has one register more than the pixel pipeline, so the start
+       and end tokens on ``int_o`` leave one cycle after the pixels they belong with
+       (``tb_iig_gate``, on the RTL and the netlist alike).
 
 Earlier problems of this table are fixed: the ``bs_iig`` line buffer is now 38
 masked two-port RAMs per stream with registered and replicated write data, the
