@@ -548,10 +548,11 @@ Results
 
 The netlists are of the layout build at commit ``9a88fe9``: ``bs_adm``, ``bs_iig`` and
 ``bs_regs`` from the synthesis of their layout runs, and ``bs_wr``, ``bs_nms``,
-``bs_sched`` and ``bs_sri`` synthesized with ``syn/unit.sh <unit> synth``. None of the
-layout runs of this commit had finished. The ``bs_wr`` testbench also ran on the
-``6_final.v`` of the second ``bs_wr`` layout in the table above (18,305 cells, commit
-``3bd6659``, whose ``bs_wr`` RTL is the same) and passed in 2 s. The cycles run from the
+``bs_sched`` and ``bs_sri`` synthesized with ``syn/unit.sh <unit> synth``. Two
+testbenches also ran on finished layouts, and both passed: ``bs_adm`` on the
+``6_final.v`` of its layout run of this commit (24,540 cells) in 4 s, and ``bs_wr`` on
+that of the second ``bs_wr`` layout in the table above (18,305 cells, commit
+``3bd6659``, whose ``bs_wr`` RTL is the same) in 2 s. The cycles run from the
 end of reset, and the run time is the wall-clock time of compile and simulation on a
 machine shared with three layout runs.
 

@@ -56,7 +56,7 @@ Missed targets and missing features
    * - Gate level, ``make gate``
      - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
        ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
-       of the finished layouts only that of ``bs_wr``. ``bs_det``, ``bs_msr`` and
+       of the finished layouts only those of ``bs_adm`` and ``bs_wr``. ``bs_det``, ``bs_msr`` and
        ``bs_engine`` have no gate-level testbench, and ``tb_sri_gate`` runs on the
        layout build only. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
