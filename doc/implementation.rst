@@ -697,6 +697,6 @@ Not run
 The following parts of sign-off have not been run: a layout of any unit that passes
 every check of ``syn/pnr_check.py``, placement and routing of ``bs_iig``, ``bs_det``,
 ``bs_nms``, ``bs_msr``, ``bs_sri`` and ``bs_engine`` (or of sub-units of the larger
-ones), a flat synthesis of the full-size build, a gate-level run of a finished layout
-(``6_final.v``), and a gate-level run of ``bs_det``, ``bs_msr``, ``bs_engine`` or of
-the whole build.
+ones), a flat synthesis of the full-size build, a gate-level run of the finished
+layout (``6_final.v``) of any unit but ``bs_adm`` and ``bs_wr``, and a gate-level run of
+``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
