@@ -921,10 +921,10 @@ machine shared with three layout runs.
      - 7,062
      - 17 s
      - 22 s
-     - Fails on both, 6 errors, every one a token of ``int_o``: each start token
-       leaves with pixel (1, 0) instead of pixel (0, 0), and each end token one cycle
-       after the frame's last pixel. Every integral, the line buffer read-back, the
-       line buffer tokens, the events and the epoch pass. See the known issues.
+     - Failed on both at first, 6 errors, every one a token of ``int_o``: each start
+       token left with pixel (1, 0) instead of pixel (0, 0), and each end token one
+       cycle after the frame's last pixel. ``int_o`` now takes its tokens one stage
+       earlier, and ``make gate-rtl`` passes (15 s). The netlist has not been run again.
    * - ``bs_sched``
      - 1,593
      - 10 s
@@ -941,7 +941,7 @@ Verilator builds. The testbenches of ``bs_adm``, ``bs_wr``, ``bs_regs``, ``bs_ii
 ``bs_sched`` were also run at full size, without ``BS_GATE_LAYOUT``, on netlists of the
 same commit synthesized into ``build/synth`` by ``BS_SIZE=full BS_WORK=build/synth
 syn/unit.sh <unit> synth`` (the synthesis step of ``make synth``). All but ``bs_iig``
-pass, in 3 to 29 s, and ``bs_iig`` fails with the same six token errors. At full size
+pass, in 3 to 29 s, and ``bs_iig`` failed with the same six token errors. At full size
 the ``bs_adm`` queue of 64 entries does not fill, so that run has no queue-full
 rejection. Every netlist left reset with every control output known. The whole
 layout build, at over 700,000 cells, is far too large to simulate at gate level in about
@@ -978,13 +978,9 @@ These are the problems in the RTL that the runs above show, worst first.
        (512 x 16)
      - Constant tables over 4,096 bits, inferred as read-only memories. They are
        legal, but they need ``SYNTH_MEMORY_MAX_BITS`` of 8,192.
-   * - ``bs_iig``
-     - ``rtl/iig/bs_iig.sv``, ``int_o`` tokens
-     - The token pipeline has one register more than the pixel pipeline, so the start
-       and end tokens on ``int_o`` leave one cycle after the pixels they belong with
-       (``tb_iig_gate``, on the RTL and the netlist alike).
 
-Earlier problems of this table are fixed: the ``bs_iig`` line buffer is now 38
+Earlier problems of this table are fixed: the ``int_o`` tokens of ``bs_iig`` leave
+with their pixels, the ``bs_iig`` line buffer is now 38
 masked two-port RAMs per stream with registered and replicated write data, the
 ``bs_adm`` cell counts are in a two-port RAM, the ``bs_msr`` banks pack two words per
 macro word, and ``bs_sched`` registers ``pop``.

@@ -20,15 +20,6 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
-   * - ``tb_iig_gate``
-     - ``bs_iig`` sends each start-of-frame token on ``int_o`` with pixel (1, 0) and
-       each end-of-frame token one cycle after the frame's last pixel, while the
-       specification pairs them with pixel (0, 0) and with the last pixel. The token
-       pipeline has one register more than the pixel pipeline. It fails on the RTL
-       (``make gate-rtl``) and on the netlist (``make gate``) alike, and every other
-       check of the test passes. Read from its RTL, ``bs_msr`` takes no harm as written,
-       because no store samples column 0 or row 0 and the frame base it derives at the
-       end token is the same either way. No test has run with the tokens in step.
 
 Missed targets and missing features
 -----------------------------------

@@ -409,7 +409,8 @@ module bs_iig
     end
   end
 
-  // Store stream
+  // Store stream. Its output register is one stage past the line buffer's token tap,
+  // so the tokens are taken one stage earlier to leave with their pixels.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       int_o.valid <= 1'b0;
@@ -425,8 +426,8 @@ module bs_iig
       int_o.y <= px_s4.y;
       int_o.value <= integral;
       int_o.eol <= px_s4.eol;
-      int_o.tok_valid <= tok_pipe[TOK_DELAY-1].tok_valid && !tok_pipe[TOK_DELAY-1].tok.epoch_only;
-      int_o.tok <= tok_pipe[TOK_DELAY-1].tok;
+      int_o.tok_valid <= tok_pipe[TOK_DELAY-2].tok_valid && !tok_pipe[TOK_DELAY-2].tok.epoch_only;
+      int_o.tok <= tok_pipe[TOK_DELAY-2].tok;
     end
   end
 
