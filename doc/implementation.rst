@@ -559,73 +559,108 @@ of 6 um and 25 % core utilization, given on the command line::
 
    make pnr PNR_TOP=bs_iig PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_iig MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=25
 
+The figures below are from ``syn/pnr_check.py`` at the end of ``make pnr``. The slack
+per corner of runs that finished before the flow printed it was read afterwards from
+the final database with ``make pnr-corners`` (same ``PNR_TOP``, ``PNR_PARAMS`` and
+``PNR_NAME``). Cells are counted after layout, with buffers, tie and tap cells, and
+without fill cells. Each run shared the machine with two to three others.
+
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 8 11 11 8 8 32
+   :widths: 14 8 7 13 13 6 8 31
 
-   * - Unit
+   * - Unit or sub-unit
      - Std cells
      - Macros
-     - Setup WS (ps)
-     - Hold WS (ps)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
      - DRC
      - Routed
      - Run
-   * - ``bs_wr``
-     - 18,305
-     - 2
-     - +172.8
-     - -2.4
-     - 0
-     - all nets
-     - Second attempt, hold margin 30 ps and 20 ps hold uncertainty. The one hold
-       violation is the output port ``credit.release_slot[0]`` at BC.
-   * - ``bs_wr``
-     - 15,754
-     - 2
-     - +480.8
-     - -29.8
-     - 0
-     - all nets
-     - First attempt, record writer before it was split into modules, hold repaired
-       to 0 with 50 ps hold uncertainty, 306 hold violations after routing.
-   * - ``bs_adm``
-     - none
-     - 5
-     - none
-     - none
-     - none
-     - no
-     - Stopped in detailed routing when the machine ran out of memory with other
-       jobs running (6.5 GB for this run).
-   * - ``bs_sched``
-     - none
-     - 0
-     - none
-     - none
-     - none
-     - no
-     - Detailed routing had not finished when these results were written. Hold repair
-       inserted 8,779 buffers at clock tree synthesis, most of them on paths from the
-       input ports.
    * - ``bs_regs``
+     - 26,036
+     - 0
+     - +492.5 / +772.5
+     - +53.2 / +26.2
+     - 0
+     - all nets
+     - Passes every check. Run at ``2df5429``, whose ``bs_regs`` RTL is that of
+       ``58cd209``. Its first route was stopped by the machine running out of memory,
+       and the second finished it from the global route.
+   * - ``bs_wr``
+     - 18,557
+     - 2
+     - +161.4 / +913.0
+     - +58.9 / +21.7
+     - 0
+     - all nets
+     - Passes every check, third attempt, the first with the port timing of
+       ``syn/post_cts.tcl``. Run at ``6bbf34f``, whose ``bs_wr`` RTL is that of
+       ``58cd209``. The second attempt (``clk_io`` at
+       200 ps) missed hold by 2.4 ps on the output ``credit.release_slot[0]`` at BC.
+   * - ``bs_adm``
+     - 24,540
+     - 5
+     - +227.3 / +924.9
+     - +60.3 / +23.6
+     - 0
+     - all nets
+     - Passes every check, run at ``2df5429`` on the RTL of ``9a88fe9``, before the
+       holding queue and the
+       grid by reciprocals. The current ``bs_adm`` has not been laid out.
+   * - ``bs_det_sched``
+     - 9,057
+     - 0
+     - +591.7 / +1,142.6
+     - +67.1 / +29.0
+     - 0
+     - all nets
+     - Passes every check. Run at ``6bbf34f``, the same RTL as ``58cd209``.
+   * - ``bs_ori_weight``
+     - 7,267
+     - 0
+     - +223.3 / +939.6
+     - +78.5 / +30.4
+     - 0
+     - all nets
+     - Passes every check. Run at ``6bbf34f``, the same RTL as ``58cd209``.
+   * - ``bs_desc_addr``
+     - 7,719
+     - 0
+     - +491.1 / +1,089.4
+     - +60.5 / +28.1
+     - 0
+     - all nets
+     - Passes every check. Run at ``6bbf34f``, the same RTL as ``58cd209``.
+   * - ``bs_iig``
+     - none
+     - 79
+     - none
+     - none
+     - none
+     - no
+     - Four attempts, none finished. The first two stopped at clock tree synthesis,
+       where legalization could not place the 4,400 hold buffers among the macros. At
+       a 10 um halo the macros did not fit the core. At a 6 um halo and 25 % core
+       utilization the run passed clock tree synthesis (2,192 hold endpoints repaired)
+       and global routing (15 % usage, no overflow), and detailed routing was stopped
+       by the machine running out of memory at 15.7 GB. It needs the machine to itself.
+   * - ``bs_det_filter`` (L 9)
      - none
      - 0
      - none
      - none
      - none
      - no
-     - Hold repaired to a 60 ps margin with 50 ps hold uncertainty (4,033 buffers).
-       Detailed routing had not finished when these results were written.
-Cells are counted after layout, with buffers, tie and tap cells, and without fill
-cells. Both ``bs_wr`` runs took about 80 minutes on a machine shared with other jobs.
+     - Stopped at clock tree synthesis: the hold repair of 1,445 endpoints, most of them
+       paths from the input ports, reached the resizer's buffer limit. One attempt.
 
-``bs_wr`` is therefore routed with no DRC violation and meets setup at both corners,
-but misses hold by 2.4 ps on one output port after two attempts. The output is timed
-against ``clk_io``, whose 200 ps of source latency stands for the far side's clock tree
-at both corners, while our own tree is about 100 ps at BC. A latency per corner for
-``clk_io`` would be the more faithful constraint. No unit has passed every sign-off
-check yet.
+No other unit or sub-unit has been laid out: ``bs_sched`` (40,008 cells after
+synthesis), ``bs_sri`` (43,270), the four ``bs_msr_scale`` runs, the ``bs_nms``
+sub-units, the other ``bs_det`` sub-units and ``bs_engine`` sub-units of the table under
+Sub-units for layout, and ``bs_nms_solve`` and ``bs_desc_acc``, which are over 50,000
+cells. Six runs pass every sign-off check. Small runs took 20 to 30 minutes, and
+``bs_regs`` about two hours, on the shared machine.
 
 Full-size synthesis
 -------------------
@@ -865,9 +900,10 @@ on the RTL and fails on a netlist therefore points at the netlist.
        2 see constant reads only. For 600 cycles both lanes make a request in 4 cycles
        of 5, at positions from 4 cells outside the frame to 40 cells into it. Every
        store port request (row, column, frame tag) is compared in the cycle it is due,
-       the store models answer 3 cycles later with hashed words and a row that is not
-       live now and then, and every response is compared 10 cycles after its request
-       (``rsp_ok``, ``rsp_last`` and the interpolated value).
+       the store models answer ``STORE_RD_LAT`` cycles later with hashed words and a row
+       that is not live now and then, and every response is compared ``SRI_LAT``
+       cycles after its request (``rsp_ok``, ``rsp_last`` and the interpolated value).
+       Those were 3 and 10 cycles at ``9a88fe9`` and are 4 and 11 now.
 
 The unit's Haar ports have the interface's default 28-bit words, so the ``bs_sri``
 netlist reads the 112 bits of a block zero-extended into four 32-bit words, and the top
@@ -884,7 +920,10 @@ The netlists are of the layout build at commit ``9a88fe9``: ``bs_adm``, ``bs_iig
 testbenches also ran on finished layouts, and both passed: ``bs_adm`` on the
 ``6_final.v`` of its layout run of this commit (24,540 cells) in 4 s, and ``bs_wr`` on
 that of the second ``bs_wr`` layout in the table above (18,305 cells, commit
-``3bd6659``, whose ``bs_wr`` RTL is the same) in 2 s. The cycles run from the
+``3bd6659``, whose ``bs_wr`` RTL is the same) in 2 s. Later the ``6_final.v`` of the
+``bs_regs`` and third ``bs_wr`` layouts in the table above passed too, in 4 s and 3 s, and
+``make gate-rtl`` passed at ``58cd209`` for ``bs_sri``, ``bs_iig``, ``bs_adm`` and
+``bs_sched`` (12 to 17 s each). The cycles run from the
 end of reset, and the run time is the wall-clock time of compile and simulation on a
 machine shared with three layout runs.
 

@@ -31,17 +31,17 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - No unit has passed every sign-off check. After two attempts, ``bs_wr`` is routed
-       with no DRC violation and +172.8 ps of setup slack, and misses hold by 2.4 ps on
-       one output port (``credit.release_slot[0]``) at BC, which is timed against a
-       virtual clock whose latency does not scale with the corner. The other units
-       have no finished layout: ``bs_adm`` was stopped by the machine running out of
-       memory in detailed routing, ``bs_regs`` and ``bs_sched`` had not finished, and
-       the units over about 50,000 cells (``bs_det``, ``bs_msr``, ``bs_nms``,
-       ``bs_engine``) have not been laid out, whole or as sub-units. Their sub-units
-       are chosen and synthesized (Implementation, Sub-units for layout), but two of
-       them are still over 50,000 cells with no module inside to split along:
-       ``bs_nms_solve`` (76,393 cells) and ``bs_desc_acc`` (56,160).
+     - Six runs pass every sign-off check: ``bs_regs``, ``bs_wr`` (third attempt),
+       ``bs_adm`` (on its RTL before the holding queue), ``bs_det_sched``,
+       ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_iig`` has no finished layout after
+       four attempts: the last passed clock tree synthesis and global routing and was
+       stopped in detailed routing when the machine ran out of memory (15.7 GB).
+       ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
+       limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
+       current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
+       ``bs_det`` and ``bs_engine`` have not been laid out. Two sub-units are over
+       50,000 cells with no module inside to split along: ``bs_nms_solve`` (76,393
+       cells) and ``bs_desc_acc`` (56,160). The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at five
        different commits, so the full-size total of about 2.0 million cells is not from
@@ -49,7 +49,9 @@ Missed targets and missing features
    * - Gate level, ``make gate``
      - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
        ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
-       of the finished layouts only those of ``bs_adm`` and ``bs_wr``. ``bs_det``, ``bs_msr`` and
+       of the finished layouts those of ``bs_adm``, ``bs_wr`` and ``bs_regs``. The
+       netlists are of ``9a88fe9``, before the four-cycle store read and the ``int_o``
+       token fix, and have not been synthesized again since. ``bs_det``, ``bs_msr`` and
        ``bs_engine`` have no gate-level testbench, and ``tb_sri_gate`` runs on the
        layout build only. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
