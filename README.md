@@ -95,6 +95,7 @@ Outside CI:
 | `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan, added up by instance count (`syn/synth_units.sh`) |
 | `make gate` | Unit netlists in Icarus with the ASAP7 cell models, from each unit's layout run if there is one, else from `make synth`, each with a directed testbench that also checks every control output after reset from X |
 | `make gate-rtl` | The same testbenches on the RTL in Verilator, at the layout-build sizes |
+| `make pnr-corners` | Worst setup and hold slack per corner of a finished `make pnr` run, then its sign-off checks again |
 
 The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
 `make pnr` lays it out unit by unit from one configuration (`syn/config.mk`) and one
@@ -145,7 +146,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 142 passing tests, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
-| Units through layout with every sign-off check | every unit | none: `bs_wr` is routed with no DRC violation and +173 ps of setup slack, and misses hold by 2.4 ps on one output port at BC; the other units are not finished | `make pnr`, see `doc/implementation.rst`, a known issue |
+| Units through layout with every sign-off check | every unit | six runs pass: `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue) and the sub-units `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` did not finish after four attempts; the other units and sub-units are not laid out, a known issue | `make pnr`, `make pnr-corners`, see `doc/implementation.rst` |
 
 ## Status
 
