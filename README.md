@@ -81,11 +81,13 @@ default top-level build takes over four minutes of compile time for no gain in r
 
 | Run | Command | Time | Result |
 |---|---|---|---|
-| Eight cores | `bash .ci/run` | 24.2 minutes (test 18.8, mutants 5.4) | 200 passed, 0 failed |
+| Eight cores | `bash .ci/run` | 19.8 minutes (test 15.5, mutants 4.3), 130 processor minutes | 207 passed, 0 failed |
 | Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) | 79.5 minutes (test 51.7, mutants 27.8) | 189 passed, 4 failed, on an earlier commit: two tests and two moved coverage exclusions, all fixed since (the mutation table, with three rows whose lines had gone, was then a listed failure) |
 
-Both runs shared the machine with layout and synthesis jobs, so a quiet machine will be
-somewhat faster. Compiling the five top-level builds is the largest part of the time.
+The eight-core run had the machine nearly to itself (a few gate-level runs of seconds
+each ran beside it). The two-core run was made on an earlier commit with fewer tests,
+on a machine shared with layout and synthesis jobs, and has not been repeated at the
+current commit. Compiling the five top-level builds is the largest part of the time.
 
 Outside CI:
 
@@ -143,7 +145,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `tlm_recall_*` (`make test`) |
 | Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
 | Faults of the mutation table caught | 30, at most 2 waived | 29 caught, 1 waived as equivalent, none survive | `make mutants` |
-| RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 142 passing tests, every cover point reached | `make coverage` |
+| RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 149 passing tests, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
 | Units through layout with every sign-off check | every unit | six runs pass: `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue) and the sub-units `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` did not finish after four attempts; the other units and sub-units are not laid out, a known issue | `make pnr`, `make pnr-corners`, see `doc/implementation.rst` |
