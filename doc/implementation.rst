@@ -643,8 +643,11 @@ without fill cells. Each run shared the machine with two to three others.
        where legalization could not place the 4,400 hold buffers among the macros. At
        a 10 um halo the macros did not fit the core. At a 6 um halo and 25 % core
        utilization the run passed clock tree synthesis (2,192 hold endpoints repaired)
-       and global routing (15 % usage, no overflow), and detailed routing was stopped
-       by the machine running out of memory at 15.7 GB. It needs the machine to itself.
+       and global routing (15 % usage, no overflow). Its detailed routing ran out of
+       memory twice: at 15.7 GB beside other runs, and again with the machine to itself
+       at 24.4 GB (four threads), 90 % through the first pass with 3,501 violations.
+       The large core of this setting is the likely cause, so the macro placement needs
+       another answer.
    * - ``bs_det_filter`` (L 9)
      - none
      - 0

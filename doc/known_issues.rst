@@ -34,8 +34,8 @@ Missed targets and missing features
      - Six runs pass every sign-off check: ``bs_regs``, ``bs_wr`` (third attempt),
        ``bs_adm`` (on its RTL before the holding queue), ``bs_det_sched``,
        ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_iig`` has no finished layout after
-       four attempts: the last passed clock tree synthesis and global routing and was
-       stopped in detailed routing when the machine ran out of memory (15.7 GB).
+       four attempts: the last passed clock tree synthesis and global routing, and its
+       detailed routing ran out of memory, last with the machine to itself at 24.4 GB.
        ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
        limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
        current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
