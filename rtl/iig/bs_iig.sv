@@ -124,7 +124,8 @@ module bs_iig
   logic      [     ROWSEQ_W-1:0] cur_seq_d;
   logic      [    LB_SLOT_W-1:0] cur_slot_d;
   logic                          line_start;
-  logic                          ingress_err_d;
+  logic      [              1:0] ingress_errs_d;
+  logic      [              1:0] ingress_pend;
   logic                          timing_err_d;
   logic                          sof_d;
   logic                          epoch_only_d;
@@ -158,7 +159,7 @@ module bs_iig
     cur_seq_d = cur_seq;
     cur_slot_d = cur_slot;
     line_start = 1'b0;
-    ingress_err_d = 1'b0;
+    ingress_errs_d = '0;
     timing_err_d = 1'b0;
     sof_d = 1'b0;
     epoch_only_d = 1'b0;
@@ -171,7 +172,7 @@ module bs_iig
     if (in_valid && in_user) begin
       if (next_user) begin
         in_frame_d = 1'b0;
-        ingress_err_d = 1'b1;
+        ingress_errs_d = ingress_errs_d + 1'b1;
         quiet_d = 1'b1;
       end else begin
         in_frame_d = 1'b1;
@@ -223,8 +224,8 @@ module bs_iig
           col_d = '0;
           row_d = row_d + 1'b1;
           if (!in_last) begin
-            ingress_err_d = 1'b1;
-            skip_line_d   = 1'b1;
+            ingress_errs_d = ingress_errs_d + 1'b1;
+            skip_line_d = 1'b1;
           end
           if (row_d == frame_h_d) begin
             in_frame_d = 1'b0;
@@ -233,7 +234,7 @@ module bs_iig
             quiet_d = !in_last;
           end
         end else if (in_last) begin
-          ingress_err_d = 1'b1;
+          ingress_errs_d = ingress_errs_d + 1'b1;
           in_frame_d = 1'b0;
           eof_d = 1'b1;
           eof_trunc_d = 1'b1;
@@ -244,7 +245,7 @@ module bs_iig
         end
       end
     end else if (in_valid && !in_user && !in_frame_d && !quiet) begin
-      ingress_err_d = 1'b1;
+      ingress_errs_d = ingress_errs_d + 1'b1;
       quiet_d = 1'b1;
     end
 
@@ -253,7 +254,7 @@ module bs_iig
       in_frame_d = 1'b0;
       quiet_d = 1'b1;
       if (frame_en_d) begin
-        ingress_err_d = 1'b1;
+        ingress_errs_d = ingress_errs_d + 1'b1;
         eof_d = 1'b1;
         eof_trunc_d = 1'b1;
         eof_rows_d = row_d;
@@ -310,12 +311,26 @@ module bs_iig
   end
 
   // Events
+  // A long line and an early tuser can fall on one beat. Both count, so the second error
+  // is held and reported in the next cycle.
+  logic [2:0] ingress_total;
+
+  assign ingress_total = 3'(ingress_errs_d) + 3'(ingress_pend);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt <= '0;
+      ingress_pend <= '0;
     end else begin
-      evt.ingress_err <= ingress_err_d;
-      evt.timing_err  <= timing_err_d;
+      evt.ingress_err <= (ingress_total != '0);
+      evt.timing_err <= timing_err_d;
+      if (ingress_total == '0) begin
+        ingress_pend <= '0;
+      end else if (ingress_total > 3'd3) begin
+        ingress_pend <= 2'd3;
+      end else begin
+        ingress_pend <= 2'(ingress_total - 1'b1);
+      end
     end
   end
 
