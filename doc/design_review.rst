@@ -233,3 +233,24 @@ named here that does not pass yet is listed in the known issues.
        in place of R, so only a point dispatched less than ``FAST_ROWS`` row periods
        ahead of its deadline can be lost, and the unit model checks exactly that.
      - ``msr_cut_deadline``
+   * - S11
+     - At ``MAX_WIDTH`` = 1280 and s0 = 2, a frame cut by an early ``tuser`` needs 640
+       cycles to replay its last row (C = 640) and closes at cycle +655. The next frame
+       is 64 pixels wide at a 64-cycle line period, and its first sampled line starts
+       Haar row -1 at cycle +67. The store stopped the replay for a next frame narrower
+       than C + 24, so the cut frame's last row was reported lost. A next frame cut
+       again at its line 2 ended at cycle +129, during the replay, and took the cut
+       frame's closure, so the cut frame was never closed and its points that waited
+       for the closure were dropped at their deadline. The same holds at s0 = 3 to 5
+       (first sampled line at +131, +195 and +259 against closures at +442, +335 and
+       +271) and at 320 pixels at s0 = 2 (+67 against +175).
+     - Serious
+     - A replay always runs to its end. The next frame's Haar events and frame ends wait
+       in a queue in front of the Haar producer (``bs_msr_hold``) while the Haar side
+       replays and closes, and leave in order once it is free, so every cut frame is
+       closed ``C + 15`` cycles after its end when nothing waits before it. The SII end
+       rows pass at +14 for every frame. The queue holds 165 events of the 64-pixel case
+       and at most 167 of any next-frame width at s0 = 2 and 1280 pixels, out of 256.
+       The held Haar rows start in a burst once the queue drains, which the store
+       specification adds to the cut frame's fast rows.
+     - ``msr_cut_next``, ``msr_cut``, ``msr_trunc``

@@ -90,12 +90,22 @@ Store and dispatch:
   because the scheduler cannot know the cut frame's last row in advance (review case
   S10). In two cut frames of ``msr_cut_deadline``, 11 of 11,241 stored rows read at the
   end of the time left by that rule were lost.
-- A cut frame's flushed Haar row is replayed from the Haar producer's buffer, which
-  takes one cycle per grid column after the cut. A next frame narrower than the
-  replayed row's columns plus 24 that starts during the replay stops it, and then the
-  cut frame's last row is reported lost. A next frame that also ends during the replay
-  leaves the cut frame without a closure, and its points that wait for the closure stay
-  queued until later rows make them miss their deadline.
+- A narrow frame that follows a cut frame has its Haar rows held back while the cut
+  frame's last row is replayed, and they start in a burst once the Haar side queue
+  drains: five rows within about 220 cycles at s0 = 2 and ``MAX_WIDTH`` = 1280 after a
+  64-pixel frame at a 64-cycle line period. They retire the cut frame's rows faster than
+  the deadline contract allows, by two rows more than ``FAST_ROWS`` covers, so a point
+  of the cut frame dispatched less than five row periods ahead of its deadline can be
+  dropped as ``ROW_LOST``. The interface document still gives three row periods for a
+  frame that ends early. No test measures the burst's losses (``msr_cut_next`` reads
+  the cut frame's rows only at its closure).
+- The Haar side queue skips replays when it comes within 48 entries of full, and a frame
+  end that finds both places of the end queue taken is dropped, so its frame is never
+  closed. The first is not reached by a next frame of any width at a line period equal
+  to its width (the store specification gives the counts), and the second needs frame
+  ends less than 14 cycles apart, which only frames without stored rows can have. No
+  test provokes either case, and the checker asserts only that the queue never
+  overflows.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are

@@ -170,34 +170,129 @@ flushed row at cycle +3). The Haar value of column ``u-1`` is written at cycle +
 beat of SII column ``u``, and column ``C-1`` one cycle after column ``C-2``. Haar row
 ``v-1`` completes at cycle +7 of the column W-1 beat, and the flushed row at cycle +8.
 
-End of frame. ``closed[f]`` and ``last_seq[f] = fbase + Rf - 1`` are visible from cycle
-+12 of the end-of-frame token. From cycle +12 on, one row per cycle in each ring, every
-row up to ``fbase + Rf + 1`` (SII) and ``fbase + Rf`` (Haar) that is not complete is
-started if needed and completed without a tag: the clamp, gap and lower margin rows,
-and in a cut frame the rows that were started and not completed. In a whole frame
-the SII ring reaches ``fbase + Rf + 1`` at cycle +14 and the Haar ring ``fbase + Rf`` at
-+13. The next frame cannot start a row before this has finished, because its first
-sampled line starts at least W beats after its start of frame.
+End of frame. From cycle +12 of the end-of-frame token, one row per cycle, every SII row
+up to ``fbase + Rf + 1`` that is not complete is started if needed and completed without
+a tag: the clamp and gap rows, and in a cut frame the row of the line that was cut. The
+SII ring reaches ``fbase + Rf + 1`` at cycle +14, whether the frame was cut or not. The
+Haar side takes the end of frame at cycle +3. In a whole frame ``closed[f]`` and
+``last_seq[f] = fbase + Rf - 1`` are visible from cycle +12, and from there, again one row
+per cycle, every Haar row up to the lower margin row ``fbase + Rf`` that is not complete
+passes the same way, so the Haar ring reaches ``fbase + Rf`` at +13. The Haar side is busy
+from the cycle it takes the end until two cycles after the closure. The next frame cannot
+start an SII row before the SII end rows have passed, because its first sampled line
+starts at least W' beats after its start of frame (W' being the new width, at least 64).
 
 Replay. A cut frame with ``Rf`` >= 1 gets its flushed row from a replay of SII row
 ``Rf-1``, which the Haar producer reads back from its buffer together with row ``Rf-2``.
 At cycle +4 of the end-of-frame token Haar row ``Rf-1`` is started, unless the line that
 was cut had already started it. The replay feeds one column per cycle from cycle +5 to
 ``+C+4``, the row's values are written as in a last line, and it completes at cycle
-``+C+10``. Everything that a whole frame does at +12 and later then happens ``C+3``
-cycles later: ``closed`` and ``last_seq`` are visible from cycle ``+C+15``, and the end
-rows follow.
+``+C+10``. The closure and the Haar end rows then follow ``C + 3`` cycles later than in a
+whole frame: ``closed`` and ``last_seq`` are visible from cycle ``+C+15``, the lower
+margin row (and the flushed row of a cut last line, which the replay does not write) pass
+from ``+C+16``, and the Haar side is free again from ``+C+17``. A replay always runs to its
+end, so a cut frame always gets its flushed row and its closure.
 
-The replay, the closure and the end rows must be over before the next frame's first
-sampled line, which starts at least W' beats after its start of frame (W' being the new
-width). A start-of-frame token in cycles +1 to ``+C+2`` therefore stops the replay when
-``W' < C + 24`` (``MSR_REPLAY_SLACK``). A stopped replay writes no more columns and does
-not complete its row, which the end rows then pass without a tag, and the frame closes
-at cycle +12 of that start-of-frame token instead. A token in cycle +1 or +2 stops the
-replay before it starts the row. An end-of-frame token of the next frame during the
-replay stops it too, and the cut frame is then never closed. For example, at ``s0`` = 2
-a cut 120-pixel frame (C = 60) followed at once by a 64-pixel frame loses its flushed
-row, and the same frame followed by an 84-pixel one keeps it.
+Haar side queue. A narrow next frame can start its first sampled line long before the
+replay ends. Its SII rows are still stored as its lines arrive, but its Haar events (row
+starts, flushed row starts and samples) wait in a queue in front of the Haar producer
+(``bs_msr_hold``) while the Haar side is busy, and so does its end of frame. They leave in
+arrival order, one per cycle, from the cycle after the Haar side is free. An event that
+finds the Haar side free and nothing queued passes in the same cycle, so a frame that
+follows a whole frame (or a cut one after the replay is over) sees the timing above
+unchanged. A next frame that ends while its events wait is closed after them, with its own
+replay if it was cut. Its Haar rows start and complete late by the time its first event
+waited, and catch up at one event per cycle, because its sampled lines bring at most one
+event per s0 beats.
+
+For example, take a cut frame as wide as ``MAX_WIDTH`` and a 64-pixel next frame at its
+smallest line period, 64 cycles, whose start of frame comes in cycle +1. Its line ``y``
+starts at cycle ``1 + 64 y``, and its first sampled line ``y = s0 - 1`` sends its first
+event two cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MAX_WIDTH``, ``s0``
+     - C
+     - Flushed row complete
+     - Closed
+     - First event of the next frame
+     - Rows held
+     - Events held
+     - Longest wait (cycles)
+     - Queue depth
+   * - 1280, 2
+     - 640
+     - +650
+     - +655
+     - +67
+     - 5
+     - 165
+     - 591
+     - 256
+   * - 1280, 3
+     - 427
+     - +437
+     - +442
+     - +131
+     - 2
+     - 46
+     - 314
+     - 128
+   * - 1280, 4
+     - 320
+     - +330
+     - +335
+     - +195
+     - 1
+     - 17
+     - 143
+     - 128
+   * - 1280, 5
+     - 256
+     - +266
+     - +271
+     - +259
+     - 1
+     - 4
+     - 15
+     - 64
+   * - 320, 2
+     - 160
+     - +170
+     - +175
+     - +67
+     - 1
+     - 33
+     - 111
+     - 128
+   * - 320, 3 to 5
+     - 107, 80, 64
+     - +117, +90, +74
+     - +122, +95, +79
+     - +131, +195, +259
+     - 0
+     - 0
+     - 0
+     - 64
+
+"Rows held" counts the sampled lines whose first event waits, and "events held" the
+largest number waiting at one time. Over every even next-frame width from 64 to
+``MAX_WIDTH`` at a line period equal to the width, the largest number waiting is 167 at
+s0 = 2 and 1280 pixels (a 66-pixel frame), and at most 51, 22 and 4 at the other scales.
+A next frame that is itself cut during the replay adds its own replay but not to that
+largest number, because its end comes before its last events. The queue depth is
+
+``2^ceil(log2((ceil(MAX_WIDTH / s0) + 24) / s0^2 + 48))``
+
+entries, which leaves 48 entries above these figures. If the queue fills to within 48
+entries of its depth, which the ingress contract rules out, the running replay stops and
+the replays of frames whose ends wait in the queue are skipped. Such a frame closes at
+once, and its flushed row passes without a tag like the other end rows, so it reads as
+lost. Two frame ends can wait. An end that finds both places taken is dropped and its
+frame is never closed. That needs frame ends closer together than the 14 cycles the Haar
+side spends on an end without replay, which only frames without stored rows can do.
 
 A ring can hold up to three started rows that are not yet complete. This happens when
 the last line follows the previous sampled line directly (a partial block of one line):
@@ -252,6 +347,14 @@ This can only happen to a point that was dispatched less than ``FAST_ROWS`` row 
 ahead of its deadline. The store does not hold the rows back, because the next frame's
 first rows must be written when its lines arrive, and a cut frame is outside the
 ingress contract.
+
+A narrow frame after a cut adds to this. Its Haar rows that waited in the Haar side queue
+start one after another as the queue drains, up to five rows within about 220 cycles at
+s0 = 2 and ``MAX_WIDTH`` = 1280 (the table under write side timing), where the contract
+allows one row per ``s0 * Pmin``. They retire the slots of the cut frame's rows. The
+``FAST_ROWS`` term covers three of them, so a point of the cut frame that is dispatched
+less than one row period per held row ahead of its deadline can lose a row to them and is
+dropped as ``ROW_LOST``. The SII rows of the next frame keep their spacing.
 
 For example (the geometry of ``msr_cut_deadline``), at ``s0`` = 2, W = 64 and a
 200-cycle line period, an early start of frame at line 151 cuts the frame to ``Rf`` =
@@ -353,6 +456,14 @@ Parameters and memories
    * - Haar producer buffer
      - max(ceil(MAX_WIDTH / s0), 86)
      - 48 (low 16 bits of SII rows v, v-1 and v-2, one lane each)
+   * - Haar side queue
+     - ``2^ceil(log2((ceil(MAX_WIDTH / s0) + 24) / s0^2 + 48))``
+     - 37 + ``ceil(log2(ceil(MAX_WIDTH / s0) + 2))`` (one event)
+
+At ``MAX_WIDTH`` = 1280 the queues of the four scales hold 256, 128, 128 and 64 events of
+47, 46, 46 and 46 bits, 26,752 bits per stream, and at 320 pixels 128, 64, 64 and 64
+events of 45 and 44 bits, 14,208 bits. They sit behind ``bs_ram_1r1w_small`` with one
+cycle of read latency.
 
 The banks sit behind ``bs_ram_1r1w_pack``, which puts two words in one 64-bit macro
 word and writes one of them under the macro's write mask, so a bank of 28- or 32-bit

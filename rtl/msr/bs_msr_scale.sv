@@ -1,8 +1,9 @@
 // Store of one scale: samples the integral stream on the s0 grid, runs the Haar producer
 // and keeps the frame table and row numbering of both rings. At the end of a frame it
-// waits for the last Haar writes, closes the frame and then passes the clamp, gap and
-// margin rows through the rings one per cycle. A frame cut short first replays its last
-// complete row through the Haar producer, which writes that row's flushed Haar row.
+// passes the clamp and gap rows through the SII ring, waits for the last Haar writes,
+// closes the frame and passes the lower margin row through the Haar ring. A frame cut
+// short first replays its last complete row through the Haar producer, which writes that
+// row's flushed Haar row, and the next frame's Haar rows wait in bs_msr_hold meanwhile.
 module bs_msr_scale
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -51,6 +52,7 @@ module bs_msr_scale
   localparam int PROD_W = POS_W + 1 + MSR_RECIP_SHIFT;
   localparam int WAIT_W = $clog2(MSR_EOF_WAIT + 1);
   localparam int REPLAY_WAIT_W = $clog2(MSR_REPLAY_DELAY + 1);
+  localparam int HOLD_DEPTH = msr_hold_depth(COLS, S0);
 
   function automatic logic [SII_SLOT_W-1:0] sii_slot_next(input logic [SII_SLOT_W-1:0] slot);
     return (slot == SII_SLOT_W'(SII_ROWS - 1)) ? '0 : slot + 1'b1;
@@ -87,8 +89,6 @@ module bs_msr_scale
   logic [   ROWSEQ_W-1:0] end_seq;
   logic [   ROWSEQ_W-1:0] next_fbase;
   logic [ SII_SLOT_W-1:0] sii_line_slot;
-  logic [HAAR_SLOT_W-1:0] haar_line_slot;
-  logic [HAAR_SLOT_W-1:0] haar_flush_slot;
 
   // Position of this beat in the grid. A start of frame applies before its beat, and
   // every line begins at column 0.
@@ -108,8 +108,6 @@ module bs_msr_scale
   logic                   sample;
   logic                   frame_end;
   logic [ SII_SLOT_W-1:0] cur_sii_slot;
-  logic [HAAR_SLOT_W-1:0] cur_haar_slot;
-  logic [HAAR_SLOT_W-1:0] cur_flush_slot;
 
   always_comb begin
     cur_next_x = (in_x == '0) ? POS_W'(S0 - 1) : next_x;
@@ -128,8 +126,6 @@ module bs_msr_scale
     sample = beat && line_sampled && col_sampled;
     frame_end = in_eof && open;
     cur_sii_slot = line_first ? sii_slot_next(sii_top_slot) : sii_line_slot;
-    cur_haar_slot = line_first ? haar_slot_next(haar_top_slot) : haar_line_slot;
-    cur_flush_slot = line_first ? haar_slot_next(haar_slot_next(haar_top_slot)) : haar_flush_slot;
   end
 
   always_ff @(posedge clk) begin
@@ -173,9 +169,7 @@ module bs_msr_scale
       end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
     end
     if (line_first) begin
-      sii_line_slot   <= cur_sii_slot;
-      haar_line_slot  <= cur_haar_slot;
-      haar_flush_slot <= cur_flush_slot;
+      sii_line_slot <= cur_sii_slot;
     end
   end
 
@@ -195,8 +189,6 @@ module bs_msr_scale
   logic [  MSR_IDX_W-1:0] row_q;
   logic [     FTAG_W-1:0] frame_q;
   logic [ SII_SLOT_W-1:0] sii_slot_q;
-  logic [HAAR_SLOT_W-1:0] haar_slot_q;
-  logic [HAAR_SLOT_W-1:0] flush_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,8 +219,6 @@ module bs_msr_scale
     row_q <= cur_row;
     frame_q <= in_sof ? in_frame : frame;
     sii_slot_q <= cur_sii_slot;
-    haar_slot_q <= cur_haar_slot;
-    flush_slot_q <= cur_flush_slot;
   end
 
   // Column count of the new frame
@@ -241,66 +231,243 @@ module bs_msr_scale
     cols_prod <= PROD_W'(cols_sum) * PROD_W'(RECIP);
   end
 
-  // End of frame
+  // End of frame, sampling side. The end fields are kept from the end-of-frame token to
+  // the Haar side, which takes them two cycles later, after a flushed row start of a last
+  // line that ended with the frame.
+  logic                 frame_end_q;
+  logic                 end_q;
+  logic                 end_cut;
+  logic                 end_whole;
+  logic                 end_started;
+  logic [          1:0] end_lane;
+  logic [MSR_IDX_W-1:0] end_rows;
+  logic [ ROWSEQ_W-1:0] end_seq_q;
+  logic [   FTAG_W-1:0] end_frame;
+  logic [    COL_W-1:0] end_cols;
+  logic                 cut_end;
+  logic                 line_started;
+
+  assign cut_end = frame_end && !whole && !(line_end && last_line) && (line_end || cur_row != '0);
+  assign line_started = (line_open || line_first) && !line_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_end_q <= 1'b0;
+      end_q <= 1'b0;
+    end else begin
+      frame_end_q <= frame_end;
+      end_q <= frame_end_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_end) begin
+      end_cut <= cut_end;
+      end_whole <= whole || (line_end && last_line);
+      end_started <= line_started;
+      end_lane <= line_end ? cur_lane : lane_prev(cur_lane);
+      end_rows <= line_end ? cur_row + 1'b1 : cur_row;
+      end_seq_q <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
+      end_frame <= frame;
+      end_cols <= open_cols;
+    end
+  end
+
+  // SII end rows. They pass at the same time for a whole and a cut frame, because the
+  // next frame's first sampled line comes at least 64 beats after the end.
+  logic [  WAIT_W-1:0] sii_wait;
+  logic                sii_seq_active;
+  logic [ROWSEQ_W-1:0] sii_target;
+  logic                sii_seq_go;
+  logic                sii_seq_adv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sii_wait <= '0;
+      sii_seq_active <= 1'b0;
+    end else begin
+      if (frame_end) begin
+        sii_wait <= WAIT_W'(MSR_EOF_WAIT);
+      end else if (sii_wait != '0) begin
+        sii_wait <= sii_wait - 1'b1;
+      end
+      if (sii_wait == WAIT_W'(1)) begin
+        sii_seq_active <= 1'b1;
+      end else if (!sii_seq_go) begin
+        sii_seq_active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sii_wait == WAIT_W'(1)) begin
+      sii_target <= end_seq_q + 1'b1;
+    end
+  end
+
+  assign sii_seq_go  = sii_seq_active && (sii_newest != sii_target);
+  assign sii_seq_adv = sii_seq_go && (sii_top_seq == sii_newest);
+
+  // Haar events in arrival order: row starts, flushed row starts, samples and frame ends
+  typedef struct packed {
+    logic                 adv;
+    logic                 flush_adv;
+    logic                 smp;
+    logic                 last;
+    logic                 flush;
+    logic [1:0]           lane;
+    logic [COL_W-1:0]     col;
+    logic [HAAR_W-1:0]    value;
+    logic [MSR_IDX_W-1:0] row;
+    logic [FTAG_W-1:0]    frame;
+  } event_t;
+
+  typedef struct packed {
+    logic                 cut;
+    logic                 whole;
+    logic                 started;
+    logic [1:0]           lane;
+    logic [MSR_IDX_W-1:0] rows;
+    logic [ROWSEQ_W-1:0]  end_seq;
+    logic [FTAG_W-1:0]    frame;
+    logic [COL_W-1:0]     cols;
+  } end_t;
+
+  event_t in_event;
+  end_t   in_end;
+  event_t ev;
+  logic   ev_valid;
+  end_t   ev_end;
+  logic   ev_end_valid;
+  logic   haar_busy;
+  logic   hold_full;
+  logic   hold_overflow;
+
+  assign in_event = '{
+      adv: line_adv_q,
+      flush_adv: flush_adv_q,
+      smp: smp_q,
+      last: last_q,
+      flush: flush_q,
+      lane: lane_q,
+      col: col_q,
+      value: value_q[HAAR_W-1:0],
+      row: row_q,
+      frame: frame_q
+  };
+
+  assign in_end = '{
+      cut: end_cut,
+      whole: end_whole,
+      started: end_started,
+      lane: end_lane,
+      rows: end_rows,
+      end_seq: end_seq_q,
+      frame: end_frame,
+      cols: end_cols
+  };
+
+  bs_msr_hold #(
+      .DEPTH (HOLD_DEPTH),
+      .DATA_W($bits(event_t)),
+      .END_W ($bits(end_t)),
+      .ENDS  (MSR_HOLD_ENDS),
+      .SPARE (MSR_HOLD_SPARE)
+  ) u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (line_adv_q || flush_adv_q || smp_q),
+      .in_data     (in_event),
+      .in_end      (end_q),
+      .in_end_data (in_end),
+      .busy        (haar_busy),
+      .out_valid   (ev_valid),
+      .out_data    (ev),
+      .end_valid   (ev_end_valid),
+      .end_data    (ev_end),
+      .full        (hold_full),
+      .overflow    (hold_overflow)
+  );
+
+  // Haar slots. A row start takes the slot after the ring's top, and a flushed row start
+  // the one after that, one event later.
+  logic                   ev_adv;
+  logic                   ev_flush_adv;
+  logic                   ev_smp;
+  logic [HAAR_SLOT_W-1:0] ev_line_slot;
+  logic [HAAR_SLOT_W-1:0] ev_flush_slot;
+  logic [HAAR_SLOT_W-1:0] line_slot;
+  logic [HAAR_SLOT_W-1:0] flush_slot;
+
+  assign ev_adv = ev_valid && ev.adv;
+  assign ev_flush_adv = ev_valid && ev.flush_adv;
+  assign ev_smp = ev_valid && ev.smp;
+  assign ev_line_slot = ev_adv ? haar_slot_next(haar_top_slot) : line_slot;
+  assign ev_flush_slot = ev_flush_adv ? haar_slot_next(haar_top_slot) : flush_slot;
+
+  always_ff @(posedge clk) begin
+    if (ev_adv) begin
+      line_slot <= ev_line_slot;
+    end
+    if (ev_flush_adv) begin
+      flush_slot <= ev_flush_slot;
+    end
+  end
+
+  // End of frame, Haar side
   logic [   WAIT_W-1:0] eof_wait;
   logic                 closing;
   logic [   FTAG_W-1:0] close_frame;
   logic [ ROWSEQ_W-1:0] close_end_seq;
   logic [MSR_IDX_W-1:0] close_rows;
   logic                 close_whole;
-  logic                 seq_active;
-  logic [ ROWSEQ_W-1:0] sii_target;
+  logic                 haar_seq_active;
   logic [ ROWSEQ_W-1:0] haar_target;
-  logic                 sii_seq_go;
   logic                 haar_seq_go;
-  logic                 sii_seq_adv;
   logic                 haar_seq_adv;
 
   assign closing = eof_wait == WAIT_W'(1);
 
-  // Replay of a cut frame's last complete row. It starts a few cycles after the end of
-  // frame, so that it follows the clamp column of a line that ended with the frame, and
-  // the frame closes after it. A next frame too narrow to leave the replay time before its
-  // first sampled line, or one that ends first, stops the replay, and then the flushed
-  // row is passed without a tag like the other end rows.
-  logic                     cut_end;
-  logic                     line_started;
+  // Replay of a cut frame's last complete row. It starts a few cycles after the frame's
+  // last event, so that it follows the clamp column of a line that ended with the frame,
+  // and the frame closes after it. A full queue, which the ingress contract rules out,
+  // stops the replay and skips those of queued frames, whose flushed rows then pass
+  // without a tag like the other end rows.
+  logic                     replay_cut;
+  logic                     replay_stop;
   logic [REPLAY_WAIT_W-1:0] replay_wait;
   logic                     replay_run;
   logic                     replay_start;
   logic                     replay_last;
-  logic                     replay_stop;
   logic                     replay_adv;
   logic                     replay_adv_need;
   logic [        COL_W-1:0] replay_col;
   logic [        COL_W-1:0] replay_col_last;
-  logic [          POS_W:0] replay_width_min;
   logic [    MSR_IDX_W-1:0] replay_row;
   logic [              1:0] replay_lane;
   logic [       FTAG_W-1:0] replay_frame;
   logic [  HAAR_SLOT_W-1:0] replay_slot;
 
-  assign cut_end = frame_end && !whole && !(line_end && last_line) && (line_end || cur_row != '0);
-  assign line_started = (line_open || line_first) && !line_end;
+  assign replay_cut = ev_end_valid && ev_end.cut && !hold_full;
+  assign replay_stop = hold_full && (replay_wait != '0 || replay_run);
   assign replay_start = replay_wait == REPLAY_WAIT_W'(1);
   assign replay_last = replay_run && replay_col == replay_col_last;
-  assign replay_stop = (replay_run || replay_wait != '0)
-      && ((in_sof && (POS_W + 1)'(width) < replay_width_min) || frame_end);
   assign replay_adv = replay_start && replay_adv_need;
+  assign haar_busy = replay_wait != '0 || replay_run || eof_wait != '0 || haar_seq_active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replay_wait <= '0;
       replay_run  <= 1'b0;
     end else begin
-      if (cut_end) begin
-        replay_wait <= REPLAY_WAIT_W'(MSR_REPLAY_DELAY);
+      if (replay_cut) begin
+        replay_wait <= REPLAY_WAIT_W'(MSR_REPLAY_DELAY - MSR_END_LAG);
       end else if (replay_stop) begin
         replay_wait <= '0;
       end else if (replay_wait != '0) begin
         replay_wait <= replay_wait - 1'b1;
       end
-      if (replay_stop || replay_last) begin
+      if (replay_last || replay_stop) begin
         replay_run <= 1'b0;
       end else if (replay_start) begin
         replay_run <= 1'b1;
@@ -309,14 +476,13 @@ module bs_msr_scale
   end
 
   always_ff @(posedge clk) begin
-    if (cut_end) begin
-      replay_row <= line_end ? cur_row : cur_row - 1'b1;
-      replay_lane <= line_end ? cur_lane : lane_prev(cur_lane);
-      replay_frame <= frame;
-      replay_adv_need <= !line_started;
-      replay_slot <= line_started ? cur_haar_slot : haar_slot_next(haar_top_slot);
-      replay_col_last <= open_cols - 1'b1;
-      replay_width_min <= (POS_W + 1)'(open_cols) + (POS_W + 1)'(MSR_REPLAY_SLACK);
+    if (replay_cut) begin
+      replay_row <= ev_end.rows - 1'b1;
+      replay_lane <= ev_end.lane;
+      replay_frame <= ev_end.frame;
+      replay_adv_need <= !ev_end.started;
+      replay_slot <= ev_end.started ? ev_line_slot : haar_slot_next(haar_top_slot);
+      replay_col_last <= ev_end.cols - 1'b1;
     end
     if (replay_start) begin
       replay_col <= '0;
@@ -327,41 +493,38 @@ module bs_msr_scale
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      eof_wait   <= '0;
-      seq_active <= 1'b0;
+      eof_wait <= '0;
+      haar_seq_active <= 1'b0;
     end else begin
-      if (frame_end) begin
-        eof_wait <= cut_end ? '0 : WAIT_W'(MSR_EOF_WAIT);
+      if (ev_end_valid && !replay_cut) begin
+        eof_wait <= WAIT_W'(MSR_EOF_WAIT - MSR_END_LAG);
       end else if (replay_last || replay_stop) begin
         eof_wait <= WAIT_W'(MSR_EOF_WAIT);
       end else if (eof_wait != '0) begin
         eof_wait <= eof_wait - 1'b1;
       end
       if (closing) begin
-        seq_active <= 1'b1;
-      end else if (!sii_seq_go && !haar_seq_go) begin
-        seq_active <= 1'b0;
+        haar_seq_active <= 1'b1;
+      end else if (!haar_seq_go) begin
+        haar_seq_active <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (frame_end) begin
-      close_frame <= frame;
-      close_end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
-      close_rows <= line_end ? cur_row + 1'b1 : cur_row;
-      close_whole <= whole || (line_end && last_line);
+    if (ev_end_valid) begin
+      close_frame <= ev_end.frame;
+      close_end_seq <= ev_end.end_seq;
+      close_rows <= ev_end.rows;
+      close_whole <= ev_end.whole;
     end
     if (closing) begin
-      sii_target  <= close_end_seq + 1'b1;
       haar_target <= close_end_seq;
     end
   end
 
-  // Rows that are never written pass through the rings one per cycle.
-  assign sii_seq_go   = seq_active && (sii_newest != sii_target);
-  assign haar_seq_go  = seq_active && (haar_newest != haar_target);
-  assign sii_seq_adv  = sii_seq_go && (sii_top_seq == sii_newest);
+  // Rows that are never written pass through the Haar ring one per cycle.
+  assign haar_seq_go  = haar_seq_active && (haar_newest != haar_target);
   assign haar_seq_adv = haar_seq_go && (haar_top_seq == haar_newest);
 
   // Frame table
@@ -448,17 +611,17 @@ module bs_msr_scale
   ) u_haar (
       .clk           (clk),
       .rst_n         (rst_n),
-      .smp_valid     (smp_q || replay_run),
-      .smp_col       (replay_run ? replay_col : col_q),
-      .smp_value     (value_q[HAAR_W-1:0]),
-      .smp_last      (replay_run ? replay_last : last_q),
-      .smp_flush     (flush_q || replay_run),
+      .smp_valid     (ev_smp || replay_run),
+      .smp_col       (replay_run ? replay_col : ev.col),
+      .smp_value     (ev.value),
+      .smp_last      (replay_run ? replay_last : ev.last),
+      .smp_flush     (ev.flush || replay_run),
       .smp_replay    (replay_run),
-      .smp_lane      (replay_run ? replay_lane : lane_q),
-      .smp_row       (replay_run ? replay_row : row_q),
-      .smp_frame     (replay_run ? replay_frame : frame_q),
-      .smp_slot      (haar_slot_q),
-      .smp_flush_slot(replay_run ? replay_slot : flush_slot_q),
+      .smp_lane      (replay_run ? replay_lane : ev.lane),
+      .smp_row       (replay_run ? replay_row : ev.row),
+      .smp_frame     (replay_run ? replay_frame : ev.frame),
+      .smp_slot      (ev_line_slot),
+      .smp_flush_slot(replay_run ? replay_slot : ev_flush_slot),
       .wr_valid      (haar_wr_valid),
       .wr_slot       (haar_wr_slot),
       .wr_col        (haar_wr_col),
@@ -477,7 +640,7 @@ module bs_msr_scale
   ) u_haar_ring (
       .clk         (clk),
       .rst_n       (rst_n),
-      .adv         (line_adv_q || flush_adv_q || haar_seq_adv || replay_adv),
+      .adv         (ev_adv || ev_flush_adv || haar_seq_adv || replay_adv),
       .done        (haar_done || haar_seq_go),
       .done_live   (haar_done),
       .done_frame  (haar_done_frame),

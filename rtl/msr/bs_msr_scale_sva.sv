@@ -1,42 +1,68 @@
 // Checker of the write side of one scale: the end-of-frame rows never meet the rows of a
-// line, the replay of a cut frame never meets a line, and the Haar producer's clamp
-// column never meets a sample.
+// line, the replay of a cut frame never meets a line, the Haar producer's clamp column
+// never meets a sample, and the queue in front of the Haar side never overflows.
 module bs_msr_scale_sva (
     input logic clk,
     input logic rst_n,
-    input logic seq_active,
+    input logic sii_seq_active,
+    input logic haar_seq_active,
     input logic line_adv,
-    input logic flush_adv,
     input logic sii_done,
+    input logic haar_adv,
+    input logic haar_flush_adv,
     input logic haar_done,
+    input logic haar_smp,
+    input logic haar_busy,
     input logic smp_valid,
-    input logic line_smp,
     input logic replay_run,
     input logic replay_adv,
     input logic clamp_step,
+    input logic end_in,
+    input logic end_event,
+    input logic end_taken,
+    input logic hold_overflow,
     input logic in_sof,
     input logic in_eof,
     input logic open
 );
 
-  a_end_rows_alone :
+  a_sii_end_rows_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) sii_seq_active |-> !line_adv && !sii_done)
+  else $error("SII end-of-frame rows met the rows of a line");
+
+  a_haar_end_rows_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_active |-> !line_adv && !flush_adv && !sii_done && !haar_done)
-  else $error("end-of-frame rows met the rows of a line");
+      haar_seq_active |-> !haar_adv && !haar_flush_adv && !haar_done)
+  else $error("Haar end-of-frame rows met the rows of a line");
 
   a_replay_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      replay_run |-> !line_smp && !line_adv && !flush_adv && !seq_active)
+      replay_run |-> !haar_smp && !haar_adv && !haar_flush_adv && !haar_seq_active)
   else $error("replay met the samples or rows of a line");
 
   a_replay_adv_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      replay_adv |-> !line_adv && !flush_adv && !seq_active)
+      replay_adv |-> !haar_adv && !haar_flush_adv && !haar_seq_active)
   else $error("replay started a row together with another row");
+
+  a_busy_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      haar_busy |-> !haar_smp && !haar_adv && !haar_flush_adv && !end_taken)
+  else $error("Haar side took an event while busy");
 
   a_clamp_alone :
   assert property (@(posedge clk) disable iff (!rst_n) clamp_step |-> !smp_valid)
   else $error("clamp column met a sample");
+
+  // A frame end arrives two cycles after its token, when the next frame has sent no
+  // sample or row start yet.
+  a_end_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n) end_in |-> !end_event)
+  else $error("frame end shares a cycle with a sample or row start");
+
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_overflow)
+  else $error("Haar event queue overflow");
 
   a_sof_closed :
   assert property (@(posedge clk) disable iff (!rst_n) in_sof |-> !open)

@@ -9,15 +9,11 @@ package msr_model_pkg;
   localparam int EOF_CLOSE = 12;
   localparam int EOF_ROWS = 14;
   localparam int REPLAY_START = 4;
-  localparam int REPLAY_SLACK = 24;
 
-  // Replay of a cut frame's last complete row, per scale
-  typedef enum int {
-    REPLAY_NONE,
-    REPLAY_PENDING,
-    REPLAY_DONE,
-    REPLAY_STOPPED
-  } replay_e;
+  // Haar side timing, from the cycle in which it takes a frame end
+  localparam int END_TAKEN = 3;
+  localparam int END_CLOSE = 9;
+  localparam int END_FREE = 2;
 
   // Verdict on a row's liveness at one cycle
   typedef enum int {
@@ -41,7 +37,6 @@ package msr_model_pkg;
     int fbase[NUM_SCALES];
     int rows[NUM_SCALES];
     bit whole;
-    replay_e replay[NUM_SCALES];
     longint close_cycle[NUM_SCALES];
 
     function new(int num, int width, int height, int line_period, int cut_line, int cut_len,
@@ -57,6 +52,7 @@ package msr_model_pkg;
       this.whole = cut_line < 0;
       this.sof_cycle = -1;
       this.eof_cycle = -1;
+      foreach (close_cycle[s]) close_cycle[s] = -1;
       pixel = new[width * height];
       integral = new[width * height];
       state = seed;
@@ -86,7 +82,7 @@ package msr_model_pkg;
 
     // Cycle from which the frame reads as closed, -1 while not known
     function longint closed_from(int s);
-      return (eof_cycle < 0 || replay[s] == REPLAY_PENDING) ? -1 : close_cycle[s];
+      return close_cycle[s];
     endfunction
 
     // Grid value with the border rule
@@ -121,7 +117,15 @@ package msr_model_pkg;
     msr_frame frames[$];
     int next_fbase[NUM_SCALES];
     int replays = 0;
-    int replay_stops = 0;
+    // Events held back while the Haar side was busy, and the largest delay
+    int held = 0;
+    longint held_max = 0;
+    // Haar side per scale: first free cycle after an end, next cycle for an event, front
+    // cycle and take cycle of the last event
+    longint haar_free[NUM_SCALES];
+    longint haar_next[NUM_SCALES];
+    longint haar_front[NUM_SCALES];
+    longint haar_take[NUM_SCALES];
     longint start_cycle[longint];
     longint complete_cycle[longint];
     int complete_frame[longint];
@@ -129,7 +133,13 @@ package msr_model_pkg;
 
     function new(int guard);
       this.guard = guard;
-      for (int s = 0; s < NUM_SCALES; s++) next_fbase[s] = 2;
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        next_fbase[s] = 2;
+        haar_free[s]  = 0;
+        haar_next[s]  = 0;
+        haar_front[s] = -1;
+        haar_take[s]  = -1;
+      end
     endfunction
 
     function longint key(int s, int ring, int seq);
@@ -159,106 +169,80 @@ package msr_model_pkg;
       end
     endfunction
 
+    // Cycle in which the Haar side takes an event that the sampling side sends at cycle t.
+    // Events of one cycle are taken together, and one per cycle after a busy time.
+    function longint haar_event(int s, longint t);
+      longint taken;
+      if (t == haar_front[s]) return haar_take[s];
+      if (t >= haar_next[s] && t >= haar_free[s]) taken = t;
+      else if (haar_next[s] > haar_free[s]) taken = haar_next[s];
+      else taken = haar_free[s] + 1;
+      if (taken != t) begin
+        held++;
+        if (taken - t > held_max) held_max = taken - t;
+      end
+      haar_front[s] = t;
+      haar_take[s]  = taken;
+      haar_next[s]  = taken + 1;
+      return taken;
+    endfunction
+
     // Row events of one beat, with the store latencies
     function void beat(msr_frame f, int x, int y, longint t);
       for (int s = 0; s < NUM_SCALES; s++) begin
         int s0 = s + 2;
         int v = y / s0;
+        bit sampled_col = (x % s0 == s0 - 1) || x == f.width - 1;
         if (y % s0 == s0 - 1 || y == f.height - 1) begin
           if (x == 0) begin
             note_start(s, RING_SII, f.fbase[s] + v, t + 2);
-            note_start(s, RING_HAAR, f.fbase[s] + v - 1, t + 2);
-            if (y == f.height - 1) note_start(s, RING_HAAR, f.fbase[s] + v, t + 3);
+            note_start(s, RING_HAAR, f.fbase[s] + v - 1, haar_event(s, t + 2));
+            if (y == f.height - 1) note_start(s, RING_HAAR, f.fbase[s] + v, haar_event(s, t + 3));
           end
-          if (x == f.width - 1) begin
-            note_complete(s, RING_SII, f.fbase[s] + v, f.num, t + 2);
-            note_complete(s, RING_HAAR, f.fbase[s] + v - 1, f.num, t + 7);
-            if (y == f.height - 1) note_complete(s, RING_HAAR, f.fbase[s] + v, f.num, t + 8);
+          if (sampled_col) begin
+            longint taken = haar_event(s, t + 2);
+            if (x == f.width - 1) begin
+              note_complete(s, RING_SII, f.fbase[s] + v, f.num, t + 2);
+              note_complete(s, RING_HAAR, f.fbase[s] + v - 1, f.num, taken + 5);
+              if (y == f.height - 1) note_complete(s, RING_HAAR, f.fbase[s] + v, f.num, taken + 6);
+            end
           end
         end
       end
     endfunction
 
-    // Rows that pass without data at the end of a frame, t_close being the frame's closure
-    // as seen at the watermarks
-    function void end_rows(msr_frame f, int s, longint t_close);
+    // Rows that pass without data at the end of a frame: the SII rows at a fixed time after
+    // the end, the Haar rows after the closure
+    function void end_rows(msr_frame f, int s, longint t_sii, longint t_close);
       f.close_cycle[s] = t_close;
       for (int seq = f.fbase[s]; seq <= f.fbase[s] + f.rows[s] + 1; seq++) begin
-        note_start(s, RING_SII, seq, t_close + EOF_ROWS - EOF_CLOSE);
-        note_complete(s, RING_SII, seq, -1, t_close + EOF_ROWS - EOF_CLOSE);
+        note_start(s, RING_SII, seq, t_sii);
+        note_complete(s, RING_SII, seq, -1, t_sii);
       end
       for (int seq = f.fbase[s] - 1; seq <= f.fbase[s] + f.rows[s]; seq++) begin
         note_start(s, RING_HAAR, seq, t_close + EOF_ROWS - EOF_CLOSE);
         note_complete(s, RING_HAAR, seq, -1, t_close + EOF_ROWS - EOF_CLOSE);
       end
+      haar_free[s] = t_close + END_FREE;
     endfunction
 
-    // A cut frame with stored rows waits for the replay of its last row, which a next
-    // frame can still stop
+    // A cut frame with stored rows replays its last row once the Haar side has taken the
+    // frame's events, and closes after it.
     function void end_frame(msr_frame f, longint t);
       f.eof_cycle = t;
       for (int s = 0; s < NUM_SCALES; s++) begin
+        longint taken = t + END_TAKEN;
+        if (haar_take[s] > taken) taken = haar_take[s];
+        if (haar_free[s] > taken) taken = haar_free[s];
         if (f.whole || f.rows[s] == 0) begin
-          f.replay[s] = REPLAY_NONE;
-          end_rows(f, s, t + EOF_CLOSE);
+          end_rows(f, s, t + EOF_ROWS, taken + END_CLOSE);
         end else begin
-          f.replay[s] = REPLAY_PENDING;
-        end
-      end
-    endfunction
-
-    // Last cycle of a scale's replay, in which a start of frame no longer stops it
-    function longint replay_end(msr_frame f, int s);
-      return f.eof_cycle + REPLAY_START + f.cols(s);
-    endfunction
-
-    function void replay_done(msr_frame f, int s);
-      int seq = f.fbase[s] + f.rows[s] - 1;
-      f.replay[s] = REPLAY_DONE;
-      replays++;
-      note_start(s, RING_HAAR, seq, f.eof_cycle + REPLAY_START);
-      note_complete(s, RING_HAAR, seq, f.num, replay_end(f, s) + 6);
-      end_rows(f, s, replay_end(f, s) + 11);
-    endfunction
-
-    // Start of frame at cycle t: a replay still running stops when the new frame is too
-    // narrow to leave it time
-    function void start_frame(msr_frame next, longint t);
-      foreach (frames[k]) begin
-        msr_frame f = frames[k];
-        if (f == next) continue;
-        for (int s = 0; s < NUM_SCALES; s++) begin
-          if (f.replay[s] != REPLAY_PENDING) continue;
-          if (t + 1 >= replay_end(f, s) || next.width >= f.cols(s) + REPLAY_SLACK) begin
-            replay_done(f, s);
-          end else begin
-            f.replay[s] = REPLAY_STOPPED;
-            replay_stops++;
-            if (t + 1 >= f.eof_cycle + REPLAY_START) begin
-              note_start(s, RING_HAAR, f.fbase[s] + f.rows[s] - 1, f.eof_cycle + REPLAY_START);
-            end
-            end_rows(f, s, t + EOF_CLOSE);
-          end
-        end
-      end
-    endfunction
-
-    function bit any_pending();
-      foreach (frames[k]) begin
-        for (int s = 0; s < NUM_SCALES; s++) begin
-          if (frames[k].replay[s] == REPLAY_PENDING) return 1'b1;
-        end
-      end
-      return 1'b0;
-    endfunction
-
-    // Replays that no start of frame met
-    function void settle(longint t);
-      foreach (frames[k]) begin
-        for (int s = 0; s < NUM_SCALES; s++) begin
-          if (frames[k].replay[s] == REPLAY_PENDING && t > replay_end(frames[k], s)) begin
-            replay_done(frames[k], s);
-          end
+          int seq = f.fbase[s] + f.rows[s] - 1;
+          longint replay_end = taken + REPLAY_START - END_TAKEN + f.cols(s);
+          replays++;
+          note_start(s, RING_HAAR, seq, taken + REPLAY_START - END_TAKEN);
+          note_complete(s, RING_HAAR, seq, f.num, replay_end + 6);
+          end_rows(f, s, t + EOF_ROWS, replay_end + 11);
         end
       end
     endfunction

@@ -109,8 +109,7 @@ module tb_msr;
     int last;
     int cols;
     checked++;
-    // Rows retired by a replay are known only once the replay has run or been stopped
-    if (model.tag_unsure(rq.tag, rq.t) || model.any_pending()) return;
+    if (model.tag_unsure(rq.tag, rq.t)) return;
     if (f == null) begin
       if (ok != 2'b00 || data != '0)
         fail($sformatf("port %0d answered for an unknown frame", port));
@@ -208,7 +207,6 @@ module tb_msr;
 
   // Read engine: planned reads go out at their cycle, responses are checked in order
   always @(negedge clk) begin
-    model.settle(cycle);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rsp_valid[p]) begin
         if (pending[p].size() == 0) fail($sformatf("port %0d response without a request", p));
@@ -300,7 +298,6 @@ module tb_msr;
               rows: '0
           };
           f.sof_cycle = cycle;
-          model.start_frame(f, cycle);
         end
         if (abort_cycle >= 0 && cycle >= abort_cycle) begin
           int_if.valid = 1'b0;
@@ -573,6 +570,42 @@ module tb_msr;
 
   int frame_num = 0;
 
+  // A cut frame closes at its time, at the latest C + 15 cycles after its end when nothing
+  // is queued before it, its last stored row is live then, and a point whose window reaches
+  // past that row is ready by the scheduler's rule.
+  int closures = 0;
+
+  task automatic check_closure(msr_frame f, bit first);
+    longint t_close[NUM_SCALES];
+    while (f.eof_cycle < 0) @(negedge clk);
+    for (int s = 0; s < NUM_SCALES; s++) t_close[s] = f.close_cycle[s];
+    for (longint t = f.eof_cycle; t <= f.eof_cycle + 4000; t++) begin
+      idle_until(t);
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        int last = f.fbase[s] + f.rows[s] - 1;
+        if (t == t_close[s] - 2 && wm.closed[s][f.tag])
+          fail($sformatf("frame %0d scale %0d closed early", f.num, s));
+        if (t != t_close[s] + 2) continue;
+        if (first && f.rows[s] > 0 && t_close[s] - f.eof_cycle > f.cols(s) + 15)
+          fail($sformatf("frame %0d scale %0d closed %0d cycles after its end", f.num, s,
+                         t_close[s] - f.eof_cycle));
+        if (!wm.closed[s][f.tag] || int'(wm.last_seq[s][f.tag]) != last)
+          fail($sformatf("frame %0d scale %0d: closed %0d, last_seq %0d, expected %0d (t %0d)",
+                         f.num, s, wm.closed[s][f.tag], wm.last_seq[s][f.tag], last, t));
+        if (!window_ready(f, s, last + 20))
+          fail($sformatf("frame %0d scale %0d: a point past the last row is not ready", f.num,
+                         s));
+        if (!f.whole) closures++;
+        for (int r = f.rows[s] - 2; r <= f.rows[s] + 1; r++) begin
+          for (int c = -2; c <= f.cols(s) + 1; c++) begin
+            plan(NUM_SCALES + s, cycle, f.tag, r, c, f.rows[s] > 0 && r == f.rows[s] - 2);
+            plan(s, cycle, f.tag, r, c, f.rows[s] > 0 && r == f.rows[s] - 2 && c >= -1);
+          end
+        end
+      end
+    end
+  endtask
+
   function automatic msr_frame new_frame(int width, int height, int line_period, int cut_line,
                                          int cut_len);
     msr_frame f = new(
@@ -719,8 +752,8 @@ module tb_msr;
         msr_frame cut;
         // Short lines on each phase of the sampled lines and early starts of frame, each
         // followed at once by a whole frame, then every block around the cut is read. The
-        // last two are 120 pixels wide, so that the 64-pixel frame after them stops the
-        // replay at s0 = 2, the second one after the replay has started its row.
+        // last two are 120 pixels wide with a 64-pixel frame after them, the second one cut
+        // after its line had started the flushed row.
         for (int n = 0; n < 12; n++) begin
           automatic int cut_line = (n < 10) ? 30 + 7 * n + (n % 3) : 5 * n - 9;
           automatic int width = (n < 10) ? 64 + 2 * n : 120;
@@ -740,10 +773,36 @@ module tb_msr;
         end
         $display("rows past a cut reported lost: %0d, flushed rows of cut frames read: %0d",
                  cut_lost_rows, cut_flush_rows);
-        $display("replays %0d, stopped %0d", model.replays, model.replay_stops);
+        $display("replays %0d", model.replays);
         if (cut_lost_rows == 0) fail("no read reached past a cut");
         if (cut_flush_rows == 0) fail("no flushed row of a cut frame was read");
-        if (model.replay_stops == 0) fail("no replay was stopped");
+      end
+      "cut_next": begin
+        // Full-width cut frames, each followed at once by a 64-pixel frame at a 64-cycle
+        // line period, whose lines meet the replay at s0 = 2. In the second and fourth case
+        // that frame is itself cut during the replay, and a whole frame follows it.
+        for (int n = 0; n < 4; n++) begin
+          msr_frame cut;
+          msr_frame next;
+          msr_frame last;
+          cut = new_frame(MAX_W, 100, MAX_W, 51 + 6 * n, (n < 2) ? 0 : 37);
+          next = new_frame(64, 40, 64, (n % 2 == 1) ? 2 : -1, (n == 3) ? 20 : 0);
+          last = new_frame(64, 40, 64, -1, 0);
+          fork
+            begin
+              drive_frame(cut, 0);
+              drive_frame(next, 0);
+              drive_frame(last, 200);
+            end
+            check_closure(cut, 1'b1);
+            check_closure(next, 1'b0);
+          join
+          wait_reads();
+        end
+        $display("replays %0d, events held %0d, longest hold %0d cycles, cut frames closed %0d",
+                 model.replays, model.held, model.held_max, closures);
+        if (model.held == 0) fail("no event met a replay");
+        if (closures != 6 * NUM_SCALES) fail("not every cut frame was checked at its closure");
       end
       "reset": begin
         msr_frame f;
