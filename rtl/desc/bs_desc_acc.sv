@@ -1,8 +1,8 @@
 // Response datapath of the descriptor unit. Each Haar pair is rotated into the point's
 // frame, weighted for the (at most four) subregions that hold its sample and added into
 // their sums. The sums sit in four slots by subregion row and column parity, because
-// one sample never falls in two subregions of the same parity, so each slot needs one
-// adder per sum.
+// one sample never falls in two subregions of the same parity. The products and the sums
+// are separate modules so that each can be laid out on its own.
 module bs_desc_acc
   import bs_pkg::*;
   import bs_desc_pkg::*;
@@ -21,309 +21,50 @@ module bs_desc_acc
     output logic                                         busy
 );
   localparam int SLOTS = 4;
-  localparam int PROD_W = HAARI_W + TRIG_W;
-  localparam int KEPT_W = PROD_W - DESC_ROT_DROP;
-  localparam int ROT_SUM_W = KEPT_W + 1;
-  localparam int WPROD_W = 2 * DESC_AXIS_W_W;
-  localparam int CPROD_W = DESC_ROT_W + DESC_WEIGHT_W;
-  localparam int MUL_LAT = 2;
-  localparam int ROT_ROUND = 1 << (DESC_ROT_SHIFT - 1 + DESC_ROT_DROP);
-  localparam int CONTRIB_ROUND = 1 << (DESC_CONTRIB_SHIFT - 1);
-  localparam int ROT_LAT = 2;
-  localparam logic [DESC_POS_W-1:0] POS_LAST = DESC_POS_W'(DESC_GRID - 1);
 
-  // Per-slot sample bookkeeping: slot s = {row parity, column parity}
-  typedef struct packed {
-    logic active;
-    logic row_high;
-    logic col_high;
-    logic first;
-  } slot_meta_t;
+  logic                                 contrib_valid;
+  logic                                 contrib_last;
+  logic [SLOTS-1:0][DESC_CONTRIB_W-1:0] contrib_x;
+  logic [SLOTS-1:0][DESC_CONTRIB_W-1:0] contrib_y;
+  logic [SLOTS-1:0]                     contrib_active;
+  logic [SLOTS-1:0]                     contrib_row_high;
+  logic [SLOTS-1:0]                     contrib_col_high;
+  logic [SLOTS-1:0]                     contrib_first;
 
-  // Stage 0: response and axis lookups
-  logic                                             s0_valid;
-  logic                                             s0_last;
-  logic signed [   HAARI_W-1:0]                     s0_hx;
-  logic signed [   HAARI_W-1:0]                     s0_hy;
-  desc_axis_t                                       s0_row_axis;
-  desc_axis_t                                       s0_col_axis;
-
-  // Stages 1 and 2: rotation products, weight products and rounded weights
-  logic        [   ROT_LAT-1:0]                     rot_valid;
-  logic        [   ROT_LAT-1:0]                     rot_last;
-  // The low DESC_ROT_DROP bits of each rotation product are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [    PROD_W-1:0]                     rot_xc;
-  logic        [    PROD_W-1:0]                     rot_ys;
-  logic        [    PROD_W-1:0]                     rot_yc;
-  logic        [    PROD_W-1:0]                     rot_xs;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [     SLOTS-1:0][       WPROD_W-1:0] s1_wprod;
-  slot_meta_t  [     SLOTS-1:0]                     s1_meta;
-  logic        [     SLOTS-1:0][ DESC_WEIGHT_W-1:0] s2_weight;
-  slot_meta_t  [     SLOTS-1:0]                     s2_meta;
-
-  // Stage 3: rotated pair
-  logic                                             s3_valid;
-  logic                                             s3_last;
-  logic signed [ ROT_SUM_W-1:0]                     s3_px;
-  logic signed [ ROT_SUM_W-1:0]                     s3_py;
-  logic        [     SLOTS-1:0][ DESC_WEIGHT_W-1:0] s3_weight;
-  slot_meta_t  [     SLOTS-1:0]                     s3_meta;
-
-  // Stage 4: saturated pair
-  logic                                             s4_valid;
-  logic                                             s4_last;
-  logic signed [DESC_ROT_W-1:0]                     s4_rx;
-  logic signed [DESC_ROT_W-1:0]                     s4_ry;
-  logic        [     SLOTS-1:0][ DESC_WEIGHT_W-1:0] s4_weight;
-  slot_meta_t  [     SLOTS-1:0]                     s4_meta;
-
-  // Stages 5 and 6: weighted products
-  logic        [   MUL_LAT-1:0]                     mul_valid;
-  logic        [   MUL_LAT-1:0]                     mul_last;
-  slot_meta_t  [   MUL_LAT-1:0][         SLOTS-1:0] mul_meta;
-  logic        [     SLOTS-1:0][       CPROD_W-1:0] prod_x;
-  logic        [     SLOTS-1:0][       CPROD_W-1:0] prod_y;
-
-  // Stage 7: rounded contributions
-  logic                                             s7_valid;
-  logic                                             s7_last;
-  logic signed [     SLOTS-1:0][DESC_CONTRIB_W-1:0] s7_cx;
-  logic signed [     SLOTS-1:0][DESC_CONTRIB_W-1:0] s7_cy;
-  slot_meta_t  [     SLOTS-1:0]                     s7_meta;
-
-  // Sums: slot, region within the slot {row high, column high}, component
-  logic signed [DESC_SUM_W-1:0]                     sums        [SLOTS][4][4];
-
-  function automatic logic signed [DESC_ROT_W-1:0] rot_round(
-      input logic signed [ROT_SUM_W-1:0] value);
-    logic signed [ROT_SUM_W-1:0] shifted;
-    shifted = value >>> DESC_ROT_SHIFT;
-    if (shifted > ROT_SUM_W'((1 <<< (DESC_ROT_W - 1)) - 1))
-      return {1'b0, {(DESC_ROT_W - 1) {1'b1}}};
-    if (shifted < -ROT_SUM_W'(1 <<< (DESC_ROT_W - 1))) return {1'b1, {(DESC_ROT_W - 1) {1'b0}}};
-    return shifted[DESC_ROT_W-1:0];
-  endfunction
-
-  // Valid bits
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s0_valid  <= 1'b0;
-      rot_valid <= '0;
-      s3_valid  <= 1'b0;
-      s4_valid  <= 1'b0;
-      mul_valid <= '0;
-      s7_valid  <= 1'b0;
-    end else begin
-      s0_valid  <= in_valid;
-      rot_valid <= {rot_valid[ROT_LAT-2:0], s0_valid};
-      s3_valid  <= rot_valid[ROT_LAT-1];
-      s4_valid  <= s3_valid;
-      mul_valid <= {mul_valid[MUL_LAT-2:0], s4_valid};
-      s7_valid  <= mul_valid[MUL_LAT-1];
-    end
-  end
-
-  // Stage 0
-  always_ff @(posedge clk) begin
-    s0_last <= (in_row == POS_LAST) && (in_col == POS_LAST);
-    s0_hx <= in_data[HAARI_W-1:0];
-    s0_hy <= in_data[2*HAARI_W-1:HAARI_W];
-    s0_row_axis <= desc_axis(in_row);
-    s0_col_axis <= desc_axis(in_col);
-  end
-
-  // Stages 1 and 2. The Haar values carry fraction bits, so each rotation product is
-  // wider than 16x16 and takes two stages.
-  bs_desc_mul #(
-      .A_W     (TRIG_W),
-      .A_SIGNED(1'b1),
-      .B_W     (HAARI_W),
-      .B_SIGNED(1'b1),
-      .P_W     (PROD_W),
-      .ROUND   (ROT_ROUND)
-  ) u_mul_xc (
-      .clk(clk),
-      .a  (in_cos),
-      .b  (s0_hx),
-      .p  (rot_xc)
+  // Rotation, weights and weighted contributions
+  bs_desc_acc_prod u_prod (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (in_valid),
+      .in_data     (in_data),
+      .in_row      (in_row),
+      .in_col      (in_col),
+      .in_cos      (in_cos),
+      .in_sin      (in_sin),
+      .out_valid   (contrib_valid),
+      .out_last    (contrib_last),
+      .out_x       (contrib_x),
+      .out_y       (contrib_y),
+      .out_active  (contrib_active),
+      .out_row_high(contrib_row_high),
+      .out_col_high(contrib_col_high),
+      .out_first   (contrib_first),
+      .busy        (busy)
   );
 
-  bs_desc_mul #(
-      .A_W     (TRIG_W),
-      .A_SIGNED(1'b1),
-      .B_W     (HAARI_W),
-      .B_SIGNED(1'b1),
-      .P_W     (PROD_W)
-  ) u_mul_ys (
-      .clk(clk),
-      .a  (in_sin),
-      .b  (s0_hy),
-      .p  (rot_ys)
+  // Sums and readout
+  bs_desc_acc_sum u_sum (
+      .clk        (clk),
+      .in_valid   (contrib_valid),
+      .in_last    (contrib_last),
+      .in_x       (contrib_x),
+      .in_y       (contrib_y),
+      .in_active  (contrib_active),
+      .in_row_high(contrib_row_high),
+      .in_col_high(contrib_col_high),
+      .in_first   (contrib_first),
+      .read_region(read_region),
+      .read_sums  (read_sums),
+      .last_add   (last_add)
   );
-
-  bs_desc_mul #(
-      .A_W     (TRIG_W),
-      .A_SIGNED(1'b1),
-      .B_W     (HAARI_W),
-      .B_SIGNED(1'b1),
-      .P_W     (PROD_W),
-      .ROUND   (ROT_ROUND)
-  ) u_mul_yc (
-      .clk(clk),
-      .a  (in_cos),
-      .b  (s0_hy),
-      .p  (rot_yc)
-  );
-
-  bs_desc_mul #(
-      .A_W     (TRIG_W),
-      .A_SIGNED(1'b1),
-      .B_W     (HAARI_W),
-      .B_SIGNED(1'b1),
-      .P_W     (PROD_W)
-  ) u_mul_xs (
-      .clk(clk),
-      .a  (in_sin),
-      .b  (s0_hx),
-      .p  (rot_xs)
-  );
-
-  always_ff @(posedge clk) begin
-    rot_last <= {rot_last[ROT_LAT-2:0], s0_last};
-    for (int s = 0; s < SLOTS; s++) begin
-      logic [DESC_AXIS_W_W-1:0] row_weight;
-      logic [DESC_AXIS_W_W-1:0] col_weight;
-      row_weight = s[1] ? s0_row_axis.odd_weight : s0_row_axis.even_weight;
-      col_weight = s[0] ? s0_col_axis.odd_weight : s0_col_axis.even_weight;
-      s1_wprod[s] <= WPROD_W'(row_weight) * WPROD_W'(col_weight);
-      s1_meta[s].active <= (s[1] ? s0_row_axis.odd_active : s0_row_axis.even_active) &&
-          (s[0] ? s0_col_axis.odd_active : s0_col_axis.even_active);
-      s1_meta[s].row_high <= s[1] ? s0_row_axis.odd_high : s0_row_axis.even_high;
-      s1_meta[s].col_high <= s[0] ? s0_col_axis.odd_high : s0_col_axis.even_high;
-      s1_meta[s].first <= (s[1] ? s0_row_axis.odd_first : s0_row_axis.even_first) &&
-          (s[0] ? s0_col_axis.odd_first : s0_col_axis.even_first);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      s2_weight[s] <= DESC_WEIGHT_W'((s1_wprod[s] + WPROD_W'(128)) >> 8);
-    end
-    s2_meta <= s1_meta;
-  end
-
-  // Stage 3. Each product drops its low DESC_ROT_DROP bits (floor) before the sum, which
-  // keeps the adder at 33 bits. The rounding half came in with the cosine products, below
-  // the dropped bits, so it reaches the sum unchanged.
-  always_ff @(posedge clk) begin
-    s3_last <= rot_last[ROT_LAT-1];
-    s3_px <= ROT_SUM_W'($signed(
-        rot_xc[PROD_W-1:DESC_ROT_DROP]
-    )) + ROT_SUM_W'($signed(
-        rot_ys[PROD_W-1:DESC_ROT_DROP]
-    ));
-    s3_py <= ROT_SUM_W'($signed(
-        rot_yc[PROD_W-1:DESC_ROT_DROP]
-    )) - ROT_SUM_W'($signed(
-        rot_xs[PROD_W-1:DESC_ROT_DROP]
-    ));
-    s3_weight <= s2_weight;
-    s3_meta <= s2_meta;
-  end
-
-  // Stage 4
-  always_ff @(posedge clk) begin
-    s4_last <= s3_last;
-    s4_rx <= rot_round(s3_px);
-    s4_ry <= rot_round(s3_py);
-    s4_weight <= s3_weight;
-    s4_meta <= s3_meta;
-  end
-
-  // Stages 5 and 6
-  for (genvar s = 0; s < SLOTS; s++) begin : g_mul
-    bs_desc_mul #(
-        .A_W     (DESC_WEIGHT_W),
-        .A_SIGNED(1'b0),
-        .B_W     (DESC_ROT_W),
-        .B_SIGNED(1'b1),
-        .P_W     (CPROD_W),
-        .ROUND   (CONTRIB_ROUND)
-    ) u_mul_x (
-        .clk(clk),
-        .a  (s4_weight[s]),
-        .b  (s4_rx),
-        .p  (prod_x[s])
-    );
-
-    bs_desc_mul #(
-        .A_W     (DESC_WEIGHT_W),
-        .A_SIGNED(1'b0),
-        .B_W     (DESC_ROT_W),
-        .B_SIGNED(1'b1),
-        .P_W     (CPROD_W),
-        .ROUND   (CONTRIB_ROUND)
-    ) u_mul_y (
-        .clk(clk),
-        .a  (s4_weight[s]),
-        .b  (s4_ry),
-        .p  (prod_y[s])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    mul_last <= {mul_last[MUL_LAT-2:0], s4_last};
-    mul_meta <= {mul_meta[MUL_LAT-2:0], s4_meta};
-  end
-
-  // Stage 7: the products already hold the rounding half, so the shift is wiring
-  always_ff @(posedge clk) begin
-    s7_last <= mul_last[MUL_LAT-1];
-    s7_meta <= mul_meta[MUL_LAT-1];
-    for (int s = 0; s < SLOTS; s++) begin
-      s7_cx[s] <= DESC_CONTRIB_W'($signed(prod_x[s]) >>> DESC_CONTRIB_SHIFT);
-      s7_cy[s] <= DESC_CONTRIB_W'($signed(prod_y[s]) >>> DESC_CONTRIB_SHIFT);
-    end
-  end
-
-  // Accumulation. The first sample of a subregion loads its sums, so a new point needs
-  // no clearing cycle and the previous point's sums stay readable until overwritten.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (s7_valid && s7_meta[s].active) begin
-        logic        [           1:0] region;
-        logic                         neg_x;
-        logic                         neg_y;
-        logic signed [DESC_SUM_W-1:0] cx;
-        logic signed [DESC_SUM_W-1:0] cy;
-        logic signed [DESC_SUM_W-1:0] base   [4];
-        region = {s7_meta[s].row_high, s7_meta[s].col_high};
-        cx = DESC_SUM_W'($signed(s7_cx[s]));
-        cy = DESC_SUM_W'($signed(s7_cy[s]));
-        neg_x = cx[DESC_SUM_W-1];
-        neg_y = cy[DESC_SUM_W-1];
-        for (int k = 0; k < 4; k++) begin
-          base[k] = s7_meta[s].first ? '0 : sums[s][region][k];
-        end
-        sums[s][region][0] <= base[0] + cx;
-        sums[s][region][1] <= base[1] + cy;
-        sums[s][region][2] <= base[2] + (cx ^ {DESC_SUM_W{neg_x}}) + DESC_SUM_W'(neg_x);
-        sums[s][region][3] <= base[3] + (cy ^ {DESC_SUM_W{neg_y}}) + DESC_SUM_W'(neg_y);
-      end
-    end
-  end
-
-  // Readout of subregion (i, j) = (read_region / 4, read_region mod 4)
-  always_comb begin
-    logic [1:0] slot;
-    logic [1:0] region;
-    slot   = {read_region[2], read_region[0]};
-    region = {read_region[3], read_region[1]};
-    for (int k = 0; k < 4; k++) read_sums[k] = sums[slot][region][k];
-  end
-
-  assign last_add = s7_valid && s7_last;
-  assign busy = s0_valid || (|rot_valid) || s3_valid || s4_valid || (|mul_valid) || s7_valid;
 endmodule

@@ -22,7 +22,7 @@ module bs_nms_solve_sva (
 
 endmodule
 
-bind bs_nms_solve bs_nms_solve_sva u_sva (
+bind bs_nms_solve_quot bs_nms_solve_sva u_sva (
     .clk      (clk),
     .rst_n    (rst_n),
     .dr16     (dr16),

@@ -1,0 +1,217 @@
+// First half of the sub-pixel solve, stages 1 to 8. The matrix and right side are brought
+// to 16 bits by a common shift, the six cofactors of the symmetric matrix are formed, and
+// they are brought to 16 bits by a second common shift. The entry itself is delayed here
+// by the whole latency of the solve, so the second half carries only its scale and
+// position.
+module bs_nms_solve_cof
+  import bs_pkg::*;
+  import bs_nms_pkg::*;
+#(
+    localparam int V_W = 16
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  bs_nms_ent_t                        ent,
+    input  logic                               ent_valid,
+    output logic                               out_valid,
+    output logic        [SCALE_W-1:0]          out_scale,
+    output logic        [  POS_W-1:0]          out_x,
+    output logic        [  POS_W-1:0]          out_y,
+    output logic        [        5:0][V_W-1:0] out_mat,
+    output logic        [        2:0][V_W-1:0] out_rhs,
+    output logic        [        5:0][V_W-1:0] out_cof,
+    output bs_nms_ent_t                        solved_meta
+);
+
+  localparam int STAGES = 8;
+  localparam int SOLVE_STAGES = 24;
+  localparam int M_W = A_W + 2;
+  localparam int P_W = 32;
+  localparam int E_W = $clog2(M_W + 1);
+
+  function automatic logic [E_W-1:0] bit_length(input logic [M_W-1:0] value);
+    logic [E_W-1:0] len;
+    len = '0;
+    for (int i = 0; i < M_W; i++) begin
+      if (value[i]) begin
+        len = E_W'(i + 1);
+      end
+    end
+    return len;
+  endfunction
+
+  function automatic logic [M_W-1:0] magnitude(input logic signed [M_W-1:0] value);
+    return value[M_W-1] ? M_W'(-value) : M_W'(value);
+  endfunction
+
+  // Entry through the whole solve
+  bs_nms_ent_t [SOLVE_STAGES-1:0] meta;
+  logic        [      STAGES-1:0] valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else begin
+      valid <= {valid[STAGES-2:0], ent_valid};
+    end
+    meta[0] <= ent;
+    for (int i = 1; i < SOLVE_STAGES; i++) begin
+      meta[i] <= meta[i-1];
+    end
+  end
+
+  // Stage 1: matrix, right side and their largest magnitude
+  logic signed [M_W-1:0] mat1 [6];
+  logic signed [M_W-1:0] rhs1 [3];
+  logic        [M_W-1:0] mag1;
+
+  always_ff @(posedge clk) begin
+    logic signed [M_W-1:0] m   [6];
+    logic signed [M_W-1:0] r   [3];
+    logic        [M_W-1:0] acc;
+    m[0] = M_W'($signed(ent.a[0])) <<< 2;
+    m[1] = M_W'($signed(ent.a[1])) <<< 2;
+    m[2] = M_W'($signed(ent.a[2])) <<< 2;
+    m[3] = M_W'($signed(ent.b[0]));
+    m[4] = M_W'($signed(ent.b[1]));
+    m[5] = M_W'($signed(ent.b[2]));
+    for (int i = 0; i < 3; i++) begin
+      r[i] = -(M_W'($signed(ent.g[i])) <<< 1);
+    end
+    acc = '0;
+    for (int i = 0; i < 6; i++) begin
+      acc = acc | magnitude(m[i]);
+    end
+    for (int i = 0; i < 3; i++) begin
+      acc = acc | magnitude(r[i]);
+    end
+    mat1 <= m;
+    rhs1 <= r;
+    mag1 <= acc;
+  end
+
+  // Stage 2: first shift
+  logic signed [M_W-1:0] mat2[6];
+  logic signed [M_W-1:0] rhs2[3];
+  logic        [E_W-1:0] e1;
+
+  always_ff @(posedge clk) begin
+    logic [E_W-1:0] len;
+    len = bit_length(mag1);
+    e1   <= (len > E_W'(15)) ? len - E_W'(15) : '0;
+    mat2 <= mat1;
+    rhs2 <= rhs1;
+  end
+
+  // Stage 3: 16-bit matrix (order 00, 11, 22, 01, 02, 12)
+  logic signed [V_W-1:0] mv[6];
+  logic signed [V_W-1:0] rv[3];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 6; i++) begin
+      mv[i] <= V_W'(mat2[i] >>> e1);
+    end
+    for (int i = 0; i < 3; i++) begin
+      rv[i] <= V_W'(rhs2[i] >>> e1);
+    end
+  end
+
+  // Stage 4: cofactor products
+  logic signed [P_W-1:0] cp [12];
+  logic signed [V_W-1:0] mv4[ 6];
+  logic signed [V_W-1:0] rv4[ 3];
+
+  always_ff @(posedge clk) begin
+    cp[0] <= mv[1] * mv[2];
+    cp[1] <= mv[5] * mv[5];
+    cp[2] <= mv[0] * mv[2];
+    cp[3] <= mv[4] * mv[4];
+    cp[4] <= mv[0] * mv[1];
+    cp[5] <= mv[3] * mv[3];
+    cp[6] <= mv[4] * mv[5];
+    cp[7] <= mv[3] * mv[2];
+    cp[8] <= mv[3] * mv[5];
+    cp[9] <= mv[4] * mv[1];
+    cp[10] <= mv[3] * mv[4];
+    cp[11] <= mv[0] * mv[5];
+    mv4 <= mv;
+    rv4 <= rv;
+  end
+
+  // Stage 5: cofactors (order 00, 11, 22, 01, 02, 12)
+  logic signed [P_W-1:0] cof[6];
+  logic signed [V_W-1:0] mv5[6];
+  logic signed [V_W-1:0] rv5[3];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 6; i++) begin
+      cof[i] <= cp[2*i] - cp[2*i+1];
+    end
+    mv5 <= mv4;
+    rv5 <= rv4;
+  end
+
+  // Stage 6: largest cofactor magnitude
+  logic        [M_W-1:0] mag6;
+  logic signed [P_W-1:0] cof6 [6];
+  logic signed [V_W-1:0] mv6  [6];
+  logic signed [V_W-1:0] rv6  [3];
+
+  always_ff @(posedge clk) begin
+    logic [M_W-1:0] acc;
+    acc = '0;
+    for (int i = 0; i < 6; i++) begin
+      acc = acc | magnitude(M_W'(cof[i]));
+    end
+    mag6 <= acc;
+    cof6 <= cof;
+    mv6  <= mv5;
+    rv6  <= rv5;
+  end
+
+  // Stage 7: second shift amount
+  logic        [E_W-1:0] e2;
+  logic signed [P_W-1:0] cof7[6];
+  logic signed [V_W-1:0] mv7 [6];
+  logic signed [V_W-1:0] rv7 [3];
+
+  always_ff @(posedge clk) begin
+    logic [E_W-1:0] len;
+    len = bit_length(mag6);
+    e2   <= (len > E_W'(15)) ? len - E_W'(15) : '0;
+    cof7 <= cof6;
+    mv7  <= mv6;
+    rv7  <= rv6;
+  end
+
+  // Stage 8: 16-bit cofactors
+  logic signed [V_W-1:0] cv [6];
+  logic signed [V_W-1:0] mv8[6];
+  logic signed [V_W-1:0] rv8[3];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 6; i++) begin
+      cv[i] <= V_W'(cof7[i] >>> e2);
+    end
+    mv8 <= mv7;
+    rv8 <= rv7;
+  end
+
+  // Outputs
+  always_comb begin
+    for (int i = 0; i < 6; i++) begin
+      out_mat[i] = mv8[i];
+      out_cof[i] = cv[i];
+    end
+    for (int i = 0; i < 3; i++) begin
+      out_rhs[i] = rv8[i];
+    end
+  end
+
+  assign out_valid = valid[STAGES-1];
+  assign out_scale = meta[STAGES-1].scale;
+  assign out_x = meta[STAGES-1].x;
+  assign out_y = meta[STAGES-1].y;
+  assign solved_meta = meta[SOLVE_STAGES-1];
+
+endmodule
