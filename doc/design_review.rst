@@ -233,3 +233,15 @@ named here that does not pass yet is listed in the known issues.
        in place of R, so only a point dispatched less than ``FAST_ROWS`` row periods
        ahead of its deadline can be lost, and the unit model checks exactly that.
      - ``msr_cut_deadline``
+   * - S11
+     - A frame that starts a new epoch reaches ``bs_adm`` from a backlog in the
+       suppression queue: its start token, 14 candidates back to back and its end token.
+       The grid derivation holds the end token 10 cycles in the holding queue, so the
+       threshold update lands 17 cycles after the token arrives. ``bs_nms`` resumed after
+       its 12 quiet cycles, so the next frame's first candidates were compared with the
+       old threshold (5000 where the loop gave 4814), and a maximum at 4815 was lost.
+     - Serious
+     - After an end token of frame f, the suppression queue stays stopped until
+       ``th.frame`` of that stream reads f + 1, which ``bs_adm`` sets with the new
+       threshold. The outputs are then quiet for 34 to 44 cycles after an end token.
+     - ``fe_threshold_backlog``, ``fe_threshold_late``

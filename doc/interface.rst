@@ -153,6 +153,11 @@ the older settings has been written or dropped. An ``ARM`` written while the pre
 change is still draining is taken at a later start of frame. Each change starts a new
 epoch, which ``EPOCH`` reports.
 
+Every candidate of a frame is compared with one detection threshold. It is ``TH_INIT`` of
+the active set when the frame starts a new epoch, and otherwise the threshold loop's
+result at the end of the frame before it (admission unit specification, section
+Threshold loop). ``THRESHOLD`` reads it.
+
 To stop a stream, software arms a set with ``ENABLE`` = 0. The frame that takes the arm and
 the frames after it are discarded, and the output epoch follows once the points of the
 older settings have been written or dropped. To start the stream again, software arms a

@@ -100,13 +100,6 @@ Store and dispatch:
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
   kept and checked by the ring checker in simulation only.
-- An end token that waits more than 5 cycles in the admission holding queue moves the
-  threshold only after ``bs_nms`` has resumed, so the first candidates of the next frame
-  are compared with the old threshold. The wait is that long only when ``cand`` has
-  fewer than 5 idle cycles between the start token of a frame that begins a new epoch
-  and that frame's end token, which takes a backlog in the suppression queue.
-  ``adm_epoch`` holds such end tokens but does not check the threshold, and no
-  top-level test provokes the case.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
   write stall across four 32-line frames would share its count with a later frame.
 

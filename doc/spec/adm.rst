@@ -98,9 +98,11 @@ waiting and ``ADM_HOLD_DEPTH`` = ``ADM_DERIVE_CYCLES`` entries are enough. A che
 asserts that nothing arrives while the queue is full and stalled, that nothing enters
 stage 1 during a stall and that a candidate and a token never arrive in the same cycle.
 
-An end token that waits in the queue delays the threshold update by its wait. The new
-threshold is still in place for the next frame's first candidate when the wait is at most
-5 cycles (section Threshold loop).
+An end token that waits in the queue delays the threshold update by its wait. This is
+up to ``ADM_DERIVE_CYCLES`` cycles when a frame that starts a new epoch brings its end
+token within that many cycles of its start token, which takes a backlog in the
+suppression queue. ``bs_nms`` sends nothing until the update is made, so the wait
+delays the next frame but never changes its threshold (section Threshold loop).
 
 Admission decision
 ------------------
@@ -226,6 +228,16 @@ that ended. If ``th_min`` exceeds ``th_max``, ``th_max`` wins. ``th`` and
 after the token enters stage 1. A start-of-frame token that starts a new epoch shows
 ``th_init`` 6 cycles after it enters stage 1, and wins over an update in the same cycle. Because the threshold is the integrator state itself and is clamped
 every frame, the loop cannot wind up beyond its limits.
+
+Every candidate of a frame is compared with the threshold that the loop gives that
+frame: ``th_init`` of its bank if the frame starts a new epoch, and otherwise ``th_next``
+of the frame before it. ``bs_nms`` makes the comparison, so the two units keep in step
+through ``th.frame``. After it sends the end token of frame f, ``bs_nms`` sends nothing
+of any stream until ``th.frame`` of that stream reads f + 1. Nothing of the stream
+follows the token in that time, so only the update of frame f can move ``th.frame``
+there. For example, with ``min_pts`` = 200, ``th_gain`` = 0 and 14 points admitted in
+a frame at threshold 5000, the next frame is compared with 4814 however long the end
+token waited in the holding queue.
 
 ``bs_nms`` sees a start-of-frame token before ``bs_adm`` does. For the first frame of a
 new epoch it must use ``th_init`` of that epoch's bank itself, because ``bs_adm`` can

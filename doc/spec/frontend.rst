@@ -376,10 +376,17 @@ A candidate is emitted only when ``c > threshold`` (c and the 32-bit threshold t
 unsigned). The threshold of a frame is the ``th_init`` of its epoch's bank when the
 frame starts a new epoch (its epoch differs from that of the stream's previous start
 token, epoch-only tokens included, or it is the first frame after reset), and otherwise
-``th.threshold`` as ``bs_adm``
-leaves it after the previous frame's end token. ``th.frame`` is not used. ``bs_nms``
-emits nothing for any stream in the 12 cycles after it emits an end-of-frame token,
-which covers the 4 cycles ``bs_adm`` needs for the update.
+``th.threshold`` as ``bs_adm`` leaves it after the previous frame's end token.
+
+To make sure of that, the queue ahead of the solve stops when it reads out an end token of
+frame f of stream k, and it starts again once ``th[k].frame`` reads f + 1 (modulo 4),
+which ``bs_adm`` sets together with the new threshold, and at least 12 cycles later.
+Nothing of any stream leaves in between, so ``bs_nms`` emits nothing for any stream in
+the 12 cycles after an end token, and the next candidate of stream k is compared with
+the new threshold however long the token waits inside ``bs_adm``. The outputs are quiet
+for 34 to 44 cycles after each end token in ``fe_threshold_backlog`` (the solve pipeline,
+the token's path through ``bs_adm`` and the restart), against rows of several hundred
+cycles, and the queue's ``hold`` covers the entries that arrive meanwhile.
 
 Order and timing
 ~~~~~~~~~~~~~~~~

@@ -1,7 +1,8 @@
 // Shared suppression stage. Response rows are searched for 3x3x3 maxima per octave, the
 // maxima and frame tokens queue in order, and the sub-pixel solve refines one a clock.
-// The threshold is applied at the end, where the frame state of every stream is kept.
-// Row numbers come with the responses, so the height bound is not used inside.
+// The threshold is applied at the end, where the frame state of every stream is kept. After
+// an end token the queue waits until that stream's admission unit has published the next
+// frame's threshold. Row numbers come with the responses, so the height bound is not used.
 /* verilator lint_off UNUSEDPARAM */
 module bs_nms
   import bs_pkg::*;
@@ -50,6 +51,7 @@ module bs_nms
   // Queue
   bs_nms_ent_t head;
   logic        head_valid;
+  logic        th_wait;
 
   bs_nms_fifo #(
       .DEPTH    (FIFO_DEPTH),
@@ -61,6 +63,7 @@ module bs_nms
       .ent1_valid(ent1.valid),
       .ent2      (ent2),
       .ent2_valid(ent2.valid),
+      .pause     (th_wait),
       .hold      (hold),
       .head      (head),
       .head_valid(head_valid)
@@ -89,6 +92,37 @@ module bs_nms
       .out_sigma (sol_sigma)
   );
 
+  // Threshold wait. An end token of frame f read from the queue stops the queue until
+  // th.frame of its stream reads f + 1, which bs_adm sets with the new threshold. Nothing
+  // of that stream passes meanwhile, so only that update can move the tag.
+  logic [NUM_STREAMS-1:0][FTAG_W-1:0] th_frame;
+  logic [   STREAM_W-1:0]             wait_stream;
+  logic [     FTAG_W-1:0]             wait_frame;
+  logic                               th_landed;
+
+  always_comb begin
+    th_landed = 1'b0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (wait_stream == STREAM_W'(k) && th_frame[k] == wait_frame) begin
+        th_landed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      th_wait <= 1'b0;
+      wait_stream <= '0;
+      wait_frame <= '0;
+    end else if (head_valid && head.is_tok && head.tok.eof) begin
+      th_wait <= 1'b1;
+      wait_stream <= head.stream;
+      wait_frame <= head.tok.frame + 1'b1;
+    end else if (th_landed) begin
+      th_wait <= 1'b0;
+    end
+  end
+
   // Frame state per stream, threshold and output
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_out
     logic               mine;
@@ -99,12 +133,7 @@ module bs_nms
     logic [ FTAG_W-1:0] frame;
     logic [ RESP_W-1:0] threshold;
 
-    // The frame tag of the threshold is implied by the order of tokens and candidates
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [ FTAG_W-1:0] th_frame;
-    assign th_frame = th[k].frame;
-    /* verilator lint_on UNUSEDSIGNAL */
-
+    assign th_frame[k] = th[k].frame;
     assign mine = sol_valid && (sol_meta.stream == STREAM_W'(k));
     assign threshold = use_init ? th_init : th[k].threshold;
 

@@ -1,7 +1,8 @@
 // Queue of found maxima and tokens ahead of the sub-pixel solve. Two entries can arrive in
 // one cycle, so the queue is two RAM banks by position parity. An end-of-frame token read
-// out rewinds the reader past the two entries behind it and pauses it, which keeps the
-// next candidates clear of the threshold update that the token triggers.
+// out rewinds the reader past the two entries behind it and pauses it for at least
+// EOF_GAP cycles and for as long as pause is high, which keeps the next candidates clear
+// of the threshold update that the token triggers.
 module bs_nms_fifo
   import bs_pkg::*;
   import bs_nms_pkg::*;
@@ -17,6 +18,7 @@ module bs_nms_fifo
     input  logic        ent1_valid,
     input  bs_nms_ent_t ent2,
     input  logic        ent2_valid,
+    input  logic        pause,
     output logic        hold,
     output bs_nms_ent_t head,
     output logic        head_valid
@@ -68,7 +70,7 @@ module bs_nms_fifo
   logic [1:0][ENT_W-1:0] bank_rdata;
   logic                  rewind;
 
-  assign issue = (issue_ptr != wr_ptr) && (gap == '0) && !rewind;
+  assign issue = (issue_ptr != wr_ptr) && (gap == '0) && !pause && !rewind;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     bs_ram_1r1w #(

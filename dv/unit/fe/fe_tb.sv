@@ -27,6 +27,7 @@ module fe_tb
   bs_iig_evt_t [NUM_STREAMS-1:0]              evt;
   logic        [NUM_STREAMS-1:0]              overrun;
   logic        [NUM_STREAMS-1:0][ RESP_W-1:0] th_value;
+  logic        [NUM_STREAMS-1:0][ FTAG_W-1:0] th_frame;
 
   logic        [NUM_STREAMS-1:0]              cand_valid;
   bs_cand_t    [NUM_STREAMS-1:0]              cand_data;
@@ -77,7 +78,7 @@ module fe_tb
     assign int_value[k] = int_if[k].value;
     assign int_tok_valid[k] = int_if[k].tok_valid;
     assign int_tok[k] = int_if[k].tok;
-    assign th_if[k].frame = '0;
+    assign th_if[k].frame = th_frame[k];
   end
 
   bs_det #(
@@ -161,7 +162,7 @@ module fe_tb
 
   // Quiet gap after an end token and the threshold update of the admission unit
   localparam int EOF_QUIET = 12;
-  localparam int TH_UPDATE_DELAY = 4;
+  int th_delay = 4;
 
   function automatic void fail(string msg);
     $display("TEST FAILED: %s", msg);
@@ -460,20 +461,29 @@ module fe_tb
   localparam int TH_STEPS = 4;
   int th_table[TH_STEPS] = '{700, 9000, 150, 3000};
 
-  task automatic update_threshold(int k, int step);
-    repeat (TH_UPDATE_DELAY) @(posedge clk);
-    th_value[k] = RESP_W'(th_table[step%TH_STEPS]);
-    th_updates++;
+  task automatic update_threshold(int k, int step, logic [FTAG_W-1:0] frame);
+    repeat (th_delay) @(posedge clk);
+    if (!rst_n) return;
+    if (th_step > 0) begin
+      th_value[k] = RESP_W'(th_table[step%TH_STEPS]);
+      th_updates++;
+    end
+    th_frame[k] = frame + 1'b1;
   endtask
 
+  // Every end token gets its update, which suppression waits for, and the value changes
+  // only in the tests that step it
   always @(posedge clk) begin
-    if (rst_n && th_step > 0) begin
+    if (!rst_n) begin
+      th_frame = '0;
+    end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (cand_tok_valid[k] && cand_tok[k].eof) begin
           automatic int kk = k;
           automatic int step = frames_checked[k] + k;
+          automatic logic [FTAG_W-1:0] frame = cand_tok[k].frame;
           fork
-            update_threshold(kk, step);
+            update_threshold(kk, step, frame);
           join_none
         end
       end
@@ -507,6 +517,7 @@ module fe_tb
     if (!$value$plusargs("test=%s", test)) test = "blobs";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    void'($value$plusargs("th_delay=%d", th_delay));
     violating = -1;
     tvalid = '0;
     tdata = '0;
