@@ -120,9 +120,6 @@ Engines and writer:
 - One engine is 181,442 standard cells after synthesis (``bs_ori`` 83,159, ``bs_desc``
   65,379, ``bs_norm`` 32,902), large for the reduced layout build, and its synthesis
   takes over half an hour on a loaded machine.
-- The elaboration checks of ``ENG_DESC_CYCLES_MAX`` and ``ENG_ORI_CYCLES_MAX`` sit in
-  the bound checkers, so lint and every simulation build stop on them, but synthesis and
-  ``make elab`` do not.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
 

@@ -211,17 +211,17 @@ With the point accepted (``valid`` and ``ready``) in cycle 0, the first read is 
 cycle 5 and the last in cycle 580, one per clock with no gap. With the lane answering
 ``SRI_LAT`` cycles after each request, the last read returns in cycle ``580 + SRI_LAT``.
 ``ENG_DESC_CYCLES_MAX`` = 620 therefore holds for any ``SRI_LAT`` up to 40, and
-``bs_sri`` has 10.
+``bs_sri`` has 11.
 
-The checker of ``bs_desc`` takes the cycle of the last read as ``DESC_LAST_READ``
+``bs_desc`` takes the cycle of the last read as ``DESC_LAST_READ``
 (``DESC_SETUP_CYCLES + 575``, 580) and stops elaboration with ``$error`` when
-``DESC_LAST_READ + SRI_LAT`` (590) is over ``ENG_DESC_CYCLES_MAX``, because the dispatch
-deadline takes that bound for the descriptor's latency. In simulation it asserts that the
-first read of every point comes ``DESC_SETUP_CYCLES`` cycles after acceptance
+``DESC_LAST_READ + SRI_LAT`` (591) is over ``ENG_DESC_CYCLES_MAX``, because the dispatch
+deadline takes that bound for the descriptor's latency. In simulation its checker asserts
+that the first read of every point comes ``DESC_SETUP_CYCLES`` cycles after acceptance
 (``a_first_read_time``), so the constant cannot drift from the logic. Verilator reports an
 elaboration-time ``$error`` as a warning, so the test runner builds with
-``-Werror-USERERROR``. ``make lint`` fails on it in both Verilator and slang. Synthesis and
-``make elab`` do not read the checkers and do not see it.
+``-Werror-USERERROR``. ``make lint`` fails on it in both Verilator and slang, and
+synthesis and ``make elab`` fail on it in the slang frontend of Yosys.
 
 ``ready`` is high when reset is released, no setup or read of an earlier point is under
 way, and, for a lost point, no read of an earlier point is still outstanding. The next

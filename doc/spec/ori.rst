@@ -48,8 +48,8 @@ For an oriented point accepted in cycle 0:
    * - ``ori_o.valid`` first high
      - ``ORI_LAT`` = 319
 
-``ORI_LAT`` is within ``ENG_ORI_CYCLES_MAX`` = 320, and the unit's checker stops
-elaboration when it is not. An upright point reads nothing and
+``ORI_LAT`` is within ``ENG_ORI_CYCLES_MAX`` = 320, and the unit stops elaboration
+when it is not. An upright point reads nothing and
 pulses no ``sii_done``, as in a build without orientation units. Its ``ori_o.valid``
 rises in cycle 1, with ``angle`` = 0, ``cos_a`` = 16384 and ``sin_a`` = 0. ``busy`` is high while the unit holds a point,
 from the cycle after acceptance to the cycle of the output handshake.

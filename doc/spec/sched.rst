@@ -55,7 +55,7 @@ measures every point from dispatch to ``haar_done`` against ``T_ORI - SCHED_MARG
 ``T_UPRIGHT - SCHED_MARGIN``) in every simulation (``a_service_time``), so an engine that
 outgrows its bound fails there before any point is lost. A build in which the descriptor's
 own timing exceeds ``ENG_DESC_CYCLES_MAX`` (see the descriptor specification, Timing), or
-``ORI_LAT`` exceeds ``ENG_ORI_CYCLES_MAX``, stops at elaboration in the unit's checker.
+``ORI_LAT`` exceeds ``ENG_ORI_CYCLES_MAX``, stops at elaboration of that unit.
 
 Sequence numbers are compared modulo 2\ :sup:`16`: ``a >= b`` means that ``a - b``,
 read as a 16-bit signed number, is not negative.

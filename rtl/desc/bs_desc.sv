@@ -5,6 +5,7 @@
 module bs_desc
   import bs_pkg::*;
   import bs_desc_pkg::*;
+  import bs_sri_pkg::SRI_LAT;
 #(
     // Engine number, unused here but kept so that every engine unit takes the same parameters
     /* verilator lint_off UNUSEDPARAM */
@@ -26,6 +27,17 @@ module bs_desc
 );
   localparam int OUTSTANDING_W = 10;
   localparam logic [DESC_POS_W-1:0] POS_LAST = DESC_POS_W'(DESC_GRID - 1);
+  localparam int LAST_RETURN = DESC_LAST_READ + SRI_LAT;
+
+  // The dispatch deadline takes ENG_DESC_CYCLES_MAX as the descriptor's latency, so a build
+  // whose last response comes later must not elaborate.
+  if (LAST_RETURN > ENG_DESC_CYCLES_MAX) begin : g_latency_over_bound
+    $error(
+        "descriptor's last response at cycle %0d is over ENG_DESC_CYCLES_MAX = %0d",
+        LAST_RETURN,
+        ENG_DESC_CYCLES_MAX
+    );
+  end
 
   // Point context, as accepted, while its responses return, and after its last response
   typedef struct packed {

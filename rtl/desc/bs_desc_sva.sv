@@ -3,7 +3,6 @@
 module bs_desc_sva
   import bs_pkg::*;
   import bs_desc_pkg::*;
-  import bs_sri_pkg::SRI_LAT;
 (
     input logic                          clk,
     input logic                          rst_n,
@@ -27,17 +26,6 @@ module bs_desc_sva
     input logic        [            3:0] vec_beat
 );
   localparam int READS = DESC_GRID * DESC_GRID;
-
-  // The dispatch deadline takes ENG_DESC_CYCLES_MAX as the descriptor's latency, so a build
-  // whose last response comes later must not elaborate.
-  localparam int LAST_RETURN = DESC_LAST_READ + SRI_LAT;
-  if (LAST_RETURN > ENG_DESC_CYCLES_MAX) begin : g_latency_over_bound
-    $error(
-        "descriptor's last response at cycle %0d is over ENG_DESC_CYCLES_MAX = %0d",
-        LAST_RETURN,
-        ENG_DESC_CYCLES_MAX
-    );
-  end
 
   logic        [            9:0] reads;
   logic        [            1:0] pending;

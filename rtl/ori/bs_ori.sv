@@ -33,6 +33,12 @@ module bs_ori
   localparam int WEIGHT_DELAY = CORDIC_ITER;
   localparam logic signed [TRIG_W-1:0] TRIG_ONE = TRIG_W'(1 << (TRIG_W - 2));
 
+  // The dispatch deadline takes ENG_ORI_CYCLES_MAX as the orientation's latency, so a
+  // build whose latency is longer must not elaborate.
+  if (ORI_LAT > ENG_ORI_CYCLES_MAX) begin : g_latency_over_bound
+    $error("ORI_LAT = %0d is over ENG_ORI_CYCLES_MAX = %0d", ORI_LAT, ENG_ORI_CYCLES_MAX);
+  end
+
   // Point held from acceptance to the output handshake
   logic                   occupied;
   logic                   start_fire;

@@ -44,10 +44,6 @@ module bs_ori_sva
     end
   end
 
-  if (ORI_LAT > ENG_ORI_CYCLES_MAX) begin : g_latency_over_bound
-    $error("ORI_LAT = %0d is over ENG_ORI_CYCLES_MAX = %0d", ORI_LAT, ENG_ORI_CYCLES_MAX);
-  end
-
   // Reads and SII completions of the current point
   always_ff @(posedge clk) begin
     if (!rst_n || start_fire) begin
