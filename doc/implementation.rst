@@ -237,14 +237,21 @@ sub-unit is a module of the RTL as it stands, given the parameter values that it
 in the layout build, for example one ``bs_msr_scale`` with ``S0`` of 2 and
 ``MAX_WIDTH`` of 320. We took the largest modules inside each unit that stay under
 50,000 cells, and went one level further down where a module was over, as in
-``bs_ori`` and ``bs_desc``. The RTL was not split for layout.
+``bs_ori`` and ``bs_desc``. Two modules were still over with nothing inside to split
+along, the sub-pixel solve (``bs_nms_solve``, 76,393 cells) and the descriptor's
+response datapath (``bs_desc_acc``, 56,160 cells). Each of them was split in the RTL
+into two modules along its pipeline, and is now a wrapper that only connects the two.
+The solve is split after its cofactors (stage 8), and the entry that travels with it
+is delayed in the first half, because the second half only needs its scale and
+position. The datapath is split between its products and its sums.
 
 ``syn/unit.sh`` takes a sub-module's parameters from ``BS_PARAMS`` and names the run
 after ``BS_NAME``, so that one module can be run with several sets of values. Every
 sub-unit in the table below was synthesized on its own and taken through the first
-floorplan step with the RTL of commit ``9a88fe9``, by the two commands below with the
-run name, module and parameters of its row. Each run took 1 to 5 minutes with two
-cores.
+floorplan step with the RTL of commit ``9a88fe9``, and the four halves with that of
+commit ``d7e8fc7``, by the two commands below with the run name, module and
+parameters of its row. Each run took 1 to 5 minutes with two cores, and each run of a
+half 6 to 15 minutes on the loaded machine.
 
 ::
 
@@ -315,12 +322,19 @@ declare.
      - 28
      - +1,193.8
    * -
-     - ``bs_nms_solve``, ``bs_nms_solve``
+     - ``bs_nms_solve_cof``, ``bs_nms_solve_cof``
      - none
-     - ``u_solve``
-     - 76,393
+     - ``u_solve.u_cof``
+     - 40,759
      - 0
-     - +189.3
+     - +264.9
+   * -
+     - ``bs_nms_solve_quot``, ``bs_nms_solve_quot``
+     - none
+     - ``u_solve.u_quot``
+     - 38,077
+     - 0
+     - +241.1
    * - ``bs_engine``
      - ``bs_norm``, ``bs_norm``
      - ``ENGINE_ID 0``
@@ -336,12 +350,19 @@ declare.
      - 0
      - +637.9
    * -
-     - ``bs_desc_acc``, ``bs_desc_acc``
+     - ``bs_desc_acc_prod``, ``bs_desc_acc_prod``
      - none
-     - ``u_desc.u_acc``
-     - 56,160
+     - ``u_desc.u_acc.u_prod``
+     - 36,095
      - 0
-     - +538.4
+     - +531.7
+   * -
+     - ``bs_desc_acc_sum``, ``bs_desc_acc_sum``
+     - none
+     - ``u_desc.u_acc.u_sum``
+     - 23,249
+     - 0
+     - +540.7
    * -
      - ``bs_ori_haar``, ``bs_ori_haar``
      - none
@@ -439,10 +460,23 @@ WC after the floorplan step, as in Results per unit. No sub-unit has a RAM array
 4,096 bits left in flops. The worst path of ``bs_msr_scale3`` and
 ``bs_msr_scale5`` runs from the Haar producer to a Haar bank macro through the
 unbuffered bank address, with a fanout of 32, the problem listed for the full-size
-``bs_msr`` under Problems found. The worst path of ``bs_nms_solve`` starts at its entry
-port, whose 706 ps input delay stands in for the queue register that feeds it inside
-``bs_nms``. In the whole ``bs_nms`` the worst path ends in the same stage
-(``u_solve/mag1[21]``) with +587.3 ps.
+``bs_msr`` under Problems found.
+
+The worst paths of the two halves of ``bs_nms_solve`` start at their input ports, whose
+706 ps input delay stands in for the register that feeds them inside ``bs_nms``. In
+``bs_nms_solve_cof`` the path runs from the entry to stage 1 (``mag1[19]``, +264.9 ps),
+and in ``bs_nms_solve_quot`` from a cofactor through a product of stage 9
+(``np[0][31]``, +241.1 ps). Inside ``bs_nms`` both inputs come straight from
+registers. In the whole ``bs_nms``, measured before the split, the worst path of the
+solve ends in stage 1 (``u_solve/mag1[21]``) with +587.3 ps. The halves add up to
+2,443 cells more than the whole solve (78,836 against 76,393), partly because the
+quotient half delays the scale and position again (16 stages of 26 bits) and synthesis
+cannot trim logic across the ports between the halves.
+
+The halves of ``bs_desc_acc`` add up to 59,344 cells against 56,160 for the whole. The
+twelve multipliers are in ``bs_desc_acc_prod`` (31,672 of its 36,095 cells). The worst
+path of ``bs_desc_acc_sum`` runs from port to port, from ``read_region`` through the
+readout multiplexer to ``read_sums`` (+540.7 ps).
 
 Four sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
 ``bs_desc_addr``, ``bs_ori_weight`` and ``bs_det_sched``). None of them can share a run
@@ -511,21 +545,6 @@ the three busy outputs.
 The worst path of ``bs_nms`` runs from ``u_fifo/ptr_pipe[10]`` through 30 cells, so
 the reciprocal table has removed the miss of 1,681 ps that ``bs_nms`` had at this size
 before.
-
-Two sub-units are themselves over 50,000 cells and have no modules inside that could
-stand in for them:
-
-- ``bs_nms_solve`` (76,393 cells) is one module, the 24-stage pipeline of the sub-pixel
-  solve. By the figures above its layout would take well over 18 GB, more than one
-  run can have beside the others on this machine.
-- ``bs_desc_acc`` (56,160 cells) holds twelve ``bs_desc_mul`` multipliers of 2,495 to
-  2,860 cells (31,360 together). The other 24,800 cells are the module's own logic
-  (saturation, the adders and registers of the 64 sums, and their readout), so runs
-  of the multipliers alone would leave most of it out. It can be laid out whole when
-  no other large run shares the machine.
-
-Neither can be brought under 50,000 cells without splitting its RTL into modules, which
-has not been done for layout alone.
 
 Layout
 ------
@@ -660,9 +679,9 @@ without fill cells. Each run shared the machine with two to three others.
 
 No other unit or sub-unit has been laid out: ``bs_sched`` (40,008 cells after
 synthesis), ``bs_sri`` (43,270), the four ``bs_msr_scale`` runs, the ``bs_nms``
-sub-units, the other ``bs_det`` sub-units and ``bs_engine`` sub-units of the table under
-Sub-units for layout, and ``bs_nms_solve`` and ``bs_desc_acc``, which are over 50,000
-cells. Six runs pass every sign-off check. Small runs took 20 to 30 minutes, and
+sub-units, and the other ``bs_det`` sub-units and ``bs_engine`` sub-units of the table
+under Sub-units for layout, the halves of ``bs_nms_solve`` and ``bs_desc_acc``
+included. Six runs pass every sign-off check. Small runs took 20 to 30 minutes, and
 ``bs_regs`` about two hours, on the shared machine.
 
 Full-size synthesis
@@ -1044,7 +1063,8 @@ without end.
 
 Stage 13 now registers the two shift amounts and their select instead of the bit
 length, so the register is fed by arithmetic and is no longer taken for a state
-machine. The logic is the same. The front-end tests (``fe_blobs_single``,
+machine. The logic is the same. Stage 13 is in ``bs_nms_solve_quot`` since the solve
+was split, and neither half crashes. The front-end tests (``fe_blobs_single``,
 ``fe_four_streams``, ``fe_one_lane_blobs``, ``fe_octave1_blobs``,
 ``fe_reset_mid_frame``) and ``top_smoke`` pass after this change and after the one
 below.

@@ -39,9 +39,9 @@ Missed targets and missing features
        ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
        limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
        current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
-       ``bs_det`` and ``bs_engine`` have not been laid out. Two sub-units are over
-       50,000 cells with no module inside to split along: ``bs_nms_solve`` (76,393
-       cells) and ``bs_desc_acc`` (56,160). The figures are in Implementation, Layout.
+       ``bs_det`` and ``bs_engine`` have not been laid out, the halves of
+       ``bs_nms_solve`` and ``bs_desc_acc`` included. The figures are in
+       Implementation, Layout.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at five
        different commits, so the full-size total of about 2.0 million cells is not from
@@ -82,6 +82,12 @@ Front end:
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
   (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
+- ``bs_nms_solve`` delays the whole queue entry through its 24 stages, with the
+  derivative terms (303 bits) that ``bs_nms`` does not read after the solve. They are
+  7,272 of the 11,834 flops of ``bs_nms_solve_cof``. Synthesis of the whole ``bs_nms``
+  does not remove them either, since its sub-units synthesized alone come to only 1,503
+  cells more than their part of the whole. Dropping them needs a narrower output of the
+  solve, and so a change to ``bs_nms``.
 
 Store and dispatch:
 
