@@ -1,8 +1,10 @@
 // Response rows and maxima search of the suppression stage. Every stream keeps its two
 // previous rows of maps 0 to 3 and its two previous even rows of maps 1, 3, 4 and 5 in
-// RAM, tagged with their row numbers. A beat reads the older rows at its own columns,
-// overwrites the oldest, and the last two columns are kept in flops to close the 3x3
-// window. Each beat yields at most one octave 1 and one octave 2 entry.
+// RAM, tagged with their row numbers. The RAMs are packed densely, stream after stream,
+// and a beat's address is formed in a register stage at the input. A beat reads the older
+// rows at its own columns, overwrites the oldest, and the last two columns are kept in
+// flops to close the 3x3 window. Each beat yields at most one octave 1 and one octave 2
+// entry.
 module bs_nms_rows
   import bs_pkg::*;
   import bs_nms_pkg::*;
@@ -22,10 +24,12 @@ module bs_nms_rows
 
   localparam int O1_MAPS = 4;
   localparam int SID_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
-  localparam int BEAT_AW = $clog2(MAX_WIDTH / DET_LANES);
-  localparam int EVEN_AW = $clog2(MAX_WIDTH / 2);
-  localparam int O1_DEPTH = NUM_STREAMS << BEAT_AW;
-  localparam int O2_DEPTH = NUM_STREAMS << EVEN_AW;
+  localparam int O1_BEATS = (MAX_WIDTH + DET_LANES - 1) / DET_LANES;
+  localparam int O2_BEATS = (MAX_WIDTH + 1) / 2;
+  localparam int O1_DEPTH = NUM_STREAMS * O1_BEATS;
+  localparam int O2_DEPTH = NUM_STREAMS * O2_BEATS;
+  localparam int O1_AW = (O1_DEPTH > 1) ? $clog2(O1_DEPTH) : 1;
+  localparam int O2_AW = (O2_DEPTH > 1) ? $clog2(O2_DEPTH) : 1;
   localparam int O1_W = DET_LANES * O1_MAPS * CELL_W;
   localparam int O2_W = O1_MAPS * CELL_W;
   localparam int COLS = DET_LANES + 2;
@@ -59,6 +63,57 @@ module bs_nms_rows
     return {resp.lap[lane][map], resp.ok[lane][map], resp.resp[lane][map]};
   endfunction
 
+  // Input stage
+  typedef struct packed {
+    logic                valid;
+    logic [STREAM_W-1:0] stream;
+    logic [POS_W-1:0]    x;
+    logic [POS_W-1:0]    y;
+    logic                tok_valid;
+    logic [STREAM_W-1:0] tok_stream;
+    bs_tok_t             tok;
+  } in_t;
+
+  in_t              in_q;
+  logic [O1_AW-1:0] o1_addr;
+  logic [O1_AW-1:0] o1_beat;
+  logic [ O1_W-1:0] o1_wdata;
+  logic [ O2_W-1:0] o2_wdata;
+  logic [ O1_W-1:0] o1_cells;
+  logic [ O2_W-1:0] o2_cells;
+
+  always_comb begin
+    for (int j = 0; j < DET_LANES; j++) begin
+      for (int m = 0; m < O1_MAPS; m++) begin
+        o1_cells[(j*O1_MAPS+m)*CELL_W+:CELL_W] = pack_cell(j, m);
+      end
+    end
+    for (int m = 0; m < O1_MAPS; m++) begin
+      o2_cells[m*CELL_W+:CELL_W] = pack_cell(0, o2_map(m));
+    end
+  end
+
+  assign o1_beat = (DET_LANES == 2) ? O1_AW'(resp.x[POS_W-1:1]) : O1_AW'(resp.x);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_q.valid <= 1'b0;
+      in_q.tok_valid <= 1'b0;
+    end else begin
+      in_q.valid <= resp.valid;
+      in_q.tok_valid <= resp.tok_valid;
+    end
+    in_q.stream <= resp.stream;
+    in_q.x <= resp.x;
+    in_q.y <= resp.y;
+    in_q.tok_stream <= resp.tok_stream;
+    in_q.tok <= resp.tok;
+    // Dense address, stream times a constant plus the beat, a few shifted adds
+    o1_addr <= O1_AW'(SID_W'(resp.stream)) * O1_AW'(O1_BEATS) + o1_beat;
+    o1_wdata <= o1_cells;
+    o2_wdata <= o2_cells;
+  end
+
   // Row tags
   logic [NUM_STREAMS-1:0][1:0]            tag1_valid;
   logic [NUM_STREAMS-1:0][1:0][POS_W-1:0] tag1;
@@ -75,17 +130,17 @@ module bs_nms_rows
   logic                                   even_row;
   logic                                   even_col;
 
-  assign sid = SID_W'(resp.stream);
-  assign row_start = resp.valid && (resp.x == '0);
-  assign slot1 = resp.y[0];
-  assign slot2 = resp.y[1];
-  assign even_row = !resp.y[0];
-  assign even_col = (DET_LANES == 2) || !resp.x[0];
-  assign rows1_ok_now = tag1_valid[sid][!slot1] && (tag1[sid][!slot1] == resp.y - 1'b1)
-      && tag1_valid[sid][slot1] && (tag1[sid][slot1] == resp.y - POS_W'(2));
+  assign sid = SID_W'(in_q.stream);
+  assign row_start = in_q.valid && (in_q.x == '0);
+  assign slot1 = in_q.y[0];
+  assign slot2 = in_q.y[1];
+  assign even_row = !in_q.y[0];
+  assign even_col = (DET_LANES == 2) || !in_q.x[0];
+  assign rows1_ok_now = tag1_valid[sid][!slot1] && (tag1[sid][!slot1] == in_q.y - 1'b1)
+      && tag1_valid[sid][slot1] && (tag1[sid][slot1] == in_q.y - POS_W'(2));
   assign rows2_ok_now = OCTAVE2_EN && even_row && tag2_valid[sid][!slot2]
-      && (tag2[sid][!slot2] == resp.y - POS_W'(2)) && tag2_valid[sid][slot2]
-      && (tag2[sid][slot2] == resp.y - POS_W'(4));
+      && (tag2[sid][!slot2] == in_q.y - POS_W'(2)) && tag2_valid[sid][slot2]
+      && (tag2[sid][slot2] == in_q.y - POS_W'(4));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,37 +149,25 @@ module bs_nms_rows
       rows1_ok   <= 1'b0;
       rows2_ok   <= 1'b0;
     end else begin
-      if (resp.tok_valid && !resp.tok.eof) begin
-        tag1_valid[SID_W'(resp.tok_stream)] <= '0;
-        tag2_valid[SID_W'(resp.tok_stream)] <= '0;
+      if (in_q.tok_valid && !in_q.tok.eof) begin
+        tag1_valid[SID_W'(in_q.tok_stream)] <= '0;
+        tag2_valid[SID_W'(in_q.tok_stream)] <= '0;
       end
       if (row_start) begin
         rows1_ok <= rows1_ok_now;
         rows2_ok <= rows2_ok_now;
         tag1_valid[sid][slot1] <= 1'b1;
-        tag1[sid][slot1] <= resp.y;
+        tag1[sid][slot1] <= in_q.y;
         if (even_row) begin
           tag2_valid[sid][slot2] <= 1'b1;
-          tag2[sid][slot2] <= resp.y;
+          tag2[sid][slot2] <= in_q.y;
         end
       end
     end
   end
 
   // Octave 1 rows
-  logic [BEAT_AW-1:0]           beat_addr;
-  logic [   O1_W-1:0]           o1_wdata;
-  logic [        1:0][O1_W-1:0] o1_rdata;
-
-  assign beat_addr = (DET_LANES == 2) ? BEAT_AW'(resp.x[POS_W-1:1]) : BEAT_AW'(resp.x);
-
-  always_comb begin
-    for (int j = 0; j < DET_LANES; j++) begin
-      for (int m = 0; m < O1_MAPS; m++) begin
-        o1_wdata[(j*O1_MAPS+m)*CELL_W+:CELL_W] = pack_cell(j, m);
-      end
-    end
-  end
+  logic [1:0][O1_W-1:0] o1_rdata;
 
   for (genvar s = 0; s < 2; s++) begin : g_o1
     bs_ram_1r1w #(
@@ -133,32 +176,28 @@ module bs_nms_rows
         .RD_LAT(2)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (resp.valid && (slot1 == 1'(s))),
-        .wr_addr({sid, beat_addr}),
+        .wr_en  (in_q.valid && (slot1 == 1'(s))),
+        .wr_addr(o1_addr),
         .wr_data(o1_wdata),
-        .rd_en  (resp.valid),
-        .rd_addr({sid, beat_addr}),
+        .rd_en  (in_q.valid),
+        .rd_addr(o1_addr),
         .rd_data(o1_rdata[s])
     );
   end
 
   // Octave 2 rows
-  logic [O2_W-1:0]           o2_wdata;
-  logic [     1:0][O2_W-1:0] o2_rdata;
-  logic                      o2_beat;
+  logic [1:0][O2_W-1:0] o2_rdata;
+  logic                 o2_beat;
 
-  assign o2_beat = OCTAVE2_EN && resp.valid && even_row && even_col;
-
-  always_comb begin
-    for (int m = 0; m < O1_MAPS; m++) begin
-      o2_wdata[m*CELL_W+:CELL_W] = pack_cell(0, o2_map(m));
-    end
-  end
+  assign o2_beat = OCTAVE2_EN && in_q.valid && even_row && even_col;
 
   if (OCTAVE2_EN) begin : g_o2
-    logic [EVEN_AW-1:0] even_addr;
+    logic [O2_AW-1:0] o2_addr;
 
-    assign even_addr = EVEN_AW'(resp.x[POS_W-1:1]);
+    // Dense address of the even column, registered with the input stage
+    always_ff @(posedge clk) begin
+      o2_addr <= O2_AW'(SID_W'(resp.stream)) * O2_AW'(O2_BEATS) + O2_AW'(resp.x[POS_W-1:1]);
+    end
 
     for (genvar s = 0; s < 2; s++) begin : g_slot
       bs_ram_1r1w #(
@@ -168,10 +207,10 @@ module bs_nms_rows
       ) u_ram (
           .clk    (clk),
           .wr_en  (o2_beat && (slot2 == 1'(s))),
-          .wr_addr({sid, even_addr}),
+          .wr_addr(o2_addr),
           .wr_data(o2_wdata),
           .rd_en  (o2_beat),
-          .rd_addr({sid, even_addr}),
+          .rd_addr(o2_addr),
           .rd_data(o2_rdata[s])
       );
     end
@@ -189,15 +228,15 @@ module bs_nms_rows
   logic  [1:0]           slot2_pipe;
 
   always_comb begin
-    beat0.valid = resp.valid;
-    beat0.tok_valid = resp.tok_valid;
-    beat0.stream = resp.valid ? resp.stream : resp.tok_stream;
-    beat0.x = resp.x;
-    beat0.y = resp.y;
+    beat0.valid = in_q.valid;
+    beat0.tok_valid = in_q.tok_valid;
+    beat0.stream = in_q.valid ? in_q.stream : in_q.tok_stream;
+    beat0.x = in_q.x;
+    beat0.y = in_q.y;
     beat0.rows1_ok = row_start ? rows1_ok_now : rows1_ok;
     beat0.rows2_ok = row_start ? rows2_ok_now : rows2_ok;
     beat0.even = o2_beat;
-    beat0.tok = resp.tok;
+    beat0.tok = in_q.tok;
   end
 
   always_ff @(posedge clk) begin
