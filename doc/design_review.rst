@@ -253,4 +253,4 @@ named here that does not pass yet is listed in the known issues.
        and at most 167 of any next-frame width at s0 = 2 and 1280 pixels, out of 256.
        The held Haar rows start in a burst once the queue drains, which the store
        specification adds to the cut frame's fast rows.
-     - ``msr_cut_next``, ``msr_cut``, ``msr_trunc``
+     - ``msr_cut_next``, ``msr_cut_burst``, ``msr_cut``, ``msr_trunc``

@@ -99,13 +99,13 @@ Store and dispatch:
   dropped as ``ROW_LOST``. The interface document still gives three row periods for a
   frame that ends early. No test measures the burst's losses (``msr_cut_next`` reads
   the cut frame's rows only at its closure).
-- The Haar side queue skips replays when it comes within 48 entries of full, and a frame
-  end that finds both places of the end queue taken is dropped, so its frame is never
-  closed. The first is not reached by a next frame of any width at a line period equal
-  to its width (the store specification gives the counts), and the second needs frame
-  ends less than 14 cycles apart, which only frames without stored rows can have. No
-  test provokes either case, and the checker asserts only that the queue never
-  overflows.
+- The Haar side queue stops and skips replays when it comes within 48 entries of full,
+  which no next frame of any width reaches at a line period equal to its width (the store
+  specification gives the counts), or when four frame ends wait, which takes four frames
+  ending during one replay. A frame end that finds all four places taken replaces the
+  last one, whose frame is never closed. Only frames of a few beats can end that close
+  together. ``msr_cut_burst`` has three such frames end during a replay, and no test
+  fills the queue or the four places.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are

@@ -189,8 +189,7 @@ was cut had already started it. The replay feeds one column per cycle from cycle
 ``+C+4``, the row's values are written as in a last line, and it completes at cycle
 ``+C+10``. The closure and the Haar end rows then follow ``C + 3`` cycles later than in a
 whole frame: ``closed`` and ``last_seq`` are visible from cycle ``+C+15``, the lower
-margin row (and the flushed row of a cut last line, which the replay does not write) pass
-from ``+C+16``, and the Haar side is free again from ``+C+17``. A replay always runs to its
+margin row passes at ``+C+16``, and the Haar side is free again from ``+C+17``. A replay always runs to its
 end, so a cut frame always gets its flushed row and its closure.
 
 Haar side queue. A narrow next frame can start its first sampled line long before the
@@ -278,7 +277,10 @@ event two cycles later.
      - 64
 
 "Rows held" counts the sampled lines whose first event waits, and "events held" the
-largest number waiting at one time. Over every even next-frame width from 64 to
+largest number waiting at one time. The figures are counted from the timing rules above.
+The unit model of ``msr_cut_next`` applies the same rules and reports the longest wait of
+the 320-pixel, s0 = 2 row as 111 cycles, and the test checks the store's rows against
+that model. Over every even next-frame width from 64 to
 ``MAX_WIDTH`` at a line period equal to the width, the largest number waiting is 167 at
 s0 = 2 and 1280 pixels (a 66-pixel frame), and at most 51, 22 and 4 at the other scales.
 A next frame that is itself cut during the replay adds its own replay but not to that
@@ -286,13 +288,15 @@ largest number, because its end comes before its last events. The queue depth is
 
 ``2^ceil(log2((ceil(MAX_WIDTH / s0) + 24) / s0^2 + 48))``
 
-entries, which leaves 48 entries above these figures. If the queue fills to within 48
-entries of its depth, which the ingress contract rules out, the running replay stops and
-the replays of frames whose ends wait in the queue are skipped. Such a frame closes at
-once, and its flushed row passes without a tag like the other end rows, so it reads as
-lost. Two frame ends can wait. An end that finds both places taken is dropped and its
-frame is never closed. That needs frame ends closer together than the 14 cycles the Haar
-side spends on an end without replay, which only frames without stored rows can do.
+entries, which leaves 48 entries above these figures. Four frame ends can wait. If the
+queue fills to within 48 entries of its depth or all four places for ends are taken,
+which the ingress contract rules out, the running replay stops and the replays of frames
+whose ends wait are skipped. Such a frame closes at once, and its flushed row passes
+without a tag like the other end rows, so it reads as lost. The Haar side then takes the
+next end within 14 cycles. An end that comes before that takes the place of the last
+waiting end, whose frame is then never closed, and its end rows reach past that frame's
+rows, so the rings stay in step. A frame that sends events lasts at least 64 beats, so no
+event lies between the two ends (the checker asserts this).
 
 A ring can hold up to three started rows that are not yet complete. This happens when
 the last line follows the previous sampled line directly (a partial block of one line):
@@ -345,7 +349,7 @@ within its last three rows ``Rf-3`` to ``Rf-1`` or past them. The scheduler cann
 ``FAST_ROWS`` term can lose a row to the cut, and the engine drops it as ``ROW_LOST``.
 This can only happen to a point that was dispatched less than ``FAST_ROWS`` row periods
 ahead of its deadline. The store does not hold the rows back, because the next frame's
-first rows must be written when its lines arrive, and a cut frame is outside the
+first SII rows must be written when its lines arrive, and a cut frame is outside the
 ingress contract.
 
 A narrow frame after a cut adds to this. Its Haar rows that waited in the Haar side queue

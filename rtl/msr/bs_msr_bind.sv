@@ -49,6 +49,7 @@ bind bs_msr_scale bs_msr_scale_sva u_scale_sva (
     .end_event        (smp_q || line_adv_q),
     .end_taken        (ev_end_valid),
     .hold_overflow    (hold_overflow),
+    .hold_merge_late  (hold_merge_late),
     .in_sof           (in_sof),
     .in_eof           (in_eof),
     .open             (open)

@@ -34,7 +34,8 @@ module bs_msr_hold #(
     output logic full,
 
     // For the checker
-    output logic overflow
+    output logic overflow,
+    output logic end_merge_late
 );
 
   // Pointers count one past the address range, so that full and empty differ.
@@ -53,11 +54,13 @@ module bs_msr_hold #(
   logic [ENDS-1:0][    END_W-1:0]   end_store;
   logic [END_IDX_W-1:0]             end_head;
   logic [END_IDX_W-1:0]             end_tail;
+  logic [END_IDX_W-1:0]             end_last;
   logic                             end_waiting;
   logic                             end_at_head;
   logic                             end_bypass;
   logic                             end_pop;
   logic                             end_push;
+  logic                             end_merge;
 
   assign stored = wr_ptr != rd_ptr;
   assign end_waiting = end_busy[end_head];
@@ -72,17 +75,21 @@ module bs_msr_hold #(
   assign end_bypass = in_end && !end_waiting && !busy && !stored && !push;
   assign end_pop = end_at_head && !busy;
   assign end_push = in_end && !end_bypass && !end_busy[end_tail];
+  assign end_merge = in_end && !end_bypass && end_busy[end_tail];
+  assign end_last = (end_tail == '0) ? END_IDX_W'(ENDS - 1) : end_tail - 1'b1;
 
   assign out_valid = inflight || bypass;
   assign out_data = inflight ? ram_data : in_data;
   assign end_valid = end_bypass || end_pop;
   assign end_data = end_waiting ? end_store[end_head] : in_end_data;
 
-  // An end that finds the end queue full is dropped, and its frame is never closed. That
-  // takes frame ends closer together than the Haar side's 14 cycles per end, which only
-  // frames without stored rows can do.
+  // With every place for an end taken the Haar side stops its replays, so it takes the
+  // next end within 14 cycles. An end that comes before that takes the place of the last
+  // end, whose frame is then never closed, and its end rows reach past that frame's rows.
+  // A frame with events lasts at least 64 beats, so no event lies between the two ends.
   assign full = (wr_ptr - rd_ptr) >= (ADDR_W + 1)'(DEPTH - SPARE) || end_busy[end_tail];
   assign overflow = push && (wr_ptr - rd_ptr) == (ADDR_W + 1)'(DEPTH);
+  assign end_merge_late = end_merge && (end_pos[end_last] != wr_ptr + (ADDR_W + 1)'(push));
 
   bs_ram_1r1w_small #(
       .DEPTH (DEPTH),
@@ -129,6 +136,9 @@ module bs_msr_hold #(
     if (end_push) begin
       end_pos[end_tail]   <= wr_ptr + (ADDR_W + 1)'(push);
       end_store[end_tail] <= in_end_data;
+    end
+    if (end_merge) begin
+      end_store[end_last] <= in_end_data;
     end
   end
 

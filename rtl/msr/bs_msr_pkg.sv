@@ -20,7 +20,7 @@ package bs_msr_pkg;
   // Cycles from the end of a cut frame to the Haar side being free again, beyond the
   // replayed row's columns, and the frame ends that can wait for it
   localparam int MSR_REPLAY_SLACK = 24;
-  localparam int MSR_HOLD_ENDS = 2;
+  localparam int MSR_HOLD_ENDS = 4;
   localparam int MSR_HOLD_SPARE = 48;
 
   // Column count by constant reciprocal: ceil(w / s0) = ((w + s0 - 1) * recip) >> 20

@@ -342,6 +342,7 @@ module bs_msr_scale
   logic   haar_busy;
   logic   hold_full;
   logic   hold_overflow;
+  logic   hold_merge_late;
 
   assign in_event = '{
       adv: line_adv_q,
@@ -374,19 +375,20 @@ module bs_msr_scale
       .ENDS  (MSR_HOLD_ENDS),
       .SPARE (MSR_HOLD_SPARE)
   ) u_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (line_adv_q || flush_adv_q || smp_q),
-      .in_data     (in_event),
-      .in_end      (end_q),
-      .in_end_data (in_end),
-      .busy        (haar_busy),
-      .out_valid   (ev_valid),
-      .out_data    (ev),
-      .end_valid   (ev_end_valid),
-      .end_data    (ev_end),
-      .full        (hold_full),
-      .overflow    (hold_overflow)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (line_adv_q || flush_adv_q || smp_q),
+      .in_data       (in_event),
+      .in_end        (end_q),
+      .in_end_data   (in_end),
+      .busy          (haar_busy),
+      .out_valid     (ev_valid),
+      .out_data      (ev),
+      .end_valid     (ev_end_valid),
+      .end_data      (ev_end),
+      .full          (hold_full),
+      .overflow      (hold_overflow),
+      .end_merge_late(hold_merge_late)
   );
 
   // Haar slots. A row start takes the slot after the ring's top, and a flushed row start
@@ -431,7 +433,7 @@ module bs_msr_scale
   // Replay of a cut frame's last complete row. It starts a few cycles after the frame's
   // last event, so that it follows the clamp column of a line that ended with the frame,
   // and the frame closes after it. A full queue, which the ingress contract rules out,
-  // stops the replay and skips those of queued frames, whose flushed rows then pass
+  // stops the replay and skips those of waiting frames, whose flushed rows then pass
   // without a tag like the other end rows.
   logic                     replay_cut;
   logic                     replay_stop;

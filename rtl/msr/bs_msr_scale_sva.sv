@@ -21,6 +21,7 @@ module bs_msr_scale_sva (
     input logic end_event,
     input logic end_taken,
     input logic hold_overflow,
+    input logic hold_merge_late,
     input logic in_sof,
     input logic in_eof,
     input logic open
@@ -63,6 +64,10 @@ module bs_msr_scale_sva (
   a_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) !hold_overflow)
   else $error("Haar event queue overflow");
+
+  a_end_merge_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_merge_late)
+  else $error("frame end merged across events");
 
   a_sof_closed :
   assert property (@(posedge clk) disable iff (!rst_n) in_sof |-> !open)

@@ -804,6 +804,38 @@ module tb_msr;
         if (model.held == 0) fail("no event met a replay");
         if (closures != 6 * NUM_SCALES) fail("not every cut frame was checked at its closure");
       end
+      "cut_burst": begin
+        msr_frame cut;
+        msr_frame tiny[3];
+        msr_frame last;
+        // A full-width cut frame followed by three frames of two beats each, whose ends
+        // arrive every two cycles during the replay and wait. The cut frame still closes
+        // with its last row, the short frames close after it, and a whole frame after a
+        // pause reads as in the model.
+        cut = new_frame(MAX_W, 100, MAX_W, 51, 0);
+        foreach (tiny[k]) tiny[k] = new_frame(64, 40, 64, 0, 2);
+        fork
+          begin
+            drive_frame(cut, 0);
+            foreach (tiny[k]) drive_frame(tiny[k], 0);
+          end
+          check_closure(cut, 1'b1);
+        join
+        wait_reads();
+        idle_until(cycle + 2000);
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          foreach (tiny[k]) begin
+            if (!wm.closed[s][tiny[k].tag] || int'(wm.last_seq[s][tiny[k].tag])
+                != tiny[k].fbase[s] - 1)
+              fail($sformatf("scale %0d: frame %0d, whose end waited, was not closed", s,
+                             tiny[k].num));
+          end
+        end
+        last = new_frame(64, 40, 64, -1, 0);
+        drive_frame(last, 40);
+        read_all(last);
+        if (closures != NUM_SCALES) fail("the cut frame was not checked at its closure");
+      end
       "reset": begin
         msr_frame f;
         // Reset in the middle of a frame with reads in flight, a read in the first cycle
