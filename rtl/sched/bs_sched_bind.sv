@@ -35,5 +35,6 @@ bind bs_sched bs_sched_sva #(
     .backlog     (backlog),
     .vt_inc      (vt_inc),
     .frame_count (frame_count),
-    .epoch_count (epoch_count)
+    .epoch_count (epoch_count),
+    .eof_pending (u_ledger.eof_pending)
 );

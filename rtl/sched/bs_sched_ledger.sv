@@ -37,7 +37,12 @@ module bs_sched_ledger
   localparam int EVENTS = NUM_ENGINES + 1;
   localparam int EVT_W = $clog2(EVENTS + 2);
 
-  logic [NUM_STREAMS-1:0][NUM_TAGS-1:0] eof_pending;
+  // Frames four apart share a tag, so a tag can have more than one frame waiting for its
+  // count to reach 0 when records are held back for a long time. Each waiting end of frame
+  // is counted, and each is reported once the shared count is 0.
+  localparam int PEND_W = 3;
+
+  logic [NUM_STREAMS-1:0][NUM_TAGS-1:0][PEND_W-1:0] eof_pending;
   logic [NUM_STREAMS-1:0][EPOCH_W-1:0] newest_epoch;
   bs_resolve_t [EVENTS-1:0] ends;
 
@@ -103,17 +108,20 @@ module bs_sched_ledger
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic found;
+        logic [NUM_TAGS-1:0] taken;
         found = 1'b0;
+        taken = '0;
         frame_done[k] <= 1'b0;
         for (int t = 0; t < NUM_TAGS; t++) begin
-          if (!found && eof_pending[k][t] && (frame_count[k][t] == '0)) begin
+          if (!found && (eof_pending[k][t] != '0) && (frame_count[k][t] == '0)) begin
             found = 1'b1;
+            taken[t] = 1'b1;
             frame_done[k] <= 1'b1;
-            eof_pending[k][t] <= 1'b0;
           end
         end
-        if (eof[k]) begin
-          eof_pending[k][eof_frame[k]] <= 1'b1;
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          eof_pending[k][t] <= eof_pending[k][t] - PEND_W'(taken[t]) +
+              PEND_W'(eof[k] && (eof_frame[k] == FTAG_W'(t)));
         end
       end
     end

@@ -44,7 +44,8 @@ module bs_sched_sva
     input logic        [ NUM_STREAMS-1:0]                                       backlog,
     input logic        [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc,
     input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count,
-    input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count
+    input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count,
+    input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][         2:0] eof_pending
 );
 
   localparam int HOLD_W = 2;
@@ -155,6 +156,7 @@ module bs_sched_sva
         ) == (int'(dispatch && (win_stream == STREAM_IDX_W'(k))) + int'(drop_next[k].valid)));
         for (int t = 0; t < NUM_TAGS; t++) begin
           assert (frame_count[k][t] < LEDGER_W'(1 << (LEDGER_W - 1)));
+          assert (eof_pending[k][t] != '1);
         end
         for (int p = 0; p < NUM_EPOCHS; p++) begin
           assert (epoch_count[k][p] < LEDGER_W'(1 << (LEDGER_W - 1)));
