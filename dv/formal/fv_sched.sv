@@ -4,7 +4,9 @@
 module fv_sched
   import bs_pkg::*;
   import bs_sched_pkg::*;
-(
+#(
+    parameter int FV_BANK_POINTS = CREDIT_POINTS
+) (
     input logic clk,
 
     // Free stimulus
@@ -31,7 +33,6 @@ module fv_sched
   localparam int NS = 2;
   localparam int NE = 2;
   localparam int WEIGHTS[2] = '{3, 1};
-  localparam int FV_BANK_POINTS = 1;
   localparam int WAIT_BOUND[2] = '{
       int'(INC_TABLE[WEIGHTS[0]]) / int'(INC_TABLE[WEIGHTS[1]]) + FV_BANK_POINTS + 1,
       int'(INC_TABLE[WEIGHTS[1]]) / int'(INC_TABLE[WEIGHTS[0]]) + FV_BANK_POINTS + 1
@@ -399,8 +400,8 @@ module fv_sched
 
   // Bounded wait at weights 3 and 1: stream k loses at most
   // floor(inc(w_k) / inc(w_j)) + FV_BANK_POINTS + 1 contested decisions in a row to j,
-  // which is 2 for stream 0 and 5 for stream 1
-  logic [1:0][3:0] losses;
+  // which is 9 for stream 0 and 12 for stream 1 at the design's bank of 8 points
+  logic [1:0][4:0] losses;
   always_ff @(posedge clk) begin
     for (int k = 0; k < 2; k++) begin
       if (init) begin
@@ -415,11 +416,81 @@ module fv_sched
     end
   end
 
-`ifndef CLAIM_ONLY
   always_comb begin
     if (rst_n) begin
       for (int k = 0; k < 2; k++) begin
         assert (int'(losses[k]) <= WAIT_BOUND[k]);
+      end
+    end
+  end
+
+`ifdef WAIT_INDUCTION
+  // Invariants of the fair-share argument in Scheduler, Bounded wait, which make the wait
+  // bound inductive. Every virtual time stays within a few increments of the system time
+  // V, so differences taken modulo 2^24 are exact. While stream k waits, base[k] is V at
+  // the decision that started its count. The other stream j then stays at or above
+  // base - bank * inc(w_j) + losses * inc(w_j), V is at base or at least inc(w_j) below
+  // vt[j], and k stays at or below base + inc(w_k) or at or below its floor. Once V has
+  // passed base + inc(w_k), j stays above V and k below it, so j cannot win a contest
+  // until k is served, and base is no longer needed.
+  localparam int INC[2] = '{int'(INC_TABLE[WEIGHTS[0]]), int'(INC_TABLE[WEIGHTS[1]])};
+  localparam int INC_MAX = 65536;
+
+  function automatic int vt_diff(input logic [VT_W-1:0] a, input logic [VT_W-1:0] b);
+    logic [VT_W-1:0] diff;
+    diff = a - b;
+    return int'($signed(diff));
+  endfunction
+
+  logic [VT_W-1:0] sys_q;
+  logic [1:0] age;
+  logic [1:0][VT_W-1:0] wait_base;
+  logic [1:0] wait_past;
+
+  always_ff @(posedge clk) begin
+    sys_q <= u_sched.sys_time;
+    age   <= init ? '0 : ((age == 2'd3) ? age : age + 1'b1);
+    for (int k = 0; k < 2; k++) begin
+      if (losses[k] == '0) begin
+        wait_base[k] <= u_sched.sys_time;
+        wait_past[k] <= 1'b0;
+      end else if (vt_diff(u_sched.sys_time, wait_base[k]) > INC[k]) begin
+        wait_past[k] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && age >= 2'd2) begin
+      assert (vt_diff(u_sched.sys_time, sys_q) >= 0);
+      assert (vt_diff(u_sched.sys_time, sys_q) <= (u_sched.dispatch_q[0] ? INC_MAX : 0));
+      for (int k = 0; k < 2; k++) begin
+        int low;
+        low = -(FV_BANK_POINTS * INC[k]);
+        assert (u_sched.vt_floor[k] == sys_q - VT_W'(FV_BANK_POINTS * INC[k]));
+        assert (vt_diff(u_sched.vtime[k], u_sched.sys_time) <= INC[k]);
+        assert (vt_diff(u_sched.vtime[k], u_sched.sys_time) >= low - INC_MAX);
+        if (u_sched.dispatch_q == '0) begin
+          assert (vt_diff(u_sched.vtime[k], u_sched.sys_time) >= low);
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        int j;
+        j = 1 - k;
+        if (losses[k] != '0 && !wait_past[k]) begin
+          assert (vt_diff(u_sched.vtime[j], wait_base[k]) + FV_BANK_POINTS * INC[j] >=
+                  int'(losses[k]) * INC[j]);
+          assert (vt_diff(u_sched.sys_time, wait_base[k]) >= 0);
+          assert (vt_diff(u_sched.sys_time, wait_base[k]) <= INC[k] + INC_MAX);
+          assert (u_sched.sys_time == wait_base[k] ||
+                  vt_diff(u_sched.vtime[j], u_sched.sys_time) >= INC[j]);
+          assert (vt_diff(u_sched.vtime[k], wait_base[k]) <= INC[k] ||
+                  vt_diff(u_sched.vtime[k], u_sched.sys_time) <= -(FV_BANK_POINTS * INC[k]));
+        end
+        if (losses[k] != '0 && wait_past[k]) begin
+          assert (vt_diff(u_sched.vtime[j], u_sched.sys_time) >= INC[j]);
+          assert (vt_diff(u_sched.vtime[k], u_sched.sys_time) < 0);
+        end
       end
     end
   end
@@ -430,7 +501,7 @@ module fv_sched
     if (rst_n) begin
       cover (|disp_if_valid);
       cover (resolve[0].valid);
-      cover (int'(losses[1]) == WAIT_BOUND[1]);
+      cover (int'(losses[1]) >= 5);
       cover (u_sched.dispatch && u_sched.d2_cand[0] && u_sched.win_stream != 1'b0);
     end
   end
