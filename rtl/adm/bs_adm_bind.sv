@@ -25,6 +25,7 @@ bind bs_adm_queue bs_adm_queue_sva #(
     .rst_n     (rst_n),
     .wr_en     (wr_en),
     .wr_scale  (wr_scale),
+    .wr_entry  (wr_entry),
     .full      (full),
     .pop       (pop),
     .head_valid(head_valid),

@@ -1,5 +1,5 @@
-// Checker of bs_engine: dispatch only while ready, and the upright build never reports
-// orientation reads.
+// Checker of bs_engine: dispatch only while ready, every dispatched point leaves exactly
+// once as a record or as an abort, and the upright build never reports orientation reads.
 module bs_engine_sva
   import bs_pkg::*;
 #(
@@ -14,7 +14,16 @@ module bs_engine_sva
     input logic sii_done,
     input logic ori_req_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic busy
+    input logic busy,
+
+    // Ledger of the record slots
+    input logic              [SLOT_W-1:0] disp_slot,
+    input logic                           rec_valid,
+    input logic              [BEAT_W-1:0] rec_beat,
+    input logic              [SLOT_W-1:0] rec_slot,
+    input logic                           abort_valid,
+    input logic              [SLOT_W-1:0] abort_slot,
+    input bs_resolve_t                    resolve
 );
   a_dispatch_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> disp_ready);
@@ -22,6 +31,45 @@ module bs_engine_sva
   assert property (@(posedge clk) !rst_n |-> !disp_ready);
   a_busy_after_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid |=> busy);
+
+  // Points in the engine, in dispatch order. A point leaves once, as its record's last
+  // beat or as an abort, and the engine holds one per record slot at most.
+  logic [SLOT_W-1:0] held_slots[$];
+  logic              rec_end;
+  int                leaves;
+
+  assign rec_end = rec_valid && (rec_beat == BEAT_W'(REC_BEATS - 1));
+  assign leaves  = int'(rec_end) + int'(abort_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_slots.delete();
+    end else begin
+      if (leaves != 0 && held_slots.size() != 0) begin
+        void'(held_slots.pop_front());
+      end
+      if (disp_valid) begin
+        held_slots.push_back(disp_slot);
+      end
+    end
+  end
+
+  a_leave_once :
+  assert property (@(posedge clk) disable iff (!rst_n) leaves <= 1);
+  a_record_of_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_end |-> held_slots.size() != 0 && held_slots[0] == rec_slot);
+  a_abort_of_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_valid |-> held_slots.size() != 0 && held_slots[0] == abort_slot);
+  a_points_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_slots.size() <= (1 << SLOT_W));
+  a_abort_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_valid == resolve.valid && (!resolve.valid || resolve.reason == RSN_ROW_LOST));
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy |-> held_slots.size() == leaves);
 
   if (!ORIENT_EN) begin : g_upright
     a_no_sii_done :

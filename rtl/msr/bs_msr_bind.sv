@@ -26,7 +26,11 @@ bind bs_msr_ring bs_msr_sva #(
     .newest_seq  (newest_seq),
     .oldest_seq  (oldest_seq),
     .req_valid   (rd.req_valid),
-    .rsp_valid   (rd.rsp_valid)
+    .rsp_valid   (rd.rsp_valid),
+    .rd_valid    (u_rd.s2_valid),
+    .rd_ok       (u_rd.row_ok),
+    .rd_need     (u_rd.need),
+    .rd_slot     (u_rd.s2_slot)
 );
 
 bind bs_msr_scale bs_msr_scale_sva u_scale_sva (

@@ -1,6 +1,7 @@
 // Checker of one store ring: no bank is read without a matching row tag, writes land only
 // in retired slots, and the read port answers every request exactly STORE_RD_LAT later.
-// The tags are kept here, from the ring's start and completion events.
+// The tags are kept here, from the ring's start and completion events, with the sequence
+// number each slot was started with.
 module bs_msr_sva
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -35,20 +36,29 @@ module bs_msr_sva
     input logic [   ROWSEQ_W-1:0]                  newest_seq,
     input logic [   ROWSEQ_W-1:0]                  oldest_seq,
     input logic                                    req_valid,
-    input logic                                    rsp_valid
+    input logic                                    rsp_valid,
+    input logic                                    rd_valid,
+    input logic [            1:0]                  rd_ok,
+    input logic [            1:0]                  rd_need,
+    input logic [            1:0][RING_SLOT_W-1:0] rd_slot
 );
 
   // Row tags
   logic [ROWS-1:0]                shadow_valid;
   logic [ROWS-1:0][   FTAG_W-1:0] tag_frame;
   logic [ROWS-1:0][MSR_IDX_W-1:0] tag_row;
+  logic [ROWS-1:0][ ROWSEQ_W-1:0] tag_seq;
+  logic                           adv_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_valid <= '0;
+      adv_q <= 1'b0;
     end else begin
+      adv_q <= adv;
       if (adv) begin
         shadow_valid[adv_slot] <= 1'b0;
+        tag_seq[adv_slot] <= top_seq + 1'b1;
       end
       if (done && done_live) begin
         shadow_valid[done_slot] <= 1'b1;
@@ -82,12 +92,40 @@ module bs_msr_sva
     )] == rd_row1))
     else $error("bank %0d read without a matching row tag", b);
 
+    a_read_recent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_rd_en[b] |-> top_seq - tag_seq[word_slot(b, bank_rd_addr[b])] < ROWSEQ_W'(ROWS))
+    else $error("bank %0d read of a row older than the ring", b);
+
     a_write_retired :
     assert property (@(posedge clk) disable iff (!rst_n) bank_wr_en[b] |-> !shadow_valid[word_slot(
         b, bank_wr_addr[b]
     )])
     else $error("bank %0d written in a live slot", b);
   end
+
+  // A row reported ok that the border rule sends to the store is live in its slot, with
+  // the requested frame tag and row, and among the last ROWS started
+  for (genvar i = 0; i < 2; i++) begin : g_row
+    a_ok_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_valid && rd_ok[i] && rd_need[i] |-> shadow_valid[rd_slot[i]]
+            && tag_frame[rd_slot[i]] == rd_frame
+            && tag_row[rd_slot[i]] == (i == 0 ? rd_row0 : rd_row1)
+            && top_seq - tag_seq[rd_slot[i]] < ROWSEQ_W'(ROWS))
+    else $error("row %0d reported ok without its live row", i);
+  end
+
+  // The write side completes only started rows, and a live row two cycles after its start
+  // at the earliest, so that a read checked against an old tag cannot meet the new row
+  a_done_started :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> top_seq != newest_seq || adv)
+  else $error("ring completed a row that was not started");
+
+  a_live_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && done_live |-> top_seq != newest_seq && !(adv_q && top_seq == newest_seq + 1'b1))
+  else $error("row completed live in the cycle after its start");
 
   a_write_ports_apart :
   assert property (@(posedge clk) disable iff (!rst_n) &wr_valid |-> wr_slot[0][0] != wr_slot[1][0])

@@ -1,4 +1,5 @@
-// Checker of the record writer: AXI write manager rules, record buffer, pick and resolve.
+// Checker of the record writer: AXI write manager rules, record buffer, pick and resolve,
+// and the release of every accepted record exactly once.
 module bs_wr_sva
   import bs_pkg::*;
 #(
@@ -43,6 +44,9 @@ module bs_wr_sva
     input logic        [            3:0]                outstanding,
     input logic        [NUM_STREAMS-1:0][  EPOCH_W-1:0] out_epoch,
     input bs_resolve_t                                  resolve,
+    input bs_wr_pkg::rec_meta_t [MAX_ENGINES-1:0]       rec_meta,
+    input logic        [MAX_ENGINES-1:0]                release_valid,
+    input logic        [MAX_ENGINES-1:0][   SLOT_W-1:0] release_slot,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                         idle
 );
@@ -192,6 +196,71 @@ module bs_wr_sva
       held == '0 && outstanding == '0
   ));
 
+  // Records accepted by slot and not yet released, and per stream not yet resolved
+  localparam int GSLOT_W = ENGINE_W + SLOT_W;
+  localparam int PEND_W = GSLOT_W + 1;
+
+  logic [NUM_SLOTS-1:0]                   accepted;
+  logic [NUM_STREAMS-1:0][PEND_W-1:0]     pending;
+  logic [NUM_ENGINES-1:0]                 rec_end;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_end
+    assign rec_end[e] = rec_valid[e] && (rec_beat[e] == BEAT_W'(REC_BEATS - 1));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= '0;
+      pending  <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (release_valid[e]) begin
+          accepted[{ENGINE_W'(e), release_slot[e]}] <= 1'b0;
+        end
+        if (rec_end[e]) begin
+          accepted[{ENGINE_W'(e), rec_slot[e]}] <= 1'b1;
+        end
+      end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        logic [PEND_W-1:0] count;
+        count = pending[k];
+        for (int e = 0; e < NUM_ENGINES; e++) begin
+          count = count + PEND_W'(rec_end[e] && (32'(rec_meta[e].stream) == k));
+        end
+        pending[k] <= count - PEND_W'(resolve.valid && (32'(resolve.stream) == k));
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_release
+    a_release_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[e] |-> accepted[{ENGINE_W'(e), release_slot[e]}])
+    else $error("engine %0d slot released without an accepted record", e);
+
+    a_accept_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[e] && rec_beat[e] == '0 |-> !accepted[{ENGINE_W'(e), rec_slot[e]}])
+    else $error("engine %0d slot reused before its release", e);
+  end
+
+  a_resolve_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve.valid |-> pending[resolve.stream] != '0)
+  else $error("resolve without an accepted record");
+
+  a_resolve_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve.valid |-> resolve.reason inside {
+        RSN_EMITTED, RSN_WINDOW, RSN_BUS_ERROR, RSN_RING_FULL
+      })
+  else $error("writer resolve with reason %0d", resolve.reason);
+
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> accepted == '0 && pending == '0)
+  else $error("writer idle with a record not released or not resolved");
+
 endmodule
 
 bind bs_wr bs_wr_sva #(
@@ -231,5 +300,8 @@ bind bs_wr bs_wr_sva #(
     .outstanding(outstanding),
     .out_epoch  (out_epoch),
     .resolve    (resolve),
+    .rec_meta   (rec_meta),
+    .release_valid(credit.release_valid),
+    .release_slot(credit.release_slot),
     .idle       (idle)
 );
