@@ -399,6 +399,24 @@ module fv_sched_adm
   end
 `endif
 
+  // The ledger's admission is the queue write of the cycle before, never into a full
+  // queue, which the queue proof (adm_queue.sby) takes as its assumption
+  logic [NS-1:0] wrote;
+  always_ff @(posedge clk) begin
+    wrote[0] <= init ? 1'b0 : g_stream[0].u_adm.u_queue.wr_en;
+    wrote[1] <= init ? 1'b0 : g_stream[1].u_adm.u_queue.wr_en;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (q_if[0].admit == wrote[0] && q_if[1].admit == wrote[1]);
+      assert (!g_stream[0].u_adm.u_queue.wr_en ||
+              !g_stream[0].u_adm.u_queue.full[g_stream[0].u_adm.u_queue.wr_scale]);
+      assert (!g_stream[1].u_adm.u_queue.wr_en ||
+              !g_stream[1].u_adm.u_queue.full[g_stream[1].u_adm.u_queue.wr_scale]);
+    end
+  end
+
   // Reachability: a dispatch and a drop
   always_comb begin
     if (rst_n) begin

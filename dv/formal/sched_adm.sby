@@ -1,7 +1,9 @@
-# Bounded proof from reset, 40 cycles deep, of claim exclusivity, pop accounting and
-# bounded wait at weights 3 and 1 on bs_adm and bs_sched together; cover traces up to 40
-# cycles. The admission pipeline keeps the wait bound itself beyond this depth, so the
-# bound is proved on bs_sched alone (sched.sby).
+# bs_adm and bs_sched together, two streams, two engines, four-deep queues, a credit bank
+# of one point. bmc: bounded proof from reset, 40 cycles deep, of claim exclusivity, pop
+# accounting, each admission event of the ledger as the queue write of the cycle before
+# and never into a full queue, and the wait bound at this bank. cover: a dispatch and a
+# drop within 40 cycles. The unbounded proofs are on the units alone (adm_queue.sby,
+# sched.sby).
 [tasks]
 bmc
 cover
