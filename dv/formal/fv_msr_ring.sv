@@ -98,10 +98,11 @@ module fv_msr_ring
       .rd          (rd)
   );
 
-  // Write side guarantees, asserted by the ring checker in simulation: a row completes
-  // only after it was started, and a live row at least two cycles after its start; the
-  // write side never runs more than ROWS - 1 rows ahead of the completions (it keeps 3).
-  // A frame has at most the ring's columns, less the Haar ring's margin column.
+  // Guarantees of the write side, which the ring checker asserts in simulation. A row
+  // completes only after its start, and a live row at least two cycles after it. The
+  // write side stays at most ROWS - 1 rows ahead of the completions (it keeps 3). A frame
+  // has at most the ring's columns, less the Haar ring's margin column. The bank data is
+  // not looked at, so the writes are free.
   logic adv_q;
   always_ff @(posedge clk) adv_q <= init ? 1'b0 : adv;
 
