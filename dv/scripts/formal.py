@@ -77,12 +77,15 @@ def run_file(sby, jobs, timeout):
         status = status_file.read_text().split()[0] if status_file.exists() else "NOSTATUS"
         if timed_out and status == "NOSTATUS":
             status = "TIMEOUT"
-        seconds = ""
+        seconds = processor = ""
         task_log = workdir / "logfile.txt"
         if task_log.exists():
-            match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", task_log.read_text())
+            text = task_log.read_text()
+            match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
             seconds = match[-1] if match else ""
-        rows.append((f"{name} {task or ''}".strip(), status, describe(options), seconds))
+            match = re.findall(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
+            processor = match[-1] if match else ""
+        rows.append((f"{name} {task or ''}".strip(), status, describe(options), seconds, processor))
     return rows, time.time() - began
 
 
@@ -108,12 +111,13 @@ def main():
 
     passed = failed = 0
     for rows, seconds in outcomes:
-        for task, status, what, task_seconds in rows:
+        for task, status, what, task_seconds, task_processor in rows:
             ok = status == "PASS"
             passed += ok
             failed += not ok
             took = f"{task_seconds} s" if task_seconds else "no time"
-            print(f"{'PASS' if ok else 'FAIL'}   {task:24} {status:8} {took:>8}  {what}")
+            cpu = f"{task_processor} s" if task_processor else "-"
+            print(f"{'PASS' if ok else 'FAIL'}   {task:24} {status:8} {took:>8} {cpu:>8} CPU  {what}")
     print(f"formal: {len(files)} files in {time.time() - started:.0f} s with {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
