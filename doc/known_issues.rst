@@ -56,11 +56,19 @@ Missed targets and missing features
        layout build only. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
    * - Formal depth
-     - Claim exclusivity and pop accounting are proved unbounded by k-induction on
-       ``bs_sched``. Bounded wait is proved at weights 3 and 1 to depth 40 with a credit
-       bank of one point in the harness. The design's bank of eight points gives a
-       bound beyond that depth, and is asserted in every simulation instead.
-       ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
+     - Three proofs are unbounded, by k-induction. No sample is read from a retired row
+       of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
+       queues pop every admitted point once, in order. On ``bs_sched``, claims are
+       exclusive, every pop is accounted for, and the wait is bounded at the design's
+       bank of 8 points. ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
+       The rest of the exactly-once chain,
+       from dispatch through the engine and from record to release in ``bs_wr``, is not
+       proved formally and is asserted in every simulation by ``bs_engine_sva`` and
+       ``bs_wr_sva``. The engine is far too large. A bounded proof of ``bs_wr`` at two
+       streams and one engine was tried, and its solver took over a minute per step from
+       step 26 on, before the first record could be emitted, which does not fit the time
+       of a formal task. The store proof takes the write side's row events as
+       assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------
@@ -109,7 +117,11 @@ Store and dispatch:
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
-  kept and checked by the ring checker in simulation only.
+  kept and checked by the ring checker in simulation only. The read port is right
+  because a row completes live at least two cycles after its start, so that a read
+  checked against the old tag of a slot never meets the slot's new row. A line of one or
+  two beats would break that. Such a frame has no points, and a read for another frame
+  fails the tag compare, so no read depends on it.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
   write stall across four 32-line frames would share its count with a later frame.
 

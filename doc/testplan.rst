@@ -349,6 +349,121 @@ Where the specification leaves a point open, the testbench assumes the following
   the last Haar row of that whole frame. ``top_cut_frames`` relies on this to use the
   model of whole frames.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys files listed in ``dv/formal/proofs.txt`` through
+``dv/scripts/formal.py``, which reports every task with its mode and depth. A task that
+ends undecided fails. The harnesses in ``dv/formal`` drive a unit at reduced size from
+free inputs, constrained only by the guarantees of its neighbours, and state each
+property as an immediate assertion with explicit history registers. The invariants that
+k-induction needs are assertions in the same harness, so they are proved too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 28 12
+
+   * - Task
+     - Property
+     - Method and size
+     - Time
+   * - ``msr_ring sii``, ``msr_ring haar``
+     - No sample from a retired row. A bank is read only for the slot of one of the two
+       requested rows, only while that row is among the last ``ROWS`` started, live and
+       of the requested frame tag, and a row reported ok that the border rule sends to
+       the store is such a row.
+     - k-induction, depth 3. ``bs_msr_ring`` with ``bs_msr_rd`` and its four bank RAMs,
+       6 slots, 4 columns, frame table and requests free.
+     - 11 s and 16 s
+   * - ``adm_queue prove``
+     - Every point written into the admission queues becomes its queue's head in
+       admission order, carrying its frame, epoch and frame number, and is popped once.
+       One point, picked freely, is followed, and the counts agree with the queue's
+       occupancy.
+     - k-induction, depth 6. ``bs_adm_queue``, 4 scales of 4 entries.
+     - 8 s
+   * - ``sched induction``
+     - Claim exclusivity, pop accounting (every pop is one dispatch or one drop with a
+       reason) and the bounded wait at the design's bank of 8 points.
+     - k-induction, depth 6. ``bs_sched``, 2 streams of weights 3 and 1, 2 engines.
+     - 103 s
+   * - ``sched_adm bmc``
+     - The properties above on ``bs_adm`` and ``bs_sched`` together, and each admission
+       event of the ledger as the queue write of the cycle before, never into a full
+       queue. The bank is one point here, so that the wait bound (2 and 5) falls within
+       the depth.
+     - Bounded, 40 cycles from reset. 2 streams, 2 engines, 4-deep queues.
+     - 160 s
+   * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
+     - Reachability of the cases the proofs are about: a read of two live rows, a lost
+       row, a read of the oldest live row, the watched point popped from a full queue and
+       a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
+     - Cover, 30, 30, 32 and 40 cycles.
+     - 18 s, 9 s, 144 s, 269 s
+
+The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
+of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
+stream of weight 1 at most 12. The harness keeps, while a stream waits, the system time at
+which its wait began, and asserts the argument of that section as invariants: every
+virtual time stays within a few increments of the system time, the other stream's virtual
+time grows by its increment with each win, and once the system time has moved past the
+waiting stream's own increment the other stream can no longer win a contest. The engines
+of the harness finish at free times, so the bound holds for every engine timing.
+
+The accounting of a point from admission to the writer is proved unit by unit where the
+units are small enough, and asserted in simulation where they are not. Each unit's
+assumptions are the guarantees of its neighbour:
+
+- ``bs_adm`` writes a point into its queue exactly when it reports the admission, never
+  into a full queue (``sched_adm bmc``, and ``bs_adm_queue_sva`` in every simulation).
+- ``bs_adm_queue`` pops every written point once, in order (``adm_queue prove``), given
+  that no invalid head is popped.
+- ``bs_sched`` pops only valid heads, and every pop is exactly one dispatch or one drop
+  with reason ``DEADLINE``, ``RING_FULL`` or ``STALE`` (``sched induction``).
+- ``bs_engine`` lets every dispatched point leave once, in dispatch order, as its
+  record's last beat or as an abort with reason ``ROW_LOST`` (``bs_engine_sva``,
+  simulation only).
+- ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
+  ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
+  reports idle (``bs_wr_sva``, simulation only).
+
+The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``
+asserts in every simulation of the store: a row completes only after its start, a live
+row at least two cycles after it (``a_live_after_start``), and the write side stays at
+most 3 rows ahead of the completions (``a_newest_behind_top``). A frame has at most the
+ring's columns.
+
+Every proved property is also a concurrent assertion in a bound checker, run by the unit
+tests that compile it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - Property
+     - Assertions
+     - Tests
+   * - No sample from a retired row
+     - ``a_read_tag``, ``a_read_recent``, ``a_ok_live`` in ``bs_msr_sva``
+     - ``msr_*``, top-level tests
+   * - Admission queues pop once, in order
+     - ``a_pop_in_order``, ``a_count`` in ``bs_adm_queue_sva``
+     - ``adm_*``, top-level tests
+   * - Pop accounting, claims, bounded wait
+     - ``bs_sched_sva``
+     - ``sched_*``, top-level tests
+   * - Engine leaves once
+     - ``a_record_of_point``, ``a_abort_of_point``, ``a_leave_once`` in ``bs_engine_sva``
+     - ``engine_*``, top-level tests
+   * - Writer releases once
+     - ``a_release_once``, ``a_resolve_once``, ``a_idle_settled`` in ``bs_wr_sva``
+     - ``wr_*``, top-level tests
+
+The times are wall clock from ``python3 dv/scripts/formal.py --jobs 1``, which also
+prints the processor time of each task (between 4 s and 150 s). The machine was shared
+with other builds at a load average of about 26 on 8 cores, so the figures are upper
+ones. The whole run took 445 s.
+
 Mutation table
 --------------
 
