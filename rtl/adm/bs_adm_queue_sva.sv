@@ -11,7 +11,10 @@ module bs_adm_queue_sva
     input logic                                  rst_n,
     input logic                                  wr_en,
     input logic      [   SCALE_W-1:0]            wr_scale,
+    // The order check follows a point by its frame, number and position
+    /* verilator lint_off UNUSEDSIGNAL */
     input adm_entry_t                            wr_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [NUM_SCALES-1:0]            full,
     input logic      [NUM_SCALES-1:0]            pop,
     input logic      [NUM_SCALES-1:0]            head_valid,

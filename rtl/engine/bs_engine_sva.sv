@@ -23,7 +23,10 @@ module bs_engine_sva
     input logic              [SLOT_W-1:0] rec_slot,
     input logic                           abort_valid,
     input logic              [SLOT_W-1:0] abort_slot,
+    // Only the valid flag and the reason of an abort are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input bs_resolve_t                    resolve
+    /* verilator lint_on UNUSEDSIGNAL */
 );
   a_dispatch_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> disp_ready);
