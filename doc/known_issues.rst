@@ -39,9 +39,9 @@ Missed targets and missing features
        ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
        limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
        current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
-       ``bs_det`` and ``bs_engine`` have not been laid out. Two sub-units are over
-       50,000 cells with no module inside to split along: ``bs_nms_solve`` (76,393
-       cells) and ``bs_desc_acc`` (56,160). The figures are in Implementation, Layout.
+       ``bs_det`` and ``bs_engine`` have not been laid out, the halves of
+       ``bs_nms_solve`` and ``bs_desc_acc`` included. The figures are in
+       Implementation, Layout.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at five
        different commits, so the full-size total of about 2.0 million cells is not from
@@ -90,6 +90,12 @@ Front end:
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
   (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
+- ``bs_nms_solve`` delays the whole queue entry through its 24 stages, with the
+  derivative terms (303 bits) that ``bs_nms`` does not read after the solve. They are
+  7,272 of the 11,834 flops of ``bs_nms_solve_cof``. Synthesis of the whole ``bs_nms``
+  does not remove them either, since its sub-units synthesized alone come to only 1,503
+  cells more than their part of the whole. Dropping them needs a narrower output of the
+  solve, and so a change to ``bs_nms``.
 
 Store and dispatch:
 
@@ -135,9 +141,6 @@ Engines and writer:
 - One engine is 181,442 standard cells after synthesis (``bs_ori`` 83,159, ``bs_desc``
   65,379, ``bs_norm`` 32,902), large for the reduced layout build, and its synthesis
   takes over half an hour on a loaded machine.
-- The elaboration checks of ``ENG_DESC_CYCLES_MAX`` and ``ENG_ORI_CYCLES_MAX`` sit in
-  the bound checkers, so lint and every simulation build stop on them, but synthesis and
-  ``make elab`` do not.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
 
