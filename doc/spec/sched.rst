@@ -324,9 +324,9 @@ unit tests ``sched_bank_weights`` and ``sched_weight_raise`` run these two cases
 The bound checker counts these losses per pair in every simulation and asserts the bound
 (``a_wait_bound``), starting the count again when a weight changes. It takes ``c_k`` as the
 largest increment of ``k`` since its last dispatch. The formal harness proves the bound
-for every depth, by k-induction, at weights 3 and 1 and the bank of 8 points, where it is 9 for
-the stream of weight 3 and 12 for the stream of weight 1. The invariants of the argument
-above are assertions of the harness.
+for every depth, by k-induction, at weights 3 and 1 and the bank of 8 points, where it is
+9 for the stream of weight 3 and 12 for the stream of weight 1. The invariants of the
+argument above are assertions of the harness.
 
 Claim exclusivity limits one stream to one engine per scale, so a stream alone can use at
 most ``1 / f`` engines, where ``f`` is the largest fraction of its points at one scale.
