@@ -343,7 +343,7 @@ by ``eng_resolve[e]`` (``ROW_LOST``) or by ``wr_resolve`` (``EMITTED``, ``WINDOW
 frame's count is 0. When several frames of one stream become done together, they pulse
 in successive cycles. Frames four apart share a tag. If records of frame f are still held
 (for example by a long write stall) when the end of frame f + 4 arrives, both ends wait
-for the shared count to reach 0 and then pulse in successive cycles, so frame f + 4 can
+for the shared count to reach 0 and then pulse in successive cycles, so frame f can
 be reported late but is never lost. Up to six ends can wait on one tag.
 
 ``out_epoch[k]`` starts at 0. After ``q.sof`` with epoch ``p`` it moves to ``p`` in the cycle
