@@ -691,7 +691,13 @@ synthesized again at ``056469d`` with ``make synth SYNTH_UNITS=bs_adm``, after t
 queue (4,820 cells) and the grid by reciprocals (8,499 cells, against 5,040 for the grid
 with serial dividers) were added. At ``4191b69`` it had 19,355 cells and 579.6 ps of
 slack. ``bs_msr`` was synthesized again at ``31371f6`` with ``make synth SYNTH_UNITS=bs_msr``,
-after the registered bank write port and the four-cycle read. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
+after the registered bank write port and the four-cycle read. ``bs_nms`` was
+synthesized at ``a501a23`` (171,322 cells, 568 macros, 582.0 ps of slack, worst path in
+the solve) and again at ``6bd00cc`` with the dense row RAMs, both with ``make synth
+SYNTH_UNITS=bs_nms``. At ``e5a0c83`` it had 171,631 cells. The run at ``6bd00cc`` wrote
+its floorplan and timing report and then failed to move its temporary floorplan log. A
+first run at the same commit had been stopped in the same folder, which is the likely
+cause, and it was not repeated. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
 table above. The table gives one instance of each unit, and "Count" is the number
 of instances in ``bs_top``.
 
@@ -729,11 +735,12 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_nms``
      - 1
-     - 171,631
-     - 568
-     - 602.6
-     - ``u_solve/mv8[23]`` to ``u_solve/dp[2][31]``, 37 cells, fanout 10
-     - ``e5a0c83``
+     - 163,647
+     - 376
+     - -4,596.6
+     - ``u_rows/g_o2.o2_addr[6]`` to ``u_rows/beat1[37]``, 12 cells, fanout 642 (the row
+       RAM address, see Problems found)
+     - ``6bd00cc``
    * - ``bs_msr``
      - 4
      - 140,652
@@ -778,15 +785,15 @@ of instances in ``bs_top``.
      - ``out_epoch[2]`` to ``s1_tag[3]``, 34 cells, fanout 10
      - ``931e7c5``
 
-No RAM array over 4,096 bits is left in flops in any unit, and every unit meets timing
-after floorplan. ``bs_msr`` missed by 156 ps at ``1e8caf3``, because the Haar ring's bank
+No RAM array over 4,096 bits is left in flops in any unit, and every unit but
+``bs_nms`` meets timing after floorplan. ``bs_msr`` missed by 156 ps at ``1e8caf3``, because the Haar ring's bank
 write address was one unbuffered net per bit with a fanout of 64. Its RAM wrapper now
 registers the write port once per group of macro rows (at most 16 macros per net) and
 forwards a write to a read of the same entry in the cycle it lands, and the read port
 forms the slot in a stage of its own, which made the store's read latency four cycles.
 The engine rate is unchanged (``top_perf_engine``, 580.6 cycles per record). Weighted by
-their instance counts, the units add up to 1,958,868 standard cells and 3,894 macros for
-the full-size build, from runs at the five commits above. Later changes to ``bs_iig``,
+their instance counts, the units add up to 1,950,884 standard cells and 3,702 macros for
+the full-size build, from runs at the commits in the table. Later changes to ``bs_iig``,
 ``bs_det`` (the epoch-only start token) and ``bs_sched`` (the per-stream credit bank and
 the deadline age at a frame end) are not in these figures.
 
@@ -1005,11 +1012,17 @@ These are the problems in the RTL that the runs above show, worst first.
      - Problem
    * - ``bs_nms``
      - ``rtl/nms/bs_nms_rows.sv``, row RAMs
-     - At full size the four row RAMs (octave 1, 4,096 x 272 bits, and octave 2,
-       4,096 x 136 bits, two of each) are built from 512 ``fakeregfile_128x64``
-       tiles, the only two-port macro deep enough, and they are addressed by stream
-       and beat padded to a power of two. That many macros cannot be placed well.
-       Timing is met.
+     - The four row RAMs were addressed by stream and beat padded to a power of two
+       (octave 1, 4,096 x 272 bits, and octave 2, 4,096 x 136 bits, two of each), which
+       took 512 ``fakeregfile_128x64`` tiles at full size. They are now addressed
+       densely (stream times beats per row plus beat, formed in a register stage) and
+       hold 2,560 words each, which takes 320 tiles. With ``make synth
+       SYNTH_UNITS=bs_nms``, ``bs_nms`` went from 171,322 cells and 568 macros at
+       ``a501a23`` to 163,647 cells and 376 macros at ``6bd00cc``. Yosys merges the
+       octave 1 and octave 2 address registers, which are equal at full size, and the
+       merged register drives 642 macro address pins. Before buffering that net fails
+       floorplan timing by 4,596.6 ps. The address must be registered again per group
+       of macro rows, as in the ``bs_msr`` wrappers.
    * - ``bs_engine``
      - ``rtl/ori``, ``rtl/desc``, ``rtl/norm``
      - 181,442 standard cells per engine, over the size that routes in about two

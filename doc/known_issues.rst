@@ -43,9 +43,9 @@ Missed targets and missing features
        50,000 cells with no module inside to split along: ``bs_nms_solve`` (76,393
        cells) and ``bs_desc_acc`` (56,160). The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``
-     - Every unit meets timing after floorplan, but the units were synthesized at five
-       different commits, so the full-size total of about 2.0 million cells is not from
-       one commit.
+     - Every unit but ``bs_nms`` meets timing after floorplan (see Limits and
+       weaknesses, Front end), and the units were synthesized at different commits, so
+       the full-size total of about 1.95 million cells is not from one commit.
    * - Gate level, ``make gate``
      - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
        ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
@@ -75,9 +75,11 @@ Front end:
   at least 32 lines high.
 - When a long last line and an early ``tuser`` fall in the same cycle, one ingress
   error is counted instead of two.
-- The suppression row RAMs are addressed by stream and beat padded to a power of two,
-  about 1.3 Mb more than needed in the default build, and the full-size build tiles
-  them into 512 ``fakeregfile_128x64`` macros, which will be hard to place.
+- The dense address of the suppression row RAMs is one register after synthesis, which
+  drives 642 macro address pins at full size and fails floorplan timing by 4,596.6 ps
+  before buffering (``make synth SYNTH_UNITS=bs_nms`` at ``6bd00cc``). It must be
+  registered again per group of macro rows. The 320 ``fakeregfile_128x64`` macros of the
+  row RAMs are still many to place.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
