@@ -90,48 +90,29 @@ SYNTH_MEM_KB ?= 10000000
 synth:
 	ulimit -v $(SYNTH_MEM_KB) && NUM_CORES=$(PNR_JOBS) syn/synth_units.sh $(SYNTH_UNITS)
 
-# Gate-level runs of unit netlists in Icarus with the ASAP7 cell models. A unit's netlist
-# is its finished layout (build/pnr/<unit>, layout build), else the synthesis of that
-# layout run, else its make synth netlist (full-size build). Each unit has a directed
-# testbench in dv/gate, compiled with BS_GATE_LAYOUT for a layout-build netlist, that
-# also checks its control outputs after reset from X.
-GATE_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri
-STDCELL_V   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Gate-level runs of unit and sub-unit netlists in Icarus with the ASAP7 cell models. A
+# run's netlist is its finished layout in GATE_PNR_DIR (layout build), else the synthesis of
+# that layout run, else its make synth netlist (full-size build). dv/gate/runs.txt gives
+# each run's testbench, which also checks its control outputs after reset from X.
+GATE_PNR_DIR ?= build/pnr
+GATE_UNITS  ?= $(shell awk '!/^\#/ && NF { print $$1 }' dv/gate/runs.txt)
+STDCELL_V    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 .PHONY: gate
 gate:
-	@mkdir -p build/gate
-	@fail=0; for unit in $(GATE_UNITS); do \
-	  layout=build/pnr/$$unit/results/asap7/$$unit/base; \
-	  tb=tb_$${unit#bs_}_gate; size=-DBS_GATE_LAYOUT; \
-	  if [ -s $$layout/6_final.v ]; then net=$$layout/6_final.v; \
-	  elif [ -s $$layout/1_2_yosys.v ]; then net=$$layout/1_2_yosys.v; \
-	  else net=build/synth/$$unit/results/asap7/$$unit/base/1_2_yosys.v; size=; fi; \
-	  if [ ! -s $$net ]; then echo "FAILED $$unit: no netlist in $$layout or $$net"; fail=1; continue; fi; \
-	  echo "$$unit: $$net"; start=$$(date +%s); \
-	  iverilog -g2012 $$size -o build/gate/$$unit.vvp -s $$tb rtl/pkg/bs_pkg.sv $(STDCELL_V) \
-	    syn/models/asap7_fakeram_models.sv $$net dv/gate/$$tb.sv > build/gate/$$unit.log 2>&1 \
-	    && vvp -n build/gate/$$unit.vvp >> build/gate/$$unit.log 2>&1; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if grep -q "^PASS $$tb" build/gate/$$unit.log; then echo "PASS   $$unit, $$seconds s"; \
-	  else echo "FAILED $$unit, $$seconds s, see build/gate/$$unit.log"; tail -5 build/gate/$$unit.log; fail=1; fi; \
+	@fail=0; for run in $(GATE_UNITS); do \
+	  GATE_PNR_DIR=$(GATE_PNR_DIR) STDCELL_V="$(STDCELL_V)" VERILATOR=$(VERILATOR) \
+	    dv/gate/gate.sh gate $$run || fail=1; \
 	done; exit $$fail
 
 # The same testbenches on the RTL at the layout-build sizes in Verilator. Units with
-# interface ports go through a wrapper in dv/gate/flat that flattens them as synthesis does.
-GATE_RTL_UNITS ?= bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri
+# interface ports go through a wrapper in dv/gate/flat that flattens them as synthesis
+# does. A testbench that compares a netlist with the RTL writes its vectors here.
+GATE_RTL_UNITS ?= $(GATE_UNITS)
 .PHONY: gate-rtl
 gate-rtl:
-	@mkdir -p build/gate-rtl
-	@fail=0; for unit in $(GATE_RTL_UNITS); do \
-	  tb=tb_$${unit#bs_}_gate; start=$$(date +%s); \
-	  $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-	    -DBS_GATE_RTL -DBS_GATE_LAYOUT --top-module $$tb -f dv/gate/flat/$${unit#bs_}.f \
-	    --Mdir build/gate-rtl/$$unit -o sim > build/gate-rtl/$$unit.log 2>&1 \
-	    && build/gate-rtl/$$unit/sim >> build/gate-rtl/$$unit.log 2>&1; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if grep -q "^PASS $$tb" build/gate-rtl/$$unit.log; then echo "PASS   $$unit, $$seconds s"; \
-	  else echo "FAILED $$unit, $$seconds s, see build/gate-rtl/$$unit.log"; tail -5 build/gate-rtl/$$unit.log; fail=1; fi; \
+	@fail=0; for run in $(GATE_RTL_UNITS); do \
+	  VERILATOR=$(VERILATOR) dv/gate/gate.sh rtl $$run || fail=1; \
 	done; exit $$fail
 
 .PHONY: pnr-synth

@@ -1,0 +1,3 @@
+rtl/pkg/bs_pkg.sv
+-f rtl/det/files.f
+dv/gate/tb_det_filter_gate.sv

@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# One gate-level run: "rtl" runs its testbench on the RTL in Verilator, "gate" on the
+# run's netlist in Icarus. A testbench that compares with the RTL reads the vectors of
+# the "rtl" run, which is made again first when the RTL or the testbench is newer.
+# Usage: dv/gate/gate.sh rtl|gate <run>
+set -uo pipefail
+mode=$1
+run=$2
+pnr_dir=${GATE_PNR_DIR:-build/pnr}
+verilator=${VERILATOR:-verilator}
+
+line=$(awk -v run="$run" '$1 == run' dv/gate/runs.txt)
+if [ -z "$line" ]; then
+  echo "FAILED $run: not listed in dv/gate/runs.txt"
+  exit 1
+fi
+set -- $line
+bench=$2
+shift 2
+defines=""
+for name in "$@"; do defines="$defines -D$name"; done
+tb=tb_${bench}_gate
+vec=$PWD/build/gate-rtl/$run.vec
+uses_vectors=0
+grep -q bs_gate_vec.svh dv/gate/$tb.sv && uses_vectors=1
+
+run_rtl() {
+  local log=build/gate-rtl/$run.log
+  mkdir -p build/gate-rtl
+  $verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -Idv/gate \
+    -DBS_GATE_RTL -DBS_GATE_LAYOUT $defines --top-module $tb -f dv/gate/flat/$bench.f \
+    --Mdir build/gate-rtl/$run -o sim > $log 2>&1 \
+    && build/gate-rtl/$run/sim +vec=$vec >> $log 2>&1
+  grep -q "^PASS $tb" $log
+}
+
+start=$(date +%s)
+if [ "$mode" = rtl ]; then
+  log=build/gate-rtl/$run.log
+  run_rtl
+else
+  log=build/gate/$run.log
+  mkdir -p build/gate
+  if [ $uses_vectors = 1 ] && { [ ! -s "$vec" ] || [ -n "$(find rtl dv/gate/$tb.sv dv/gate/flat/$bench.f dv/gate/bs_gate_vec.svh -newer "$vec" -print -quit)" ]; }; then
+    echo "$run: vectors from the RTL"
+    if ! run_rtl; then
+      echo "FAILED $run: the RTL run failed, see build/gate-rtl/$run.log"
+      exit 1
+    fi
+  fi
+
+  # Finished layout, else the synthesis of that run, else the full-size synthesis
+  base=$pnr_dir/$run/results/asap7/$run/base
+  size=-DBS_GATE_LAYOUT
+  if [ -s $base/6_final.v ]; then
+    net=$base/6_final.v
+  elif [ -s $base/1_2_yosys.v ]; then
+    net=$base/1_2_yosys.v
+  else
+    net=build/synth/$run/results/asap7/$run/base/1_2_yosys.v
+    size=
+  fi
+  if [ ! -s $net ]; then
+    echo "FAILED $run: no netlist in $base or $net"
+    exit 1
+  fi
+  echo "$run: $net"
+  iverilog -g2012 $size $defines -Idv/gate -o build/gate/$run.vvp -s $tb rtl/pkg/bs_pkg.sv \
+    $STDCELL_V syn/models/asap7_fakeram_models.sv $net dv/gate/$tb.sv > $log 2>&1 \
+    && vvp -n build/gate/$run.vvp +vec=$vec >> $log 2>&1
+fi
+
+seconds=$(($(date +%s) - start))
+if grep -q "^PASS $tb" $log; then
+  echo "PASS   $run, $seconds s"
+else
+  echo "FAILED $run, $seconds s, see $log"
+  tail -5 $log
+  exit 1
+fi
