@@ -1,8 +1,14 @@
-// bs_sched of the layout build (2 streams, 1 engine) with its interface ports flattened
-// under the names the netlist gives them
+// bs_sched of the layout build (2 streams, 1 engine, or 3 engines with BS_GATE_ENGINES3)
+// with its interface ports flattened under the names the netlist gives them
 module bs_sched_flat
   import bs_pkg::*;
-(
+#(
+`ifdef BS_GATE_ENGINES3
+    localparam int NUM_ENGINES = 3
+`else
+    localparam int NUM_ENGINES = 1
+`endif
+) (
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  bs_cfg_t                                [1:0][1:0] cfg,
@@ -65,13 +71,43 @@ module bs_sched_flat
     input  logic                                              \disp[0].busy ,
     input  logic                                              \disp[0].abort_valid ,
     input  logic                                 [SLOT_W-1:0] \disp[0].abort_slot ,
+`ifdef BS_GATE_ENGINES3
+    output logic                                              \disp[1].valid ,
+    output logic                      [$bits(bs_point_t)-1:0] \disp[1].point ,
+    output logic                                              \disp[1].upright ,
+    output logic                                 [SLOT_W-1:0] \disp[1].slot ,
+    input  logic                                              \disp[1].ready ,
+    input  logic                                              \disp[1].sii_done ,
+    input  logic                               [STREAM_W-1:0] \disp[1].sii_stream ,
+    input  logic                                [SCALE_W-1:0] \disp[1].sii_scale ,
+    input  logic                                              \disp[1].haar_done ,
+    input  logic                               [STREAM_W-1:0] \disp[1].haar_stream ,
+    input  logic                                [SCALE_W-1:0] \disp[1].haar_scale ,
+    input  logic                                              \disp[1].busy ,
+    input  logic                                              \disp[1].abort_valid ,
+    input  logic                                 [SLOT_W-1:0] \disp[1].abort_slot ,
+    output logic                                              \disp[2].valid ,
+    output logic                      [$bits(bs_point_t)-1:0] \disp[2].point ,
+    output logic                                              \disp[2].upright ,
+    output logic                                 [SLOT_W-1:0] \disp[2].slot ,
+    input  logic                                              \disp[2].ready ,
+    input  logic                                              \disp[2].sii_done ,
+    input  logic                               [STREAM_W-1:0] \disp[2].sii_stream ,
+    input  logic                                [SCALE_W-1:0] \disp[2].sii_scale ,
+    input  logic                                              \disp[2].haar_done ,
+    input  logic                               [STREAM_W-1:0] \disp[2].haar_stream ,
+    input  logic                                [SCALE_W-1:0] \disp[2].haar_scale ,
+    input  logic                                              \disp[2].busy ,
+    input  logic                                              \disp[2].abort_valid ,
+    input  logic                                 [SLOT_W-1:0] \disp[2].abort_slot ,
+`endif
     input  logic                            [MAX_ENGINES-1:0] \credit.release_valid ,
     input  logic                     [MAX_ENGINES*SLOT_W-1:0] \credit.release_slot ,
     input  logic             [MAX_STREAMS*(RING_IDX_W+1)-1:0] \credit.ring_fill ,
     input  logic                            [MAX_STREAMS-1:0] \credit.out_halted ,
     output logic                 [MAX_STREAMS*NUM_SCALES-1:0] \claim.valid ,
     output logic        [MAX_STREAMS*NUM_SCALES*ENGINE_W-1:0] \claim.owner ,
-    input  bs_resolve_t                                 [0:0] eng_resolve,
+    input  bs_resolve_t                       [NUM_ENGINES-1:0] eng_resolve,
     input  bs_resolve_t                                       wr_resolve,
     output bs_resolve_t                                 [1:0] resolve,
     output logic                           [1:0][EPOCH_W-1:0] out_epoch,
@@ -82,7 +118,7 @@ module bs_sched_flat
 
   bs_q_if q[2] ();
   bs_wm_if wm[2] ();
-  bs_disp_if disp[1] ();
+  bs_disp_if disp[NUM_ENGINES] ();
   bs_credit_if credit ();
   bs_claim_if claim ();
 
@@ -154,6 +190,41 @@ module bs_sched_flat
   assign disp[0].abort_valid = \disp[0].abort_valid ;
   assign disp[0].abort_slot = \disp[0].abort_slot ;
 
+`ifdef BS_GATE_ENGINES3
+  // Engine 1
+  assign \disp[1].valid = disp[1].valid;
+  assign \disp[1].point = disp[1].point;
+  assign \disp[1].upright = disp[1].upright;
+  assign \disp[1].slot = disp[1].slot;
+  assign disp[1].ready = \disp[1].ready ;
+  assign disp[1].sii_done = \disp[1].sii_done ;
+  assign disp[1].sii_stream = \disp[1].sii_stream ;
+  assign disp[1].sii_scale = \disp[1].sii_scale ;
+  assign disp[1].haar_done = \disp[1].haar_done ;
+  assign disp[1].haar_stream = \disp[1].haar_stream ;
+  assign disp[1].haar_scale = \disp[1].haar_scale ;
+  assign disp[1].busy = \disp[1].busy ;
+  assign disp[1].abort_valid = \disp[1].abort_valid ;
+  assign disp[1].abort_slot = \disp[1].abort_slot ;
+
+  // Engine 2
+  assign \disp[2].valid = disp[2].valid;
+  assign \disp[2].point = disp[2].point;
+  assign \disp[2].upright = disp[2].upright;
+  assign \disp[2].slot = disp[2].slot;
+  assign disp[2].ready = \disp[2].ready ;
+  assign disp[2].sii_done = \disp[2].sii_done ;
+  assign disp[2].sii_stream = \disp[2].sii_stream ;
+  assign disp[2].sii_scale = \disp[2].sii_scale ;
+  assign disp[2].haar_done = \disp[2].haar_done ;
+  assign disp[2].haar_stream = \disp[2].haar_stream ;
+  assign disp[2].haar_scale = \disp[2].haar_scale ;
+  assign disp[2].busy = \disp[2].busy ;
+  assign disp[2].abort_valid = \disp[2].abort_valid ;
+  assign disp[2].abort_slot = \disp[2].abort_slot ;
+
+`endif
+
   assign credit.release_valid = \credit.release_valid ;
   assign credit.release_slot = \credit.release_slot ;
   assign credit.ring_fill = \credit.ring_fill ;
@@ -163,7 +234,7 @@ module bs_sched_flat
 
   bs_sched #(
       .NUM_STREAMS(2),
-      .NUM_ENGINES(1)
+      .NUM_ENGINES(NUM_ENGINES)
   ) u_sched (
       .clk        (clk),
       .rst_n      (rst_n),
