@@ -92,16 +92,19 @@ synth:
 
 # Gate-level runs of unit and sub-unit netlists in Icarus with the ASAP7 cell models. A
 # run's netlist is its finished layout in GATE_PNR_DIR (layout build), else the synthesis of
-# that layout run, else its make synth netlist (full-size build). dv/gate/runs.txt gives
-# each run's testbench, which also checks its control outputs after reset from X.
-GATE_PNR_DIR ?= build/pnr
+# that layout run, else its make synth netlist in GATE_SYNTH_DIR (full-size build).
+# dv/gate/runs.txt gives each run's testbench, which also checks its control outputs
+# after reset from X.
+GATE_PNR_DIR   ?= build/pnr
+GATE_SYNTH_DIR ?= build/synth
 GATE_UNITS  ?= $(shell awk '!/^\#/ && NF { print $$1 }' dv/gate/runs.txt)
 STDCELL_V    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 .PHONY: gate
 gate:
 	@fail=0; for run in $(GATE_UNITS); do \
-	  GATE_PNR_DIR=$(GATE_PNR_DIR) STDCELL_V="$(STDCELL_V)" VERILATOR=$(VERILATOR) \
+	  GATE_PNR_DIR=$(GATE_PNR_DIR) GATE_SYNTH_DIR=$(GATE_SYNTH_DIR) STDCELL_V="$(STDCELL_V)" \
+	    VERILATOR=$(VERILATOR) \
 	    dv/gate/gate.sh gate $$run || fail=1; \
 	done; exit $$fail
 

@@ -102,7 +102,7 @@ task automatic report_mismatch(input logic [RESULT_W-1:0] seen);
     for (int b = top; b < top + field_width(f); b++) begin
       if (care_mask[b] && seen[b] !== expected[b]) begin
         if (vec_errors < 20) begin
-          $display("ERROR cycle %0d: %s expected %h, seen %h", vec_cycle, field_name(f),
+          $display("ERROR cycle %0d: %s expected %0h, seen %0h", vec_cycle, field_name(f),
                    field_value(expected, f), field_value(seen, f));
         end
         vec_errors++;

@@ -7,6 +7,7 @@ set -uo pipefail
 mode=$1
 run=$2
 pnr_dir=${GATE_PNR_DIR:-build/pnr}
+synth_dir=${GATE_SYNTH_DIR:-build/synth}
 verilator=${VERILATOR:-verilator}
 
 line=$(awk -v run="$run" '$1 == run' dv/gate/runs.txt)
@@ -41,7 +42,16 @@ if [ "$mode" = rtl ]; then
 else
   log=build/gate/$run.log
   mkdir -p build/gate
-  if [ $uses_vectors = 1 ] && { [ ! -s "$vec" ] || [ -n "$(find rtl dv/gate/$tb.sv dv/gate/flat/$bench.f dv/gate/bs_gate_vec.svh -newer "$vec" -print -quit)" ]; }; then
+  # Sources of the RTL run: its file list, with the lists it names expanded
+  sources="dv/gate/flat/$bench.f dv/gate/bs_gate_vec.svh"
+  for item in $(cat dv/gate/flat/$bench.f); do
+    case $item in
+      -f) ;;
+      *.f) sources="$sources $item $(cat $item)" ;;
+      *) sources="$sources $item" ;;
+    esac
+  done
+  if [ $uses_vectors = 1 ] && { [ ! -s "$vec" ] || [ -n "$(find $sources -newer "$vec" -print -quit)" ]; }; then
     echo "$run: vectors from the RTL"
     if ! run_rtl; then
       echo "FAILED $run: the RTL run failed, see build/gate-rtl/$run.log"
@@ -57,7 +67,7 @@ else
   elif [ -s $base/1_2_yosys.v ]; then
     net=$base/1_2_yosys.v
   else
-    net=build/synth/$run/results/asap7/$run/base/1_2_yosys.v
+    net=$synth_dir/$run/results/asap7/$run/base/1_2_yosys.v
     size=
   fi
   if [ ! -s $net ]; then
