@@ -620,8 +620,12 @@ module tb_sched_pool_gate;
     return bank;
   endfunction
 
-  bit traffic = 1'b0;
-  bit end_frame = 1'b0;
+  // Inputs change only in the falling-edge process below, so that both simulators see the
+  // same sequence
+  localparam int TRAFFIC_START = 22;
+  localparam int RESET_CYCLES = 10;
+  int ticks = 0;
+  int end_cycle = -1;
   int frames_done [NUM_STREAMS];
 
   // Per-cycle stimulus: 120 points a stream, arriving in bursts, a few of them dead, and
@@ -634,14 +638,13 @@ module tb_sched_pool_gate;
       admit = '0;
       sof = {NUM_STREAMS{cycle == 0}};
       sof_frame = {NUM_STREAMS{FTAG_W'(1)}};
-      eof = {NUM_STREAMS{end_frame}};
+      eof = {NUM_STREAMS{cycle == end_cycle}};
       eof_frame = {NUM_STREAMS{FTAG_W'(1)}};
-      end_frame = 1'b0;
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (frame_done[k] === 1'b1) frames_done[k]++;
       end
       run_engines();
-      if (traffic) begin
+      if (cycle >= TRAFFIC_START) begin
         for (int k = 0; k < NUM_STREAMS; k++) begin
           if (added < 240 && (cycle % 150 < 40) && random_below(3) == 0) begin
             add_point(k, random_below(25) == 0);
@@ -651,6 +654,8 @@ module tb_sched_pool_gate;
       halt = cycle >= 1500 && cycle < 1600;
       record_eligibility();
     end
+    ticks++;
+    rst_n = ticks >= RESET_CYCLES;
   end
 
   initial begin
@@ -726,7 +731,6 @@ module tb_sched_pool_gate;
         || resolve[1].valid !== 1'b0) begin
       fail("pop, dispatch or resolve in reset");
     end
-    rst_n = 1'b1;
     for (int i = 0; i < 20; i++) begin
       @(negedge clk);
       if (unknown_outputs() != "") begin
@@ -737,13 +741,11 @@ module tb_sched_pool_gate;
       fail("not idle, epoch 0 and unclaimed after reset");
     end
 
-    repeat (2) @(negedge clk);
-    traffic = 1'b1;
     while (cycle < 12000 && (added < 240 || dispatches + drops < added || emitted < dispatches)) begin
       @(negedge clk);
     end
     repeat (40) @(negedge clk);
-    end_frame = 1'b1;
+    end_cycle = cycle + 2;
     repeat (20) @(negedge clk);
 
     if (dispatches + drops != added) begin
