@@ -20,7 +20,7 @@ module tb_msr_scale_gate;
     1'b1, {(2 * ROWSEQ_W) {1'b0}}, 1'b1, {(2 * ROWSEQ_W + AGE_W) {1'b0}}, 4'hF,
     {(4 * ROWSEQ_W) {1'b0}}, 4'hF, {(4 * ROWSEQ_W) {1'b0}}
   };
-  localparam logic [PORT_OUT_W-1:0] PORT_CONTROL = {3'b111, {(4 * DATA_W) {1'b0}}};
+  localparam logic [PORT_OUT_W-1:0] PORT_CONTROL = {3'b100, {(4 * DATA_W) {1'b0}}};
   localparam logic [PORT_OUT_W-1:0] PORT_VALID = {3'b100, {(4 * DATA_W) {1'b0}}};
   localparam logic [RESULT_W-1:0] CONTROL = {WATERMARK_CONTROL, PORT_CONTROL, PORT_CONTROL};
   localparam logic [RESULT_W-1:0] VALID = {{WATERMARK_W{1'b0}}, PORT_VALID, PORT_VALID};
@@ -251,8 +251,21 @@ module tb_msr_scale_gate;
     return mask;
   endfunction
 
+  // Row numbers matter while the ring holds rows, a frame's base and last row while
+  // they are valid
+  function automatic logic [WATERMARK_W-1:0] watermark_care();
+    logic [4*ROWSEQ_W-1:0] base_mask;
+    logic [4*ROWSEQ_W-1:0] last_mask;
+    for (int f = 0; f < 4; f++) begin
+      base_mask[f*ROWSEQ_W+:ROWSEQ_W] = {ROWSEQ_W{fbase_valid[f]}};
+      last_mask[f*ROWSEQ_W+:ROWSEQ_W] = {ROWSEQ_W{closed[f]}};
+    end
+    return {1'b1, {(2 * ROWSEQ_W) {sii_any}}, 1'b1, {(2 * ROWSEQ_W + AGE_W) {haar_any}}, 4'hF,
+            base_mask, 4'hF, last_mask};
+  endfunction
+
   function automatic logic [RESULT_W-1:0] care();
-    return {{WATERMARK_W{1'b1}}, port_care(sii_rsp_valid, sii_rsp_row_ok),
+    return {watermark_care(), port_care(sii_rsp_valid, sii_rsp_row_ok),
             port_care(haar_rsp_valid, haar_rsp_row_ok)};
   endfunction
 `endif

@@ -7,7 +7,7 @@ module tb_ori_haar_gate;
   localparam int STIM_W = 4 + LAT_W;
   localparam int RESULT_W = 3 + 2 * LAT_W + GAUSS_W;
   localparam int CYCLES = 3000;
-  localparam logic [RESULT_W-1:0] CONTROL = {3'b111, {(2 * LAT_W + GAUSS_W) {1'b0}}};
+  localparam logic [RESULT_W-1:0] CONTROL = {3'b100, {(2 * LAT_W + GAUSS_W) {1'b0}}};
   localparam logic [RESULT_W-1:0] VALID = {3'b100, {(2 * LAT_W + GAUSS_W) {1'b0}}};
   localparam int NUM_FIELDS = 6;
 
@@ -102,8 +102,11 @@ module tb_ori_haar_gate;
     if (sent < -1) sent++;
   endtask
 
+  // The flags and the weight matter with out_valid, the responses only for a sample,
+  // because the row delay is not written before the fifth lattice row
   function automatic logic [RESULT_W-1:0] care();
-    return out_valid ? '1 : CONTROL;
+    if (!out_valid) return CONTROL;
+    return {3'b111, {(2 * LAT_W) {out_sample}}, {GAUSS_W{1'b1}}};
   endfunction
 `endif
 
