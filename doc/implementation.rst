@@ -812,11 +812,15 @@ the deadline age at a frame end) are not in these figures.
 Gate-level simulation
 ---------------------
 
-``make gate`` simulates unit netlists in Icarus Verilog 13, with the ASAP7 standard cell
-models (``*RVT*.v`` and ``empty.v`` from the platform) and the macro models in
-``syn/models``. Every flop of a netlist starts at X. For each unit of ``GATE_UNITS``
-(default ``bs_wr bs_regs bs_nms bs_adm bs_iig bs_sched bs_sri``) the target takes the
-first of these netlists that exists and prints which one it used:
+``make gate`` simulates netlists of units and of the sub-units of Sub-units for layout
+in Icarus Verilog 13, with the ASAP7 standard cell models (``*RVT*.v`` and ``empty.v``
+from the platform) and the macro models in ``syn/models``. Every flop of a netlist
+starts at X. Each line of ``dv/gate/runs.txt`` names a run (the ``PNR_NAME`` or
+``BS_NAME`` of a layout or synthesis), its testbench, and the defines that select the
+testbench's parameters, so that a sub-unit run such as ``bs_ori_final_cordic`` finds
+``tb_ori_cordic_gate`` at its own sizes. ``GATE_UNITS`` lists the runs to simulate and
+defaults to every line of the table. For each run the target takes the first of these
+netlists that exists and prints which one it used:
 
 .. list-table::
    :header-rows: 1
@@ -824,34 +828,41 @@ first of these netlists that exists and prints which one it used:
 
    * - Netlist
      - Build
-   * - ``build/pnr/<unit>/results/asap7/<unit>/base/6_final.v``
-     - Layout build, finished layout (``make pnr PNR_NAME=<unit>``)
+   * - ``$(GATE_PNR_DIR)/<run>/results/asap7/<run>/base/6_final.v``
+     - Layout build, finished layout (``make pnr PNR_NAME=<run>``)
    * - ``1_2_yosys.v`` in the same folder
-     - Layout build, synthesis of that run (``make pnr`` or ``syn/unit.sh <unit>``)
-   * - ``build/synth/<unit>/results/asap7/<unit>/base/1_2_yosys.v``
+     - Layout build, synthesis of that run (``make pnr`` or ``syn/unit.sh``)
+   * - ``$(GATE_SYNTH_DIR)/<run>/results/asap7/<run>/base/1_2_yosys.v``
      - Full size (``make synth``)
 
-A unit with none of them fails. For a netlist of the layout build the testbench is
-compiled with ``BS_GATE_LAYOUT``, which selects the layout-build sizes of the
-testbench's ports and traffic.
+``GATE_PNR_DIR`` defaults to ``build/pnr`` and ``GATE_SYNTH_DIR`` to ``build/synth``.
+To simulate a layout that runs in another checkout, point the first at its folder, for
+example::
 
-Each unit has a directed testbench ``dv/gate/tb_<unit>_gate.sv``, because the unit
-testbenches use classes and concurrent assertions that Icarus does not run. Every one
-holds reset for 10 cycles, checks that no valid, request or event leaves the unit in
-reset, and checks in each of the next 20 cycles that every control output is known. All
-but the ``bs_regs`` testbench, which checks once more at the end, keep checking this
-while the traffic runs.
-It then drives traffic, compares the outputs with values it works out itself from the
-unit's specification, and prints ``PASS tb_<unit>_gate`` only when every check holds.
-A unit's interface ports are flat ports of its netlist (``\q.head``,
-``\disp[0].valid``), and an unpacked array in an interface, such as ``q.head``, is
-flattened with element 0 in the top bits.
+   make gate GATE_PNR_DIR=/path/to/checkout/build/pnr GATE_UNITS="bs_sched bs_iig"
+
+A run with none of them fails. For a netlist of the layout build the testbench is
+compiled with ``BS_GATE_LAYOUT``, which selects the layout-build sizes of the
+testbench's ports and traffic. A netlist for a sub-unit alone is made with
+``BS_NAME=<run> BS_PARAMS="<params>" syn/unit.sh <module> synth``, with the run name,
+module and parameters of its row in Sub-units for layout.
 
 ``make gate-rtl`` runs the same testbenches on the RTL in Verilator with the bound
 checkers, at the layout-build sizes. The units with interface ports are wrapped by the
 modules in ``dv/gate/flat``, which flatten them under the netlist's names and keep the
-interfaces' default parameters, as a unit's own synthesis does. A testbench that passes
-on the RTL and fails on a netlist therefore points at the netlist.
+interfaces' default parameters, as a unit's own synthesis does. A unit's interface
+ports are flat ports of its netlist (``\q.head``, ``\disp[0].valid``), and an unpacked
+array in an interface, such as ``q.head``, is flattened with element 0 in the top bits.
+
+Directed testbenches
+~~~~~~~~~~~~~~~~~~~~
+
+The seven units that came first have a directed testbench that works out its expected
+values itself from the unit's specification. Each holds reset for 10 cycles, checks that
+no valid, request or event leaves the unit in reset, and checks in each of the next 20
+cycles that every control output is known. All but the ``bs_regs`` testbench, which
+checks once more at the end, keep checking this while the traffic runs. A testbench
+prints ``PASS tb_<name>_gate`` only when every check holds.
 
 .. list-table::
    :header-rows: 1
@@ -916,6 +927,27 @@ on the RTL and fails on a netlist therefore points at the netlist.
        stale and moves ``out_epoch``. Every pop must be one dispatch or one drop with
        its reason, frame and epoch, and the record slot, the upright flag, the claim at
        dispatch and ``frame_done`` are checked.
+   * - ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES
+       3``, testbench ``tb_sched_pool_gate``)
+     - The same watermarks, with 240 points in bursts (stream 0 oriented at weight 1,
+       six in ten of its points at scale 2, stream 1 upright at weight 3, one point in
+       25 dead) and a halt of 100 cycles. Each engine model holds up to two points,
+       each for 20 to 120 cycles, lowers ``ready`` after the dispatch pulse and raises
+       it 0 to 7 cycles later, returns each point's slot 6 to 15 cycles after its
+       ``haar_done``, and a shared writer model resolves one record a cycle. Every
+       dispatch is checked against a reference of the fair-share rule of the
+       dispatch specification: the engine must have been open and not dispatched to in
+       the cycle before, no other dispatch may lie within 3 cycles, the stream must win
+       over every other stream with an eligible head for that engine (virtual time with
+       the credit floor, then least recently served), the head must have the least time
+       left of its stream's eligible heads, lowest scale on a tie, and the slot, the
+       upright flag and the claim must agree. Because the decision takes two stages and
+       a head's flags count from ``SCHED_EVAL_LAT`` cycles after it shows, a head or
+       claim that changed in the 5 cycles before the pulse may or may not have been
+       seen. Such a head is allowed to win but not required to be beaten, and the
+       testbench counts the dispatches whose 5 cycles held no such change. The claim
+       table is compared in every cycle, dead heads must be dropped as ``DEADLINE``,
+       and the run ends idle and unclaimed with both frames done.
    * - ``bs_sri``
      - Layout build only. Engine 0 holds six of the eight stores; one store is free
        and one belongs to another engine, and those two and the absent stores of stream
@@ -933,82 +965,195 @@ half of the last word is always 0. The testbench computes its expected values fr
 words as the netlist reads them. This is a property of the unit's own synthesis only,
 because ``bs_top`` gives the port its 32-bit words.
 
-Results
-~~~~~~~
+Comparison with the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlists are of the layout build at commit ``9a88fe9``: ``bs_adm``, ``bs_iig`` and
-``bs_regs`` from the synthesis of their layout runs, and ``bs_wr``, ``bs_nms``,
-``bs_sched`` and ``bs_sri`` synthesized with ``syn/unit.sh <unit> synth``. Two
-testbenches also ran on finished layouts, and both passed: ``bs_adm`` on the
-``6_final.v`` of its layout run of this commit (24,540 cells) in 4 s, and ``bs_wr`` on
-that of the second ``bs_wr`` layout in the table above (18,305 cells, commit
-``3bd6659``, whose ``bs_wr`` RTL is the same) in 2 s. Later the ``6_final.v`` of the
-``bs_regs`` and third ``bs_wr`` layouts in the table above passed too, in 4 s and 3 s, and
-``make gate-rtl`` passed at ``58cd209`` for ``bs_sri``, ``bs_iig``, ``bs_adm`` and
-``bs_sched`` (12 to 17 s each). The cycles run from the
-end of reset, and the run time is the wall-clock time of compile and simulation on a
-machine shared with three layout runs.
+The sub-units of ``bs_det``, ``bs_msr`` and ``bs_engine`` are checked against the RTL
+instead. Their testbenches include ``dv/gate/bs_gate_vec.svh``. On the RTL
+(``make gate-rtl``) the testbench drives repeatable random traffic with the directed
+phases of its row below, and writes one line per cycle to ``build/gate-rtl/<run>.vec``:
+every output, a mask of the output bits that must match in that cycle, and the inputs
+it applies next. On the netlist the testbench reads the same file, applies the same
+inputs and compares the outputs wherever the mask is set, and prints each mismatch with
+its cycle, output, expected and seen value. Control outputs (valids, flags, counters of
+reset state) are compared in every cycle, and data outputs only with their valid. A unit
+without reset or valid (``bs_ori_weight``, ``bs_det_filter``) is compared in full once
+its pipeline has filled. From the third reset cycle on, both runs check that every
+control output is known and every valid output is 0 in reset, and every testbench
+asserts reset once more in mid-traffic. ``make gate`` makes the vectors again first when
+the file is missing or older than the testbench or an RTL file of its list. The random
+numbers come from the testbench's own generator, and the RTL run checks the widths
+that the netlist side writes out as numbers against the packages, which Icarus cannot
+read.
+
+These testbenches are of the layout build only. A testbench that reacts to outputs,
+such as the read stage that launches when the issue is free, does so on the RTL, and the
+netlist must give the same outputs for the replayed inputs to pass.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 12 12 52
+   :widths: 20 80
 
-   * - Unit
+   * - Run
+     - Test
+   * - ``bs_det_sched``
+     - Two streams, each with a line every 30 to 49 cycles, frames of 24 to 40 rows
+       and 12 to 35 pixels with start and end tokens, some frames cut short and some
+       epoch-only tokens. A read-stage model keeps ``issue_free`` low for the length of
+       each launched row, ``hold`` is high in 2% of cycles, and ``issue_free`` stays low
+       for 2,500 cycles so that rows overrun (26 ``overrun`` pulses). 102 launches
+       in 8,000 cycles, reset at cycle 3,500.
+   * - ``bs_det_read``
+     - Launches as the scheduler makes them, a cycle after ``issue_free`` and never in
+       two cycles running: tokens and rows, near the top of the frame and further down,
+       widths of 1 to 48 and 320 pixels. The line-buffer words are random in every
+       cycle. 4,000 cycles, reset at cycle 2,000.
+   * - ``bs_det_filter9``
+     - Filter size 9 (``BS_GATE_L15`` to ``BS_GATE_L51`` select the others). Rows of
+       20 to 59 columns with and without gaps, ``first`` on each row's first beat, and
+       window columns that are integrals of flat black, flat white, a bright blob, a
+       checkerboard or random pixels. 3,000 cycles, compared from cycle 150.
+   * - ``bs_msr_scale2``
+     - Integral stream of frames of 40 to 100 x 30 to 50 pixels, lines with gaps, the
+       start token with pixel (0, 0) and the end token with the last pixel, or alone
+       after a frame cut short at row 12 to 21. Both read ports ask in half of the
+       cycles for rows and columns around those written, of the current frame or
+       another tag. 9,000 cycles, reset at cycle 5,200.
+   * - ``bs_norm``
+     - Descriptors of 16 beats whenever the unit is not busy, back to back or with
+       gaps, with sums that are all zero, at the extremes of their width, of 4, 20 or
+       32 random bits, or mostly zero. 16 records in 3,000 cycles, reset at cycle
+       1,500.
+   * - ``bs_ori_haar``
+     - Lattices of 225 values after a start pulse, back to back or with gaps, with
+       some values all ones. 3,000 cycles, reset at cycle 1,300.
+   * - ``bs_ori_weight``
+     - Random responses and weights in every cycle, with the largest and smallest
+       responses and a weight of all ones now and then. 2,000 cycles.
+   * - ``bs_ori_bin_cordic``, ``bs_ori_final_cordic``
+     - ``tb_ori_cordic_gate`` at each parameter set (``BS_GATE_BIN_CORDIC``,
+       ``BS_GATE_FINAL_CORDIC``). Vectors on the axes and diagonals, at the largest
+       values, small and zero, and random, in 40% of cycles, then back to back, then
+       in 80%. 3,000 cycles, reset at cycle 1,500 with input valid still toggling.
+   * - ``bs_ori_sector``
+     - Sets of 109 samples after a clear, most in a run of six bins, some at the
+       extremes of the weighted responses, one in ten not a sample, and the next
+       clear once ``done`` has been seen. 16 results in 3,000 cycles, reset at cycle
+       1,200.
+   * - ``bs_desc_addr``
+     - A start whenever the generator is idle, after a gap of 0 to 19 cycles, at
+       random positions near the origin and elsewhere, every scale, and angles on the
+       axes, the diagonals and at random. 4,200 cycles, reset at cycle 1,500 in the
+       middle of a walk.
+
+``bs_desc_acc`` is not simulated at gate level. It is to be split in two for layout,
+and the halves are not in the RTL yet.
+
+Results
+~~~~~~~
+
+The runs below were made with the testbenches and RTL of ``fd30933``, the current
+main. The netlists are of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in
+``bs_msr``. A
+netlist named as a synthesis comes from ``syn/unit.sh <module> synth`` with the
+parameters of its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for
+``bs_sched_e3``). The time is the wall-clock time of ``make gate`` for that run on a
+machine shared with two layout runs and several syntheses and Verilator builds, and it
+includes the RTL run that makes the vectors where the vectors were out of date. Cycles
+run from the start of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 10 10 32
+
+   * - Run
+     - Netlist
      - Cycles
      - ``make gate``
-     - ``make gate-rtl``
      - Result
-   * - ``bs_wr``
-     - 73
-     - 3 s
-     - 10 s
-     - Pass on both
-   * - ``bs_regs``
-     - 59
-     - 3 s
-     - 19 s
-     - Pass on both
-   * - ``bs_nms``
-     - 154
-     - 21 s
-     - 21 s
-     - Pass on both
-   * - ``bs_adm``
-     - 406
-     - 4 s
-     - 22 s
-     - Pass on both
-   * - ``bs_iig``
-     - 7,062
-     - 17 s
-     - 22 s
-     - Failed on both at first, 6 errors, every one a token of ``int_o``: each start
-       token left with pixel (1, 0) instead of pixel (0, 0), and each end token one
-       cycle after the frame's last pixel. ``int_o`` now takes its tokens one stage
-       earlier, and ``make gate-rtl`` passes (15 s). The netlist has not been run again.
+   * - ``bs_ori_weight``
+     - Synthesis of run ``bs_ori_weight`` (``syn/unit.sh``), ``a501a23``
+     - 2,000
+     - 228 s
+     - Pass
+   * - ``bs_ori_bin_cordic``
+     - Synthesis of run ``bs_ori_bin_cordic`` (``syn/unit.sh``), ``a501a23``
+     - 3,000
+     - 461 s
+     - Pass
+   * - ``bs_ori_final_cordic``
+     - Synthesis of run ``bs_ori_final_cordic`` (``syn/unit.sh``), ``fd30933``
+     - 3,000
+     - 834 s
+     - Pass
+   * - ``bs_ori_haar``
+     - Synthesis of run ``bs_ori_haar`` (``syn/unit.sh``), ``fd30933``
+     - 3,000
+     - 406 s
+     - Pass. The first run failed with 122 errors, because the testbench compared
+       ``out_hx`` and ``out_hy`` outside samples, where they take the row delay before
+       it has been written (X in the netlist, 0 in Verilator, from cycle 13 in the first
+       lattice). The testbench now compares them only with ``out_sample``.
+   * - ``bs_ori_sector``
+     - RESULT
+     - 3,000
+     -
+     - Not run
+   * - ``bs_desc_addr``
+     - Synthesis of run ``bs_desc_addr`` (``syn/unit.sh``), ``a501a23``
+     - 4,200
+     - 27 s
+     - Pass
+   * - ``bs_norm``
+     - RESULT
+     - 3,000
+     -
+     - Not run
+   * - ``bs_det_sched``
+     - Synthesis of run ``bs_det_sched`` (``syn/unit.sh``), ``a501a23``
+     - 8,000
+     - 59 s
+     - Pass
+   * - ``bs_det_read``
+     - RESULT
+     - 4,000
+     -
+     - Not run
+   * - ``bs_det_filter9``
+     - Synthesis of run ``bs_det_filter9`` (``syn/unit.sh``), ``a501a23``
+     - 3,000
+     - 265 s
+     - Pass
+   * - ``bs_msr_scale2``
+     - RESULT
+     - 9,000
+     -
+     - Not run
+   * - ``bs_sched_e3``
+     - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``a501a23``
+     - 5,454
+     - 534 s
+     - Pass: 232 dispatches, 118 of them with settled eligibility, and 8 drops, the same
+       on the RTL
    * - ``bs_sched``
-     - 1,593
-     - 10 s
+     - Synthesis of the layout run ``bs_sched`` in another checkout (``GATE_PNR_DIR``),
+       ``a501a23``
+     - 1,591
+     - 155 s
+     - Pass
+   * - ``bs_iig``
+     - Synthesis of the layout run ``bs_iig`` in another checkout (``GATE_PNR_DIR``),
+       ``92bcfe4``, whose ``bs_iig`` RTL is that of ``fd30933``
+     - 7,058
+     - 295 s
+     - Pass, so the fix of the ``int_o`` tokens holds in the netlist
+   * - ``bs_wr``
+     - Full size, ``make synth`` in another checkout (``GATE_SYNTH_DIR``), ``a501a23``
+     - not printed
      - 26 s
-     - Pass on both
-   * - ``bs_sri``
-     - 634
-     - 38 s
-     - 22 s
-     - Pass on both
+     - Pass
 
-``make gate`` took 92 s for all seven units and ``make gate-rtl`` 143 s, most of it
-Verilator builds. The testbenches of ``bs_adm``, ``bs_wr``, ``bs_regs``, ``bs_iig`` and
-``bs_sched`` were also run at full size, without ``BS_GATE_LAYOUT``, on netlists of the
-same commit synthesized into ``build/synth`` by ``BS_SIZE=full BS_WORK=build/synth
-syn/unit.sh <unit> synth`` (the synthesis step of ``make synth``). All but ``bs_iig``
-pass, in 3 to 29 s, and ``bs_iig`` failed with the same six token errors. At full size
-the ``bs_adm`` queue of 64 entries does not fill, so that run has no queue-full
-rejection. Every netlist left reset with every control output known. The whole
-layout build, at over 700,000 cells, is far too large to simulate at gate level in about
-an hour, so no top-level test has been run on a netlist. ``bs_det``, ``bs_msr`` and
-``bs_engine`` have no gate-level testbench, and the ``bs_sri`` testbench has no
-full-size form.
+NOTRUN
 
 Problems found
 --------------

@@ -47,14 +47,14 @@ Missed targets and missing features
        different commits, so the full-size total of about 2.0 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
-       ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
-       of the finished layouts those of ``bs_adm``, ``bs_wr`` and ``bs_regs``. The
-       netlists are of ``9a88fe9``, before the four-cycle store read and the ``int_o``
-       token fix, and have not been synthesized again since. ``bs_det``, ``bs_msr`` and
-       ``bs_engine`` have no gate-level testbench, and ``tb_sri_gate`` runs on the
-       layout build only. No top-level test has run on a netlist, because the layout
-       build is far too large for an hour of Icarus.
+     - The netlists simulated, with their commits and results, are listed in
+       Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
+       ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc``, the other
+       filter sizes of ``bs_det_filter`` and the stores of scales 3 to 5 have not been
+       simulated at gate level. The sub-unit testbenches compare the netlist with the
+       RTL, so they find a netlist that differs from the RTL and not an error that
+       both share. No top-level test has run on a netlist, because the layout build
+       is far too large for an hour of Icarus.
    * - Formal depth
      - Three proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
@@ -159,8 +159,11 @@ Testbench:
 - ``tb_sri_gate`` sends reads that are not constant only to stores its engine holds,
   because the checker of ``bs_sri`` asserts that, so ``rsp_ok`` = 0 for a read that is
   not granted is not tested at gate level. ``tb_sched_gate`` runs one engine with one
-  point at a time and checks the decision only where the flags of every head have
-  settled.
+  point at a time. ``tb_sched_pool_gate`` runs three engines with several points in
+  flight, but a head or claim that changed in the 5 cycles before a dispatch may or may
+  not have been seen, so about half of its decisions are checked only for being
+  allowed, not for being the one required. It does not check which engine a decision
+  goes to beyond that the engine was open.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
