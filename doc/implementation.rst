@@ -812,15 +812,15 @@ the deadline age at a frame end) are not in these figures.
 Gate-level simulation
 ---------------------
 
-``make gate`` simulates netlists of units and of the sub-units of Sub-units for layout
-in Icarus Verilog 13, with the ASAP7 standard cell models (``*RVT*.v`` and ``empty.v``
-from the platform) and the macro models in ``syn/models``. Every flop of a netlist
-starts at X. Each line of ``dv/gate/runs.txt`` names a run (the ``PNR_NAME`` or
-``BS_NAME`` of a layout or synthesis), its testbench, and the defines that select the
-testbench's parameters, so that a sub-unit run such as ``bs_ori_final_cordic`` finds
-``tb_ori_cordic_gate`` at its own sizes. ``GATE_UNITS`` lists the runs to simulate and
-defaults to every line of the table. For each run the target takes the first of these
-netlists that exists and prints which one it used:
+``make gate`` simulates the netlists of units, and of the sub-units listed under
+Sub-units for layout, in Icarus Verilog 13 with the ASAP7 standard cell models
+(``*RVT*.v`` and ``empty.v`` from the platform) and the macro models in ``syn/models``.
+Every flop of a netlist starts at X. Each line of ``dv/gate/runs.txt`` names a run (the
+``PNR_NAME`` or ``BS_NAME`` of a layout or synthesis), its testbench, and the defines
+that select the testbench's parameters, so that a sub-unit run such as
+``bs_ori_final_cordic`` finds ``tb_ori_cordic_gate`` at its own sizes. ``GATE_UNITS``
+lists the runs to simulate and defaults to every line of the table. For each run the
+target takes the first of these netlists that exists and prints which one it used:
 
 .. list-table::
    :header-rows: 1
@@ -847,12 +847,13 @@ testbench's ports and traffic. A netlist for a sub-unit alone is made with
 ``BS_NAME=<run> BS_PARAMS="<params>" syn/unit.sh <module> synth``, with the run name,
 module and parameters of its row in Sub-units for layout.
 
-``make gate-rtl`` runs the same testbenches on the RTL in Verilator with the bound
-checkers, at the layout-build sizes. The units with interface ports are wrapped by the
-modules in ``dv/gate/flat``, which flatten them under the netlist's names and keep the
-interfaces' default parameters, as a unit's own synthesis does. A unit's interface
-ports are flat ports of its netlist (``\q.head``, ``\disp[0].valid``), and an unpacked
-array in an interface, such as ``q.head``, is flattened with element 0 in the top bits.
+``make gate-rtl`` runs the same testbenches on the RTL in Verilator, with the bound
+checkers of the units that have them, at the layout-build sizes. The units with
+interface ports are wrapped by the modules in ``dv/gate/flat``, which flatten them under
+the netlist's names and keep the interfaces' default parameters, as a unit's own
+synthesis does. A unit's interface ports are flat ports of its netlist (``\q.head``,
+``\disp[0].valid``), and an unpacked array in an interface, such as ``q.head``, is
+flattened with element 0 in the top bits.
 
 Directed testbenches
 ~~~~~~~~~~~~~~~~~~~~
@@ -930,24 +931,26 @@ prints ``PASS tb_<name>_gate`` only when every check holds.
    * - ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES
        3``, testbench ``tb_sched_pool_gate``)
      - The same watermarks, with 240 points in bursts (stream 0 oriented at weight 1,
-       six in ten of its points at scale 2, stream 1 upright at weight 3, one point in
-       25 dead) and a halt of 100 cycles. Each engine model holds up to two points,
-       each for 20 to 120 cycles, lowers ``ready`` after the dispatch pulse and raises
-       it 0 to 7 cycles later, returns each point's slot 6 to 15 cycles after its
+       seven in ten of its points at scale 2, stream 1 upright at weight 3, one point in
+       25 dead) and a halt of 100 cycles. Each engine model holds up to two points, each
+       for 20 to 120 cycles, lowers ``ready`` after the dispatch pulse and raises it 0
+       to 7 cycles later, returns each point's slot 6 to 15 cycles after its
        ``haar_done``, and a shared writer model resolves one record a cycle. Every
-       dispatch is checked against a reference of the fair-share rule of the
-       dispatch specification: the engine must have been open and not dispatched to in
-       the cycle before, no other dispatch may lie within 3 cycles, the stream must win
+       dispatch is checked against a reference of the fair-share rule of the dispatch
+       specification: the engine must have been open and not dispatched to in the cycle
+       before, no two dispatches may be less than 3 cycles apart, the stream must win
        over every other stream with an eligible head for that engine (virtual time with
        the credit floor, then least recently served), the head must have the least time
-       left of its stream's eligible heads, lowest scale on a tie, and the slot, the
-       upright flag and the claim must agree. Because the decision takes two stages and
-       a head's flags count from ``SCHED_EVAL_LAT`` cycles after it shows, a head or
-       claim that changed in the 5 cycles before the pulse may or may not have been
-       seen. Such a head is allowed to win but not required to be beaten, and the
-       testbench counts the dispatches whose 5 cycles held no such change. The claim
-       table is compared in every cycle, dead heads must be dropped as ``DEADLINE``,
-       and the run ends idle and unclaimed with both frames done.
+       left of its stream's eligible heads (lowest scale on a tie), the slot must be
+       free, and the upright flag and the claim must agree. Because the decision takes
+       two stages and a head's flags count from ``SCHED_EVAL_LAT`` cycles after it
+       shows, a head or claim that changed in the 5 cycles before the pulse may or may
+       not have been seen. The dispatched head must have been eligible in at least one
+       of those cycles, and it must beat every stream and head that was eligible in all
+       of them. The testbench counts the dispatches whose 5 cycles held no such change,
+       where the check is exact. The claim table is compared in every cycle, dead heads
+       must be dropped as ``DEADLINE``, and the run ends idle and unclaimed with both
+       frames done.
    * - ``bs_sri``
      - Layout build only. Engine 0 holds six of the eight stores; one store is free
        and one belongs to another engine, and those two and the absent stores of stream
