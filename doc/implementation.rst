@@ -1098,10 +1098,10 @@ run from the start of reset.
        it has been written (X in the netlist, 0 in Verilator, from cycle 13 in the first
        lattice). The testbench now compares them only with ``out_sample``.
    * - ``bs_ori_sector``
-     - RESULT
+     - Synthesis of run ``bs_ori_sector`` (``syn/unit.sh``), ``fd30933``
      - 3,000
-     -
-     - Not run
+     - 208 s
+     - Pass
    * - ``bs_desc_addr``
      - Synthesis of run ``bs_desc_addr`` (``syn/unit.sh``), ``a501a23``
      - 4,200
@@ -1128,10 +1128,17 @@ run from the start of reset.
      - 265 s
      - Pass
    * - ``bs_msr_scale2``
-     - RESULT
+     - Synthesis of run ``bs_msr_scale2`` (``syn/unit.sh``), ``fd30933``
      - 9,000
-     -
-     - Not run
+     - 737 s
+     - Failed, 52,066 errors. ``haar_rd.rsp_row_ok`` is X where the RTL gives 3 at
+       cycles 45 and 47, and from cycle 161 ``haar_any``, ``fbase_valid``, the read
+       valids and later ``sii_any`` and ``closed`` are X in every cycle. The X first
+       reaches the sampling logic of the first sampled line (``next_x``, ``col``, the
+       input valid of the hold queue) at cycle 155. It is not yet known whether this is
+       the X pessimism of a register that is written only with a beat, or a difference
+       in function. Either way the netlist does not keep its control outputs known after
+       reset from X.
    * - ``bs_sched_e3``
      - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``a501a23``
      - 5,454
@@ -1156,7 +1163,20 @@ run from the start of reset.
      - 26 s
      - Pass
 
-NOTRUN
+Every netlist that passed left reset with every control output known, and the
+``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
+``bs_det_read`` run first failed on a width in its own testbench: ``STIM_W`` was one
+``POS_W`` too wide, so the reset bit it read back was always 0 and the netlist's valid
+outputs were reported as raised in reset. Both runs now check ``STIM_W`` and
+``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
+``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
+of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc``, whose
+halves are not in the RTL, the filter sizes other than 9, and the stores of scales 3 to
+5. ``make gate-rtl`` passed for every comparison testbench and for
+``tb_sched_pool_gate``, each as it was run on its netlist. It was not run again for the
+directed testbenches of the first seven units. No top-level test has run on a netlist,
+because the layout build, at over 700,000 cells, is far too large to simulate at gate
+level in about an hour.
 
 Problems found
 --------------

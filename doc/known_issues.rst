@@ -47,8 +47,12 @@ Missed targets and missing features
        different commits, so the full-size total of about 2.0 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - The netlists simulated, with their commits and results, are listed in
-       Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
+     - The synthesized ``bs_msr_scale`` of scale 2 does not keep its control outputs
+       known in traffic after reset from X (``haar_any``, ``fbase_valid`` and the read
+       valids are X from the first sampled line on), and it is not yet known whether
+       that is X pessimism or a difference in function. The netlists simulated, with
+       their commits and results, are listed in Implementation, Gate-level
+       simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
        ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc``, the other
        filter sizes of ``bs_det_filter`` and the stores of scales 3 to 5 have not been
        simulated at gate level. The sub-unit testbenches compare the netlist with the

@@ -146,6 +146,10 @@ initial begin
     $finish;
   end
 `ifdef BS_GATE_RTL
+  if ($bits(`BS_GATE_INPUTS) != STIM_W || $bits(`BS_GATE_OUTPUTS) != RESULT_W) begin
+    $display("FAIL %s: STIM_W or RESULT_W differs from the ports", `BS_GATE_BENCH);
+    $finish;
+  end
   `BS_GATE_INPUTS = '0;
 `endif
 

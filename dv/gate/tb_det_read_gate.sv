@@ -12,7 +12,7 @@ module tb_det_read_gate;
   localparam int TOK_W = 3 + 2 + 2 + 16 + POS_W;
   localparam int BEAT_W = 2 + 2 + POS_W + POS_W + 1 + 4 + LB_SLOT_W + 2 * POS_W + TOK_W;
   localparam int DATA_W = NUM_STREAMS * LB_SLOTS * 2 * LB_W;
-  localparam int STIM_W = 3 + SID_W + 4 * POS_W + LB_SLOT_W + TOK_W + DATA_W;
+  localparam int STIM_W = 3 + SID_W + 3 * POS_W + LB_SLOT_W + TOK_W + DATA_W;
   localparam int RESULT_W = 1 + NUM_STREAMS + POS_W - 1 + BEAT_W + WIN_ROWS * LB_W;
   localparam int CYCLES = 4000;
   localparam logic [RESULT_W-1:0] CONTROL = {{(1 + NUM_STREAMS) {1'b1}}, {(POS_W - 1) {1'b0}},
