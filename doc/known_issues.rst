@@ -49,8 +49,8 @@ Missed targets and missing features
    * - Gate level, ``make gate``
      - The synthesized ``bs_msr_scale`` of scale 2 does not keep its control outputs
        known in traffic after reset from X (``haar_any``, ``fbase_valid`` and the read
-       valids are X from the first sampled line on), and it is not yet known whether
-       that is X pessimism or a difference in function. The netlists simulated, with
+       valids are X from the first sampled line on). The cause is most likely X
+       pessimism: ``next_x``, which is not reset, never becomes known in the netlist. The netlists simulated, with
        their commits and results, are listed in Implementation, Gate-level
        simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
        ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc``, the other
