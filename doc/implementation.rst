@@ -1135,10 +1135,12 @@ run from the start of reset.
        cycles 45 and 47, and from cycle 161 ``haar_any``, ``fbase_valid``, the read
        valids and later ``sii_any`` and ``closed`` are X in every cycle. The X first
        reaches the sampling logic of the first sampled line (``next_x``, ``col``, the
-       input valid of the hold queue) at cycle 155. It is not yet known whether this is
-       the X pessimism of a register that is written only with a beat, or a difference
-       in function. Either way the netlist does not keep its control outputs known after
-       reset from X.
+       input valid of the hold queue) at cycle 155. The flop of ``next_x[2]``, which is
+       not reset, never becomes known in the netlist, although the RTL writes it at the
+       beat of the start token and at every beat after, so this is most likely X
+       pessimism of the mapped next-position logic rather than a difference in function.
+       Either way the netlist does not keep its control outputs known after reset from
+       X.
    * - ``bs_sched_e3``
      - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``a501a23``
      - 5,454
