@@ -985,9 +985,9 @@ its pipeline has filled. From the third reset cycle on, both runs check that eve
 control output is known and every valid output is 0 in reset, and every testbench
 asserts reset once more in mid-traffic. ``make gate`` makes the vectors again first when
 the file is missing or older than the testbench or an RTL file of its list. The random
-numbers come from the testbench's own generator, and the RTL run checks the widths
-that the netlist side writes out as numbers against the packages, which Icarus cannot
-read.
+numbers come from the testbench's own generator. Icarus cannot read the packages of
+these units, so the testbenches give their widths as numbers, and the RTL run checks
+them against the packages and against the ports.
 
 These testbenches are of the layout build only. A testbench that reacts to outputs,
 such as the read stage that launches when the issue is free, does so on the RTL, and the
