@@ -1055,9 +1055,8 @@ and the halves are not in the RTL yet.
 Results
 ~~~~~~~
 
-The runs below were made with the testbenches and RTL of ``fd30933``, the current
-main. The netlists are of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in
-``bs_msr``. A
+The runs below were made with the testbenches and RTL of ``fd30933``. The netlists are
+of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. A
 netlist named as a synthesis comes from ``syn/unit.sh <module> synth`` with the
 parameters of its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for
 ``bs_sched_e3``). The time is the wall-clock time of ``make gate`` for that run on a
