@@ -1107,20 +1107,20 @@ run from the start of reset.
      - 27 s
      - Pass
    * - ``bs_norm``
-     - RESULT
+     - Synthesis of run ``bs_norm`` (``syn/unit.sh``), ``fd30933``
      - 3,000
-     -
-     - Not run
+     - 248 s
+     - Pass
    * - ``bs_det_sched``
      - Synthesis of run ``bs_det_sched`` (``syn/unit.sh``), ``a501a23``
      - 8,000
      - 59 s
      - Pass
    * - ``bs_det_read``
-     - RESULT
+     - Synthesis of run ``bs_det_read`` (``syn/unit.sh``), ``fd30933``
      - 4,000
-     -
-     - Not run
+     - 279 s
+     - Pass, after the fix of the testbench width below
    * - ``bs_det_filter9``
      - Synthesis of run ``bs_det_filter9`` (``syn/unit.sh``), ``a501a23``
      - 3,000
