@@ -1049,20 +1049,23 @@ netlist must give the same outputs for the replayed inputs to pass.
        axes, the diagonals and at random. 4,200 cycles, reset at cycle 1,500 in the
        middle of a walk.
 
-``bs_desc_acc`` is not simulated at gate level. It is to be split in two for layout,
-and the halves are not in the RTL yet.
+``bs_desc_acc`` and its two halves for layout (``bs_desc_acc_prod`` and
+``bs_desc_acc_sum``) have no gate-level testbench yet.
 
 Results
 ~~~~~~~
 
 The runs below were made with the testbenches and RTL of ``fd30933``. The netlists are
-of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. A
-netlist named as a synthesis comes from ``syn/unit.sh <module> synth`` with the
-parameters of its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for
-``bs_sched_e3``). The time is the wall-clock time of ``make gate`` for that run on a
-machine shared with two layout runs and several syntheses and Verilator builds, and it
-includes the RTL run that makes the vectors where the vectors were out of date. Cycles
-run from the start of reset.
+of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. Up to
+``791221d`` the RTL of every sub-unit below is unchanged except ``bs_msr_scale``, and of
+the whole units only the ledger of ``bs_sched`` has changed, so the ``bs_msr_scale2``,
+``bs_sched`` and ``bs_sched_e3`` netlists are older than that commit's RTL. A netlist
+named as a synthesis comes from ``syn/unit.sh <module> synth`` with the parameters of
+its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for ``bs_sched_e3``).
+The time is the wall-clock time of ``make gate`` for that run on a machine shared with
+two layout runs and several syntheses and Verilator builds, and it includes the RTL run
+that makes the vectors where the vectors were out of date. Cycles run from the start of
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -1171,13 +1174,13 @@ Every netlist that passed left reset with every control output known, and the
 outputs were reported as raised in reset. Both runs now check ``STIM_W`` and
 ``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
-of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc``, whose
-halves are not in the RTL, the filter sizes other than 9, and the stores of scales 3 to
-5. ``make gate-rtl`` passed for every comparison testbench and for
-``tb_sched_pool_gate``, each as it was run on its netlist. It was not run again for the
-directed testbenches of the first seven units. No top-level test has run on a netlist,
-because the layout build, at over 700,000 cells, is far too large to simulate at gate
-level in about an hour.
+of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc`` and its
+two halves, which reached the RTL only at ``d7e8fc7``, the filter sizes other than 9,
+and the stores of scales 3 to 5. ``make gate-rtl`` passed for every comparison testbench
+and for ``tb_sched_pool_gate``, each as it was run on its netlist. It was not run again
+for the directed testbenches of the first seven units. No top-level test has run on a
+netlist, because the layout build, at over 700,000 cells, is far too large to simulate
+at gate level in about an hour.
 
 Problems found
 --------------
