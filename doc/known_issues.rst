@@ -50,15 +50,15 @@ Missed targets and missing features
      - The synthesized ``bs_msr_scale`` of scale 2 does not keep its control outputs
        known in traffic after reset from X (``haar_any``, ``fbase_valid`` and the read
        valids are X from the first sampled line on). The cause is most likely X
-       pessimism: ``next_x``, which is not reset, never becomes known in the netlist. The netlists simulated, with
-       their commits and results, are listed in Implementation, Gate-level
-       simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
-       ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc``, the other
-       filter sizes of ``bs_det_filter`` and the stores of scales 3 to 5 have not been
-       simulated at gate level. The sub-unit testbenches compare the netlist with the
-       RTL, so they find a netlist that differs from the RTL and not an error that
-       both share. No top-level test has run on a netlist, because the layout build
-       is far too large for an hour of Icarus.
+       pessimism: ``next_x``, which is not reset, never becomes known in the netlist.
+       The netlists simulated, with their commits and results, are listed in
+       Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
+       ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc`` with its two
+       halves, the other filter sizes of ``bs_det_filter`` and the stores of scales 3 to
+       5 have not been simulated at gate level. The sub-unit testbenches compare the
+       netlist with the RTL, so they find a netlist that differs from the RTL and not an
+       error that both share. No top-level test has run on a netlist, because the layout
+       build is far too large for an hour of Icarus.
    * - Formal depth
      - Three proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
