@@ -1176,11 +1176,10 @@ outputs were reported as raised in reset. Both runs now check ``STIM_W`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
 of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc`` and its
 two halves, which reached the RTL only at ``d7e8fc7``, the filter sizes other than 9,
-and the stores of scales 3 to 5. ``make gate-rtl`` passed for every comparison testbench
-and for ``tb_sched_pool_gate``, each as it was run on its netlist. It was not run again
-for the directed testbenches of the first seven units. No top-level test has run on a
-netlist, because the layout build, at over 700,000 cells, is far too large to simulate
-at gate level in about an hour.
+and the stores of scales 3 to 5. ``make gate-rtl`` passed for all 19 runs of
+``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each. No top-level test
+has run on a netlist, because the layout build, at over 700,000 cells, is far too large
+to simulate at gate level in about an hour.
 
 Problems found
 --------------
