@@ -1171,7 +1171,7 @@ Every netlist that passed left reset with every control output known, and the
 ``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
 ``bs_det_read`` run first failed on a width in its own testbench: ``STIM_W`` was one
 ``POS_W`` too wide, so the reset bit it read back was always 0 and the netlist's valid
-outputs were reported as raised in reset. Both runs now check ``STIM_W`` and
+outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
 ``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
 of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc`` and its
