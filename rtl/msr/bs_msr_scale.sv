@@ -155,21 +155,32 @@ module bs_msr_scale
   end
 
   always_ff @(posedge clk) begin
-    if (in_sof) begin
-      frame <= in_frame;
-    end
-    if (in_valid) begin
-      next_x <= sample ? cur_next_x + POS_W'(S0) : cur_next_x;
-      col <= sample ? cur_col + 1'b1 : cur_col;
-    end
-    if (in_sof || line_end) begin
-      next_y <= line_end ? cur_next_y + POS_W'(S0) : cur_next_y;
-      row <= line_end ? cur_row + 1'b1 : cur_row;
-      lane <= line_end ? lane_next(cur_lane) : cur_lane;
-      end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
-    end
-    if (line_first) begin
-      sii_line_slot <= cur_sii_slot;
+    if (!rst_n) begin
+      frame <= '0;
+      next_x <= POS_W'(S0 - 1);
+      col <= '0;
+      next_y <= POS_W'(S0 - 1);
+      row <= '0;
+      lane <= '0;
+      end_seq <= ROWSEQ_W'(MSR_SEQ_FIRST);
+      sii_line_slot <= '0;
+    end else begin
+      if (in_sof) begin
+        frame <= in_frame;
+      end
+      if (in_valid) begin
+        next_x <= sample ? cur_next_x + POS_W'(S0) : cur_next_x;
+        col <= sample ? cur_col + 1'b1 : cur_col;
+      end
+      if (in_sof || line_end) begin
+        next_y <= line_end ? cur_next_y + POS_W'(S0) : cur_next_y;
+        row <= line_end ? cur_row + 1'b1 : cur_row;
+        lane <= line_end ? lane_next(cur_lane) : cur_lane;
+        end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
+      end
+      if (line_first) begin
+        sii_line_slot <= cur_sii_slot;
+      end
     end
   end
 
@@ -408,11 +419,16 @@ module bs_msr_scale
   assign ev_flush_slot = ev_flush_adv ? haar_slot_next(haar_top_slot) : flush_slot;
 
   always_ff @(posedge clk) begin
-    if (ev_adv) begin
-      line_slot <= ev_line_slot;
-    end
-    if (ev_flush_adv) begin
-      flush_slot <= ev_flush_slot;
+    if (!rst_n) begin
+      line_slot  <= '0;
+      flush_slot <= '0;
+    end else begin
+      if (ev_adv) begin
+        line_slot <= ev_line_slot;
+      end
+      if (ev_flush_adv) begin
+        flush_slot <= ev_flush_slot;
+      end
     end
   end
 
