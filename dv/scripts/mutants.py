@@ -2,37 +2,46 @@
 """Draw one-line RTL faults into dv/mutants/table.tsv, and run each against its catching test.
 
 draw: shuffles the candidate lines of the units' RTL with shuf from a fixed seed, keeps the
-table's rows half in control logic, and gives each line the first operator of the fixed
-list that applies. Rows are only ever added. run: finds each row's old text in its file
-(the occurrence nearest the recorded line), applies the fault to a copy of the tree and
-runs the row's test there. The fault is killed when that test fails on a check, an
-assertion or the testbench's cycle watchdog; a build error or a wall-clock time-out is no
-kill."""
+rows half in control logic, and gives each line the first operator of the fixed list that
+applies. Rows are only ever added. run: finds each row's old text in its file (the
+occurrence nearest the recorded line), applies the fault to a copy of the tree, builds the
+test's file list without coverage and runs the row's test there. The fault is killed when
+that test fails on a check, an assertion or the testbench's cycle watchdog; a build error
+or a wall-clock time-out is no kill."""
 import argparse
 import csv
+import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+import run_tests  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS_FILE = ROOT / "dv" / "mutants" / "units.txt"
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "mutants")).resolve()
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 TABLE_SIZE = 30
+MIN_UNIT_ROWS = 4
+REQUIRED_UNITS = ["iig", "det", "nms", "msr", "adm", "sched", "sri", "ori", "desc", "norm", "wr", "regs"]
 MAX_WAIVED = 2
 UNIT_TESTS = {
     "iig": "dv/unit/fe/tests.txt", "det": "dv/unit/fe/tests.txt", "nms": "dv/unit/fe/tests.txt",
-    "msr": "dv/unit/msr/tests.txt", "adm": "dv/unit/sched/tests.txt", "sched": "dv/unit/sched/tests.txt",
+    "msr": "dv/unit/msr/tests.txt", "adm": "dv/unit/adm/tests.txt", "sched": "dv/unit/sched/tests.txt",
     "sri": "dv/unit/ori/tests.txt", "ori": "dv/unit/ori/tests.txt", "desc": "dv/unit/desc/tests.txt",
     "norm": "dv/unit/desc/tests.txt", "engine": "dv/unit/desc/tests.txt", "wr": "dv/unit/wr/tests.txt",
     "regs": "dv/unit/regs/tests.txt",
 }
+# Folders a test build reads
+TREE = ["rtl", "dv", "syn/models"]
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -44,18 +53,22 @@ OPERATORS = [
 ]
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|pop|push|full|empty|done|busy|en|last|first|claim|credit)\b")
 GENERATE = re.compile(r"\bbegin\s*:\s*g_")
+# Declarations of a named type with packed dimensions, such as "bs_point_t [N-1:0] head;"
+DECLARATION = re.compile(r"^\s*[a-z_][\w:]*\s*(\[[^\]]*\]\s*)+[a-z_]\w*\s*(\[[^\]]*\]\s*)*(;|,)\s*(//.*)?$")
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|logic|typedef|assert|assume|cover|bind|\`|function|endfunction|always|end|begin|genvar|for|else\s*begin)")
 
 
-def candidate_lines(units):
+def candidate_lines(units, exclude=()):
     lines = []
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
             if path.name.endswith("_sva.sv") or "_pkg" in path.name:
                 continue
+            if str(path.relative_to(ROOT)) in exclude:
+                continue
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 # Generate conditions are elaborated once and are no one-line fault of the logic
-                if SKIP.match(text) or GENERATE.search(text) or not text.strip():
+                if SKIP.match(text) or GENERATE.search(text) or DECLARATION.match(text) or not text.strip():
                     continue
                 if any(re.search(op, text.split("//")[0]) for op, _ in OPERATORS):
                     kind = "control" if CONTROL.search(text) else "data"
@@ -96,28 +109,47 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def drawn(row):
+    """Rows picked by hand for a property are not part of the drawn count."""
+    return not row.get("note", "").startswith("property")
+
+
 def draw(args):
-    """Add rows so that the table holds args.count more, half of all rows in control logic."""
+    """Add args.count rows over the given units, half of all rows in control logic, or with
+    --per-unit, enough rows for each unit to hold that many drawn rows, half of them in
+    control logic. Units are filled in the order given."""
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
-    pool = [c for c in candidate_lines(args.units) if (c[1], c[4].strip()) not in taken]
-    total = len(rows) + args.count
-    want = {"control": max(0, (total + 1) // 2 - sum(r["kind"] == "control" for r in rows))}
-    want["data"] = max(0, args.count - want["control"])
-    want["control"] = args.count - want["data"]
-    picked = {"control": [], "data": []}
-    for unit, file, number, kind, text in shuffled(pool, args.seed):
-        new = mutate(text)
-        if new is None or (file, text.strip()) in taken or len(picked[kind]) >= want[kind]:
-            continue
-        picked[kind].append((unit, file, number, kind, text, new))
-        taken.add((file, text.strip()))
+    if args.per_unit:
+        wants = []
+        for unit in args.units:
+            own = [r for r in rows if r["unit"] == unit and drawn(r)]
+            need = max(0, args.per_unit - len(own))
+            control = min(need, max(0, (args.per_unit + 1) // 2 - sum(r["kind"] == "control" for r in own)))
+            wants.append(([unit], {"control": control, "data": need - control}))
+    else:
+        total = len(rows) + args.count
+        control = max(0, (total + 1) // 2 - sum(r["kind"] == "control" for r in rows))
+        data = max(0, args.count - control)
+        wants = [(args.units, {"control": args.count - data, "data": data})]
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
-    for unit, file, number, kind, text, new in picked["control"] + picked["data"]:
-        rows.append({"id": next_id, "unit": unit, "file": file, "line": number, "kind": kind,
-                     "old": text.strip(), "new": new.strip(), "test": "", "note": ""})
-        print(f"added row {next_id}: {file}:{number} {kind}")
-        next_id += 1
+    for units, want in wants:
+        pool = [c for c in candidate_lines(units, args.exclude) if (c[1], c[4].strip()) not in taken]
+        picked = {"control": [], "data": []}
+        for unit, file, number, kind, text in shuffled(pool, args.seed):
+            new = mutate(text)
+            if new is None or (file, text.strip()) in taken or len(picked[kind]) >= want[kind]:
+                continue
+            picked[kind].append((unit, file, number, kind, text, new))
+            taken.add((file, text.strip()))
+        for unit, file, number, kind, text, new in picked["control"] + picked["data"]:
+            rows.append({"id": next_id, "unit": unit, "file": file, "line": number, "kind": kind,
+                         "old": text.strip(), "new": new.strip(), "test": "", "note": ""})
+            print(f"added row {next_id}: {file}:{number} {kind}")
+            next_id += 1
+        short = sum(want.values()) - len(picked["control"]) - len(picked["data"])
+        if short:
+            print(f"ERROR {' '.join(units)}: {short} lines short of the rows wanted")
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}, "
           f"{sum(r['kind'] == 'control' for r in rows)} in control logic")
@@ -134,75 +166,237 @@ def locate(row, lines):
     return min(hits, key=lambda index: (abs(index - recorded), index))
 
 
-def unit_tests(unit):
-    return [line.split()[0] for line in (ROOT / UNIT_TESTS[unit]).read_text().splitlines()
-            if line.strip() and not line.startswith("#")]
+class ObjectCache:
+    """Compiled objects of this run by the content they were compiled from. A one-line fault
+    changes one or two of Verilator's C++ files, so a build of a file list that was built
+    before compiles only those and copies the rest. An object is reused only when its own
+    file, the files it includes and every header of the build are the same, with the same
+    compiler and flags."""
+
+    def __init__(self, folder, make_flags):
+        self.folder = folder
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
+        compiler = subprocess.run(["c++", "--version"], capture_output=True, text=True).stdout
+        self.salt = "\n".join([compiler] + make_flags)
+        self.locks = {}
+        self.seeded = set()
+        self.lock = threading.Lock()
+
+    def seed_lock(self, key):
+        """The first build of a file list compiles everything, so later builds of the same
+        list wait for it rather than compile everything again."""
+        with self.lock:
+            return self.locks.setdefault(key, threading.Lock())
+
+    def keys(self, mdir, prefix):
+        shared = hashlib.sha1(self.salt.encode())
+        for path in sorted(mdir.glob("*.h")) + [mdir / f"{prefix}.mk", mdir / f"{prefix}_classes.mk"]:
+            shared.update(path.name.encode() + b"\0" + path.read_bytes())
+        keys = {}
+        for name in ("fast", "slow"):
+            keys[f"{prefix}__pch.h.{name}.gch"] = hashlib.sha1(shared.digest() + name.encode()).hexdigest()
+        for source in sorted(mdir.glob("*.cpp")):
+            digest = hashlib.sha1(shared.digest() + source.name.encode())
+            text = source.read_bytes()
+            digest.update(text)
+            for included in re.findall(rb'^#include "([^"/]+\.cpp)"', text, re.M):
+                digest.update((mdir / included.decode()).read_bytes())
+            keys[source.stem + ".o"] = digest.hexdigest()
+        names, runtime_key = run_tests.runtime_objects(mdir, prefix)
+        for name in names:
+            keys[name + ".o"] = hashlib.sha1((runtime_key + name + self.salt).encode()).hexdigest()
+        return keys
+
+    def fetch(self, mdir, keys):
+        """Copy every cached object into the build, dated now so that make keeps them."""
+        now = time.time()
+        reused = 0
+        for name, key in sorted(keys.items(), key=lambda item: not item[0].endswith(".gch")):
+            cached = self.folder / key
+            if cached.exists():
+                shutil.copyfile(cached, mdir / name)
+                os.utime(mdir / name, (now, now))
+                reused += 1
+        return reused
+
+    def store(self, mdir, keys):
+        for name, key in keys.items():
+            if (mdir / name).exists() and not (self.folder / key).exists():
+                part = self.folder / f"{key}.{threading.get_ident()}"
+                shutil.copyfile(mdir / name, part)
+                part.replace(self.folder / key)
 
 
-def run_mutant(row, timeout):
-    """Apply one row to a copy of the tree and run its test, or its unit's list when no test
-    is named. Returns an outcome (killed, survived, gone, unbuilt, timeout), the test that
-    decided it, the line the text was found on and the seconds taken."""
+def build(work, test, cache, make_flags):
+    """Verilate the test's file list in the mutated copy and compile it, reusing the objects
+    of earlier builds of this run. Returns the binary or None, the log text and the seconds
+    spent in Verilator and in the C++ compile."""
+    mdir = work / "build" / (Path(test["flist"]).stem + "_" + Path(test["flist"]).parent.name)
+    prefix = "V" + test["top"]
+    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + [str(mdir), "--top-module", test["top"],
+           "-f", test["flist"], "-j", str(run_tests.BUILD_JOBS), "-o", "sim"])
     began = time.time()
+    result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, stdin=subprocess.DEVNULL)
+    log = " ".join(cmd) + "\n" + result.stdout + result.stderr
+    verilated = time.time()
+    if result.returncode != 0:
+        return None, log, verilated - began, 0.0
+    key = (test["flist"], test["top"])
+    lock = cache.seed_lock(key)
+    lock.acquire()
+    holding = key not in cache.seeded
+    if not holding:
+        lock.release()
+    try:
+        keys = cache.keys(mdir, prefix)
+        reused = cache.fetch(mdir, keys)
+        make = ["make", "-C", str(mdir), "-f", f"{prefix}.mk", "-j", str(run_tests.BUILD_JOBS)] + make_flags
+        result = subprocess.run(make, cwd=work, capture_output=True, text=True, stdin=subprocess.DEVNULL)
+        log += f"{reused} of {len(keys)} objects reused\n" + " ".join(make) + "\n" + result.stdout + result.stderr
+        if result.returncode == 0:
+            cache.store(mdir, keys)
+            cache.seeded.add(key)
+    finally:
+        if holding:
+            lock.release()
+    compiled = time.time()
+    binary = mdir / "sim" if result.returncode == 0 else None
+    return binary, log, verilated - began, compiled - verilated
+
+
+def run_test(work, test, binary, timeout):
+    """Run one test as the test runner would. Returns (passed, timed out, output)."""
+    if test["flist"] == "cmd":
+        command = ["bash", "-c", " ".join([test["top"]] + test["args"])]
+        env = dict(os.environ, BS_BUILD=str(work / "build"))
+    else:
+        command = [str(binary)] + test["args"]
+        env = None
+    process = subprocess.Popen(command, cwd=work, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, stdin=subprocess.DEVNULL, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        output, _ = process.communicate()
+        return False, True, output
+    if test["flist"] == "cmd":
+        return process.returncode == 0, False, output
+    passed = process.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    return passed, False, output
+
+
+def unit_tests(unit, tests, earlier):
+    """A unit's tests, cheapest first by the times of an earlier test run where known."""
+    names = [line.split()[0] for line in (ROOT / UNIT_TESTS[unit]).read_text().splitlines()
+             if line.strip() and not line.startswith("#")]
+    return sorted(names, key=lambda name: earlier.get(("test", name), 1e9))
+
+
+def run_mutant(row, tests, cache, args, earlier):
+    """Apply one row to a copy of the tree and run its test, or with --discover its unit's
+    tests, cheapest first, until one fails. Returns an outcome (killed, survived, gone,
+    unbuilt, timeout), the test that decided it, the line the text was found on and the
+    seconds taken in Verilator, the compiler and the test."""
+    began = time.time()
+    spent = {"verilate": 0.0, "compile": 0.0, "run": 0.0}
     source = ROOT / row["file"]
     lines = source.read_text().splitlines() if source.exists() else []
     index = locate(row, lines)
     if index is None:
-        return "gone", "", 0, 0.0
+        return "gone", "", 0, spent, 0.0
     work = BUILD / str(row["id"])
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    for folder in ("rtl", "dv", "doc"):
-        shutil.copytree(ROOT / folder, work / folder)
-    target = work / row["file"]
+    for folder in TREE:
+        if (ROOT / folder).exists():
+            shutil.copytree(ROOT / folder, work / folder)
     lines[index] = lines[index].replace(row["old"].strip(), row["new"].strip())
-    target.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, BS_BUILD=str(work / "build"), BS_RUNTIME_CACHE=str(BUILD / "runtime"))
+    (work / row["file"]).write_text("\n".join(lines) + "\n")
+    names = [row["test"]] if row["test"] else unit_tests(row["unit"], tests, earlier)
     outcome = ("survived", row["test"])
-    for test in ([row["test"]] if row["test"] else unit_tests(row["unit"])):
-        command = [sys.executable, "dv/scripts/run_tests.py", "--jobs", "2", "--timeout", str(timeout),
-                   "--filter", f"^{test}$"]
-        result = subprocess.run(command, cwd=work, env=env, capture_output=True, text=True,
-                                stdin=subprocess.DEVNULL)
-        (work.parent / f"{row['id']}.log").write_text(result.stdout + result.stderr)
-        if "build failed" in result.stdout:
-            outcome = ("unbuilt", test)
+    binaries = {}
+    log = []
+    for name in names:
+        if name not in tests:
+            outcome = ("unbuilt", f"{name} (not in dv/tests.txt)")
             break
-        if "wall-clock time-out" in result.stdout:
-            outcome = ("timeout", test)
+        test = tests[name]
+        key = (test["flist"], test["top"])
+        if test["flist"] != "cmd" and key not in binaries:
+            binary, text, verilate, compile_ = build(work, test, cache, args.make_flags)
+            spent["verilate"] += verilate
+            spent["compile"] += compile_
+            binaries[key] = binary
+            log.append(text)
+        if test["flist"] != "cmd" and binaries[key] is None:
+            outcome = ("unbuilt", name)
             break
-        if "0 passed, 1 failed" in result.stdout or "KNOWN  " in result.stdout:
-            test_log = work / "build" / f"{test}.log"
-            if test_log.exists():
-                shutil.copy(test_log, work.parent / f"{row['id']}.{test}.log")
-            outcome = ("killed", test)
+        started = time.time()
+        passed, timed_out, output = run_test(work, test, binaries.get(key), args.timeout)
+        spent["run"] += time.time() - started
+        log.append(f"{name}: {'passed' if passed else 'time-out' if timed_out else 'failed'}\n{output}")
+        if timed_out:
+            outcome = ("timeout", name)
             break
-        if "1 passed, 0 failed" not in result.stdout:
-            outcome = ("unbuilt", test)
+        if not passed:
+            outcome = ("killed", name)
             break
+    (BUILD / f"{row['id']}.log").write_text("\n".join(log))
     shutil.rmtree(work, ignore_errors=True)
-    return outcome[0], outcome[1], index + 1, time.time() - began
+    return outcome[0], outcome[1], index + 1, spent, time.time() - began
+
+
+def interleaved(rows, tests):
+    """Rows ordered so that the first row of every build comes early and the builds that
+    follow find its objects."""
+    groups = {}
+    for row in sorted(rows, key=lambda r: int(r["id"])):
+        test = tests.get(row["test"])
+        groups.setdefault((test["flist"], test["top"]) if test else ("", row["unit"]), []).append(row)
+    order = []
+    depth = max((len(g) for g in groups.values()), default=0)
+    for position in range(depth):
+        order += [group[position] for group in groups.values() if position < len(group)]
+    # Rows without a named test may run several tests, so they start first
+    return sorted(order, key=lambda r: bool(r["test"]))
 
 
 def run(args):
     units = set(UNITS_FILE.read_text().split()) if UNITS_FILE.exists() else set()
     table = read_table()
-    sys.path.insert(0, str(ROOT / "dv" / "scripts"))
-    from run_tests import read_known_failures
-    known = read_known_failures(ROOT / "doc" / "known_issues.rst")
+    known = run_tests.read_known_failures(ROOT / "doc" / "known_issues.rst")
+    tests = {t["name"]: t for t in run_tests.read_tests(ROOT / "dv" / "tests.txt")}
+    earlier = {}
+    if args.times:
+        run_tests.BUILD = Path(args.times).resolve()
+        earlier = run_tests.read_times()
     rows = [r for r in table if r["unit"] in units and re.search(args.filter, r["id"] + " " + r["unit"])]
     BUILD.mkdir(parents=True, exist_ok=True)
+    args.make_flags = [f"OPT_FAST={args.opt}", "OPT_GLOBAL=-O2", "OPT_SLOW="]
+    cache = ObjectCache(BUILD / "objects", args.make_flags)
     started = time.time()
 
-    # Rows without a named test run their unit's whole list, so they start first
-    order = sorted(rows, key=lambda r: (bool(r["test"]), int(r["id"])))
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        outcomes = dict(zip([r["id"] for r in order], pool.map(lambda r: run_mutant(r, args.timeout), order)))
+    order = interleaved(rows, tests)
+    print_lock = threading.Lock()
+
+    def one(row):
+        result = run_mutant(row, tests, cache, args, earlier)
+        with print_lock:
+            outcome, test, _, spent, seconds = result
+            print(f"finished {row['id']:>3} {outcome:9} {test:22} {seconds:5.0f} s (verilate "
+                  f"{spent['verilate']:.0f}, compile {spent['compile']:.0f}, run {spent['run']:.0f})", flush=True)
+        return result
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs // run_tests.BUILD_JOBS)) as pool:
+        outcomes = dict(zip([r["id"] for r in order], pool.map(one, order)))
 
     counts = dict.fromkeys(["killed", "survived", "waived", "gone", "unbuilt", "timeout", "untrusted"], 0)
     survivors = []
+    live_units = {}
     for row in rows:
-        outcome, test, found, seconds = outcomes[row["id"]]
+        outcome, test, found, spent, seconds = outcomes[row["id"]]
         waived = row.get("note", "").startswith("waived")
         where = f"{row['file']}:{found or row['line']}"
         if outcome == "killed" and test in known:
@@ -223,6 +417,8 @@ def run(args):
         else:
             detail = f"{test} ran past {args.timeout} s of wall clock, which is no kill"
         counts[outcome] += 1
+        if outcome not in ("gone", "unbuilt") and drawn(row):
+            live_units[row["unit"]] = live_units.get(row["unit"], 0) + 1
         moved = f" (recorded at line {row['line']})" if found and str(found) != row["line"] else ""
         print(f"mutant {row['id']:>3} {row['unit']:6} {outcome:9} {where}{moved} {seconds:5.0f} s  {detail}")
         if args.discover and outcome == "killed" and not row["test"]:
@@ -238,12 +434,18 @@ def run(args):
     if not args.filter and live < TABLE_SIZE:
         problems.append(f"{live} live rows, the table needs {TABLE_SIZE}: remove gone or unbuilt rows and "
                         f"add rows with dv/scripts/mutants.py draw --count N UNIT...")
+    short = [u for u in REQUIRED_UNITS if live_units.get(u, 0) < MIN_UNIT_ROWS]
+    if not args.filter and short:
+        problems.append(f"fewer than {MIN_UNIT_ROWS} live drawn rows for {' '.join(short)}: add rows with "
+                        f"dv/scripts/mutants.py draw --per-unit {MIN_UNIT_ROWS} UNIT...")
     for problem in problems:
         print("ERROR " + problem)
     if survivors:
         print("survivors: " + ", ".join(f"{r['id']} ({r['unit']}, {r['file']})" for r in survivors))
-    print(f"mutants: {len(rows)} run in {time.time() - started:.0f} s with {args.jobs} jobs, "
-          + ", ".join(f"{value} {key}" for key, value in counts.items()))
+    total = {key: sum(outcomes[r["id"]][3][key] for r in rows) for key in ("verilate", "compile", "run")}
+    print(f"mutants: {len(rows)} run in {time.time() - started:.0f} s with {args.jobs} jobs "
+          f"(Verilator {total['verilate']:.0f} s, compile {total['compile']:.0f} s, tests {total['run']:.0f} s "
+          f"summed over rows), " + ", ".join(f"{value} {key}" for key, value in counts.items()))
     failed = sum(counts[k] for k in ("survived", "gone", "unbuilt", "timeout", "untrusted")) + len(problems)
     print(f"{counts['killed']} passed, {failed} failed")
     return 0 if failed == 0 else 1
@@ -254,13 +456,21 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw", help="add rows to the table")
     p_draw.add_argument("--count", type=int, default=TABLE_SIZE)
+    p_draw.add_argument("--per-unit", type=int, default=0,
+                        help="draw for each unit until it holds this many drawn rows (instead of --count)")
+    p_draw.add_argument("--exclude", action="append", default=[], metavar="FILE",
+                        help="leave out a file, for example one under change")
     p_draw.add_argument("--seed", default="balasore")
     p_draw.add_argument("units", nargs="+")
     p_run = sub.add_parser("run", help="run every row against its test")
     p_run.add_argument("--discover", action="store_true",
                        help="run rows without a test against their unit's list and record the catching test")
-    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p_run.add_argument("--times", help="folder of an earlier test run whose times.tsv orders --discover, "
+                                       "cheapest test first")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                       help="processor slots; each row takes two")
     p_run.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
+    p_run.add_argument("--opt", default="-O2", help="C++ optimization of the model's evaluation code")
     p_run.add_argument("--filter", default="", help="regular expression on 'id unit'")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
