@@ -419,8 +419,10 @@ module tb_sched_directed;
   // left once the own fast rows are counted. Row last_seq - 2 stays the newest for almost a
   // whole period, and then the three fast rows complete close together. The head must
   // survive all of that and die only one service time before the end of the period that
-  // follows the lower margin row. Its time left must never rise on the way.
-  task automatic run_frame_end_age();
+  // follows the lower margin row. Its time left must never rise on the way. With
+  // armed_period set, the other bank holds that longer line period, and the row period must
+  // still follow the shorter one of the active bank.
+  task automatic run_frame_end_age(int armed_period = 0);
     localparam int LAST = 400;
     localparam int PERIOD = 2 * 5300;
     localparam int LATE = 60;
@@ -428,6 +430,11 @@ module tb_sched_directed;
     longint dropped_age;
     longint prev_left;
     start('{1, 1, 1, 1}, 1'b1, 5300);
+    if (armed_period != 0) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        cfg[k][1].line_period = LINE_PERIOD_W'(armed_period);
+      end
+    end
     halt = 1'b1;
     head[0] = make_point(0, LAST + 2 - (HAAR_ROWS - 1));
     haar_any[0] = 1'b1;
@@ -483,6 +490,7 @@ module tb_sched_directed;
       "weight": run_weight();
       "frame_end": run_frame_end();
       "frame_end_age": run_frame_end_age();
+      "frame_end_armed": run_frame_end_age(8000);
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     if (errors == 0) $display("TEST PASSED");
