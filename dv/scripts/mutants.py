@@ -13,6 +13,7 @@ import csv
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -42,6 +43,8 @@ UNIT_TESTS = {
 }
 # Folders a test build reads
 TREE = ["rtl", "dv", "syn/models"]
+# Small C++ files, none of them grouped, so that a fault recompiles little
+SPLIT_FLAGS = ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -173,10 +176,11 @@ class ObjectCache:
     file, the files it includes and every header of the build are the same, with the same
     compiler and flags."""
 
-    def __init__(self, folder, make_flags):
+    def __init__(self, folder, make_flags, keep):
         self.folder = folder
-        shutil.rmtree(folder, ignore_errors=True)
-        folder.mkdir(parents=True)
+        if not keep:
+            shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True, exist_ok=True)
         compiler = subprocess.run(["c++", "--version"], capture_output=True, text=True).stdout
         self.salt = "\n".join([compiler] + make_flags)
         self.locks = {}
@@ -234,8 +238,9 @@ def build(work, test, cache, make_flags):
     spent in Verilator and in the C++ compile."""
     mdir = work / "build" / (Path(test["flist"]).stem + "_" + Path(test["flist"]).parent.name)
     prefix = "V" + test["top"]
-    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + [str(mdir), "--top-module", test["top"],
+    cmd = (["verilator"] + SPLIT_FLAGS + run_tests.VERILATOR_FLAGS + [str(mdir), "--top-module", test["top"],
            "-f", test["flist"], "-j", str(run_tests.BUILD_JOBS), "-o", "sim"])
+    mdir.mkdir(parents=True, exist_ok=True)
     began = time.time()
     result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     log = " ".join(cmd) + "\n" + result.stdout + result.stderr
@@ -288,10 +293,21 @@ def run_test(work, test, binary, timeout):
 
 
 def unit_tests(unit, tests, earlier):
-    """A unit's tests, cheapest first by the times of an earlier test run where known."""
+    """A unit's tests, cheapest first: the unit's own tests, then by the times of an earlier
+    test run where given, else the tests of the list's first build first, shortest cycle
+    count first."""
     names = [line.split()[0] for line in (ROOT / UNIT_TESTS[unit]).read_text().splitlines()
              if line.strip() and not line.startswith("#")]
-    return sorted(names, key=lambda name: earlier.get(("test", name), 1e9))
+    builds = []
+    for name in names:
+        if tests[name]["flist"] not in builds:
+            builds.append(tests[name]["flist"])
+
+    def cost(name):
+        cycles = [int(n) for n in re.findall(r"cycles=(\d+)", " ".join(tests[name]["args"]))]
+        return (not name.startswith(unit + "_"), earlier.get(("test", name), 0.0), builds.index(tests[name]["flist"]),
+                max(cycles + [0]), names.index(name))
+    return sorted(names, key=cost)
 
 
 def run_mutant(row, tests, cache, args, earlier):
@@ -375,7 +391,7 @@ def run(args):
     rows = [r for r in table if r["unit"] in units and re.search(args.filter, r["id"] + " " + r["unit"])]
     BUILD.mkdir(parents=True, exist_ok=True)
     args.make_flags = [f"OPT_FAST={args.opt}", "OPT_GLOBAL=-O2", "OPT_SLOW="]
-    cache = ObjectCache(BUILD / "objects", args.make_flags)
+    cache = ObjectCache(BUILD / "objects", args.make_flags, args.keep_objects)
     started = time.time()
 
     order = interleaved(rows, tests)
@@ -385,6 +401,9 @@ def run(args):
         result = run_mutant(row, tests, cache, args, earlier)
         with print_lock:
             outcome, test, _, spent, seconds = result
+            if args.discover and outcome == "killed" and not row["test"]:
+                row["test"] = test
+                write_table(table)
             print(f"finished {row['id']:>3} {outcome:9} {test:22} {seconds:5.0f} s (verilate "
                   f"{spent['verilate']:.0f}, compile {spent['compile']:.0f}, run {spent['run']:.0f})", flush=True)
         return result
@@ -421,10 +440,6 @@ def run(args):
             live_units[row["unit"]] = live_units.get(row["unit"], 0) + 1
         moved = f" (recorded at line {row['line']})" if found and str(found) != row["line"] else ""
         print(f"mutant {row['id']:>3} {row['unit']:6} {outcome:9} {where}{moved} {seconds:5.0f} s  {detail}")
-        if args.discover and outcome == "killed" and not row["test"]:
-            row["test"] = test
-    if args.discover:
-        write_table(table)
 
     waived_rows = [r for r in table if r.get("note", "").startswith("waived")]
     live = len(rows) - counts["gone"] - counts["unbuilt"]
@@ -443,9 +458,11 @@ def run(args):
     if survivors:
         print("survivors: " + ", ".join(f"{r['id']} ({r['unit']}, {r['file']})" for r in survivors))
     total = {key: sum(outcomes[r["id"]][3][key] for r in rows) for key in ("verilate", "compile", "run")}
-    print(f"mutants: {len(rows)} run in {time.time() - started:.0f} s with {args.jobs} jobs "
-          f"(Verilator {total['verilate']:.0f} s, compile {total['compile']:.0f} s, tests {total['run']:.0f} s "
-          f"summed over rows), " + ", ".join(f"{value} {key}" for key, value in counts.items()))
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {len(rows)} run in {time.time() - started:.0f} s with {args.jobs} jobs, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} processor seconds (Verilator {total['verilate']:.0f} s, "
+          f"compile {total['compile']:.0f} s, tests {total['run']:.0f} s, summed over rows), "
+          + ", ".join(f"{value} {key}" for key, value in counts.items()))
     failed = sum(counts[k] for k in ("survived", "gone", "unbuilt", "timeout", "untrusted")) + len(problems)
     print(f"{counts['killed']} passed, {failed} failed")
     return 0 if failed == 0 else 1
@@ -472,6 +489,8 @@ def main():
     p_run.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
     p_run.add_argument("--opt", default="-O2", help="C++ optimization of the model's evaluation code")
     p_run.add_argument("--filter", default="", help="regular expression on 'id unit'")
+    p_run.add_argument("--keep-objects", action="store_true",
+                       help="start from the objects of the last run instead of none")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
