@@ -28,6 +28,7 @@ import run_tests  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS_FILE = ROOT / "dv" / "mutants" / "units.txt"
+EXTRA_TESTS = ROOT / "dv" / "mutants" / "tests.txt"
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "mutants")).resolve()
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 TABLE_SIZE = 30
@@ -288,7 +289,9 @@ def run_test(work, test, binary, timeout):
         return False, True, output
     if test["flist"] == "cmd":
         return process.returncode == 0, False, output
-    passed = process.returncode == 0 and "TEST PASSED" in output and "TEST FAILED" not in output
+    # The gate-level testbenches close with PASS or FAIL and their own name
+    passed = (process.returncode == 0 and ("TEST PASSED" in output or f"PASS {test['top']}" in output)
+              and "TEST FAILED" not in output and f"FAIL {test['top']}" not in output)
     return passed, False, output
 
 
@@ -336,7 +339,7 @@ def run_mutant(row, tests, cache, args, earlier):
     log = []
     for name in names:
         if name not in tests:
-            outcome = ("unbuilt", f"{name} (not in dv/tests.txt)")
+            outcome = ("unbuilt", f"{name} (in no test list)")
             break
         test = tests[name]
         key = (test["flist"], test["top"])
@@ -383,7 +386,7 @@ def run(args):
     units = set(UNITS_FILE.read_text().split()) if UNITS_FILE.exists() else set()
     table = read_table()
     known = run_tests.read_known_failures(ROOT / "doc" / "known_issues.rst")
-    tests = {t["name"]: t for t in run_tests.read_tests(ROOT / "dv" / "tests.txt")}
+    tests = {t["name"]: t for t in run_tests.read_tests(ROOT / "dv" / "tests.txt") + run_tests.read_tests(EXTRA_TESTS)}
     earlier = {}
     if args.times:
         run_tests.BUILD = Path(args.times).resolve()

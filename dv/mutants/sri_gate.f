@@ -1,0 +1,3 @@
++define+BS_GATE_RTL
++define+BS_GATE_LAYOUT
+-f dv/gate/flat/sri.f
