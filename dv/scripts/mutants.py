@@ -45,7 +45,11 @@ UNIT_TESTS = {
 # Folders a test build reads
 TREE = ["rtl", "dv", "syn/models"]
 # Small C++ files, none of them grouped, so that a fault recompiles little
-SPLIT_FLAGS = ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
+MUTANT_FLAGS = ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
+# A reversed part select is illegal, and slang stops on it, but Verilator only warns and
+# simulates something. A fault that makes one does not build. An index out of range is
+# legal and stays a fault.
+ILLEGAL = re.compile(r"%Warning-SELRANGE: .*Slice range has ascending bit ordering")
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -239,14 +243,14 @@ def build(work, test, cache, make_flags):
     spent in Verilator and in the C++ compile."""
     mdir = work / "build" / (Path(test["flist"]).stem + "_" + Path(test["flist"]).parent.name)
     prefix = "V" + test["top"]
-    cmd = (["verilator"] + SPLIT_FLAGS + run_tests.VERILATOR_FLAGS + [str(mdir), "--top-module", test["top"],
+    cmd = (["verilator"] + MUTANT_FLAGS + run_tests.VERILATOR_FLAGS + [str(mdir), "--top-module", test["top"],
            "-f", test["flist"], "-j", str(run_tests.BUILD_JOBS), "-o", "sim"])
     mdir.mkdir(parents=True, exist_ok=True)
     began = time.time()
     result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     log = " ".join(cmd) + "\n" + result.stdout + result.stderr
     verilated = time.time()
-    if result.returncode != 0:
+    if result.returncode != 0 or ILLEGAL.search(log):
         return None, log, verilated - began, 0.0
     key = (test["flist"], test["top"])
     lock = cache.seed_lock(key)
@@ -490,7 +494,9 @@ def main():
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
                        help="processor slots; each row takes two")
     p_run.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
-    p_run.add_argument("--opt", default="-O2", help="C++ optimization of the model's evaluation code")
+    # The seed build of each file list is most of a row's cost and the tests run for
+    # seconds, so the evaluation code gets -O1 rather than the test runner's -O2
+    p_run.add_argument("--opt", default="-O1", help="C++ optimization of the model's evaluation code")
     p_run.add_argument("--filter", default="", help="regular expression on 'id unit'")
     p_run.add_argument("--keep-objects", action="store_true",
                        help="start from the objects of the last run instead of none")
