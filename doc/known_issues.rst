@@ -20,6 +20,13 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+   * - ``mutants``
+     - Row 23 survives. Its fault makes the gap counter of ``bs_nms_fifo`` count up, so
+       the queue pauses 4 cycles after an end token instead of ``EOF_GAP`` (12). Since
+       suppression waits for the next frame's threshold, the queue also pauses until
+       that threshold has landed, which took longer than 12 cycles in every test, so no
+       test sees the shorter gap. Neither a test nor a proof of equivalence exists yet.
+       The other 54 rows are caught or waived.
 
 Missed targets and missing features
 -----------------------------------
@@ -131,6 +138,13 @@ Engines and writer:
 
 Testbench:
 
+- The random scheduler scenarios give both configuration banks of a stream the same
+  height and line period. Only ``sched_frame_end_armed`` gives the armed bank another
+  line period, and no test gives the banks different heights, which the deadline check
+  also takes the smaller of. Mutation row 37 showed the gap.
+- The orientation testbench does not check that ``bs_sri`` sends no store read while in
+  reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
+  mutant runs (row 41).
 - On a stream with both queue-full rejections and drops, up to that many records of
   points that the model caps are accepted, and their bytes are compared, because a
   dropped point and a point rejected by a full queue both leave no record. Only

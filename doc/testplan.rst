@@ -352,11 +352,73 @@ Where the specification leaves a point open, the testbench assumes the following
 Mutation table
 --------------
 
-``dv/mutants/table.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units
-by ``dv/scripts/mutants.py draw``, half in control logic. These are deliberate test bugs:
-each is applied to a copy of the tree and run against the test named in its row, and
-the shipped RTL never contains them. A row follows its line when the file is edited.
-Rows 5 and 6 left the table because their lines were removed (the write response logic
-moved into ``bs_wr_resp`` and the line buffer's pair register went with the new line
-buffer), and rows 31 and 32 were drawn in their place. Row 28 is waived as equivalent,
-with the reason in its note.
+``dv/mutants/table.tsv`` holds 55 one-line faults in the RTL. These are deliberate test
+bugs: each is applied to a copy of the tree and run against the test named in its row,
+and the shipped RTL never contains them. A fault is caught when that test fails on a
+check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no
+catch. A row follows its line when the file is edited, and leaves the table only when
+its line is gone or the fault does not build.
+
+Every row but 53 to 55 is drawn by ``dv/scripts/mutants.py draw`` with ``shuf``
+from a fixed seed. The script takes each line's fault from a fixed list of operators
+and keeps about half the rows in control logic. The first 30 rows were drawn across the
+units at once. Rows 5 and 6 left the table because their lines were removed (the write
+response logic moved into ``bs_wr_resp`` and the line buffer's pair register went with
+the new line buffer), and rows 31 and 32 were drawn in their place. Rows 33 to 58 come
+from ``draw --per-unit 4``, which gives every unit at least four drawn rows, half of
+them in control logic where the unit has them. Files that were being rewritten at the
+time were left out with ``--exclude`` (``bs_ori.sv``, ``bs_desc.sv`` and the
+``bs_desc_acc`` files), and the two admission rows were drawn last, on the RTL of the
+new holding queue. Declarations of a named type are not drawn, because a wider array
+there is no fault of the logic. Row 48 left the table because its fault reversed a part
+select, which slang rejects and Verilator only warns about, and row 58 was drawn in its
+place. A mutant run now counts such a fault as one that does not build.
+
+Rows 53 to 55 are picked by hand, one for each property that carries correctness. Their
+note starts with ``property``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 37 25
+
+   * - Row
+     - Property
+     - Fault
+     - Caught by
+   * - 53
+     - No sample is read from a retired row
+     - The store read port (``bs_msr_rd``) drops the row distance check, so a slot
+       whose row has moved on is still read while its frame tag matches
+     - ``msr_tag``
+   * - 54
+     - Every admitted point is emitted once or dropped with a reason
+     - A drop in ``bs_sched`` pops its queue head without resolving it, so the ledger
+       and the drop counts never see the point
+     - ``sched_deadline``
+   * - 55
+     - Each claim on a stream and scale is exclusive
+     - ``bs_sched`` grants a store held by one engine to another engine
+     - ``sched_deadline``
+
+Each row names the cheapest test of its unit's own list that catches it, found with
+``mutants.py run --discover``, which tries the unit's tests from the cheapest and keeps
+the first that fails. ``bs_sri`` has no list of its own. Its rows are caught by the
+orientation tests, which run ``bs_sri`` against behavioural stores, or by
+``sri_gate_rtl``, the testbench of ``make gate-rtl`` listed in ``dv/mutants/tests.txt``,
+which checks that no store read leaves in reset. Row 37 survived every scheduler test,
+because every testbench gave both configuration banks the same line period. The
+directed test ``sched_frame_end_armed`` was added for it. It gives the armed bank a
+longer line period than the active one and checks that the deadline still follows the
+shorter period. Rows 28 and 57 are waived as equivalent, with the reason in their note.
+Both assign a slice wider than the target, which keeps the same low bits. Row 23 survives
+and is listed in the known issues.
+
+``make mutants`` builds each row's file list without coverage, with Verilator's C++ in
+small files that are not grouped (``--output-groups 0``, ``--output-split 3000``). The
+objects are kept for the run by the content they were compiled from, so a row whose
+file list was built before compiles only the files that its fault changes, typically
+two. A fault that changes a header (a register that disappears, for example) compiles
+everything again. The evaluation code is compiled with ``-O1``. The orientation build,
+the largest, compiled in 300 to 330 seconds at ``-O1`` against 415 at ``-O2`` on the same
+loaded machine, and no test named in the table runs longer than a few seconds at either
+level, so the lighter level is faster overall.

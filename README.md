@@ -73,11 +73,14 @@ the failing tests of `doc/known_issues.rst` is reported and not counted.
 | `make test` | The tests of `dv/tests.txt`, each Verilator build compiled once with line and user coverage | one per test |
 | `make coverage` | Merges the coverage files of the tests that passed in `make test`: 90% of lines and branches, and every cover point of the test plan | one per figure and cover point |
 | `make formal` | The SymbiYosys files of `dv/formal/proofs.txt`, each task with its mode and depth | one per task |
-| `make mutants` | The 30 rows of `dv/mutants/table.tsv`, each applied to a copy and run against its catching test | one per row |
+| `make mutants` | The 55 rows of `dv/mutants/table.tsv` (at least four drawn for every unit, and one for each of the three properties), each applied to a copy, built without coverage and run against its catching test | one per row |
 
 Verilator compiles the simulation code with plain `-O2`. Its run-once construction
 code is compiled without optimization, because at `-O2` the largest such file of the
 default top-level build takes over four minutes of compile time for no gain in run time.
+Mutant builds use `-O1`, and keep Verilator's C++ in small files that are not grouped,
+so that a row whose file list was built before in the same run compiles only the files
+that its fault changes (Test plan, Mutation table).
 
 | Run | Command | Time | Result |
 |---|---|---|---|
@@ -88,6 +91,15 @@ The eight-core run had the machine nearly to itself (a few gate-level runs of se
 each ran beside it). The two-core run was made on an earlier commit with fewer tests,
 on a machine shared with layout and synthesis jobs, and has not been repeated at the
 current commit. Compiling the five top-level builds is the largest part of the time.
+
+The 55 rows of the mutation table were run once with 2 jobs and `-O1`
+(`dv/scripts/mutants.py run --discover --jobs 2`, which also found the catching test of
+15 new rows) on a machine shared with layout runs and other builds at a load of about
+25 on its 8 cores. The run took 45.4 minutes and 2,130 processor seconds, or 35.5
+minutes of one core. A row took 15 seconds at the median, 36 rows took 20 seconds or
+less, and the rows that compile a whole build (the first row of each file list, and a
+fault that changes a header of the model) took 45 to 320 seconds. The two-core figure with `taskset -c 0,1` has not been measured, because
+the machine was fully loaded.
 
 Outside CI:
 
@@ -144,7 +156,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | Descriptor components within 2 LSB of the float model | 0.99 | 0.994 to 1.000 (model), 0.999 (block) | `tlm_float_*`, `tlm_recall_*`, `top_accuracy` (`make test`) |
 | Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `tlm_recall_*` (`make test`) |
 | Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
-| Faults of the mutation table caught | 30, at most 2 waived | 29 caught, 1 waived as equivalent, none survive | `make mutants` |
+| Faults of the mutation table caught | 30, at most 2 waived | 55 rows, at least four drawn for every unit and one for each property: 52 caught, 2 waived as equivalent, 1 survives (row 23, a known issue) | `make mutants`, `mutants.py run --discover` for the new rows |
 | RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 149 passing tests, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
