@@ -98,8 +98,10 @@ The 55 rows of the mutation table were run once with 2 jobs and `-O1`
 25 on its 8 cores. The run took 45.4 minutes and 2,130 processor seconds, or 35.5
 minutes of one core. A row took 15 seconds at the median, 36 rows took 20 seconds or
 less, and the rows that compile a whole build (the first row of each file list, and a
-fault that changes a header of the model) took 45 to 320 seconds. The two-core figure with `taskset -c 0,1` has not been measured, because
-the machine was fully loaded.
+fault that changes a header of the model) took 45 to 320 seconds. Rows 43 and 44 were moved afterwards to the CORDIC unit test `ori_cordic`,
+which caught each in 15 seconds instead of 171 and 315 seconds with a rebuild of the
+orientation testbench. The two-core figure with `taskset -c 0,1` has not been measured,
+because the machine was fully loaded.
 
 Outside CI:
 
