@@ -55,7 +55,7 @@ measures every point from dispatch to ``haar_done`` against ``T_ORI - SCHED_MARG
 ``T_UPRIGHT - SCHED_MARGIN``) in every simulation (``a_service_time``), so an engine that
 outgrows its bound fails there before any point is lost. A build in which the descriptor's
 own timing exceeds ``ENG_DESC_CYCLES_MAX`` (see the descriptor specification, Timing), or
-``ORI_LAT`` exceeds ``ENG_ORI_CYCLES_MAX``, stops at elaboration in the unit's checker.
+``ORI_LAT`` exceeds ``ENG_ORI_CYCLES_MAX``, stops at elaboration of that unit.
 
 Sequence numbers are compared modulo 2\ :sup:`16`: ``a >= b`` means that ``a - b``,
 read as a 16-bit signed number, is not negative.
@@ -323,11 +323,10 @@ unit tests ``sched_bank_weights`` and ``sched_weight_raise`` run these two cases
 
 The bound checker counts these losses per pair in every simulation and asserts the bound
 (``a_wait_bound``), starting the count again when a weight changes. It takes ``c_k`` as the
-largest increment of ``k`` since its last dispatch. The formal harness proves the bound at
-weights 3 and 1 with a bank of one point, where it is 2 for the stream of weight 3 and 5
-for the stream of weight 1, so that it can be reached within the proof depth. The proof
-(``formal_sched``) is bounded at 40 cycles from reset, and its cover task reaches 5 losses
-in a row at step 29, so a violation would fall within the depth.
+largest increment of ``k`` since its last dispatch. The formal harness proves the bound
+for every depth, by k-induction, at weights 3 and 1 and the bank of 8 points, where it is
+9 for the stream of weight 3 and 12 for the stream of weight 1. The invariants of the
+argument above are assertions of the harness.
 
 Claim exclusivity limits one stream to one engine per scale, so a stream alone can use at
 most ``1 / f`` engines, where ``f`` is the largest fraction of its points at one scale.
@@ -342,7 +341,10 @@ by ``eng_resolve[e]`` (``ROW_LOST``) or by ``wr_resolve`` (``EMITTED``, ``WINDOW
 
 ``frame_done[k]`` pulses for one cycle once ``q.eof`` has arrived for a frame and that
 frame's count is 0. When several frames of one stream become done together, they pulse
-in successive cycles.
+in successive cycles. Frames four apart share a tag. If records of frame f are still held
+(for example by a long write stall) when the end of frame f + 4 arrives, both ends wait
+for the shared count to reach 0 and then pulse in successive cycles, so frame f can
+be reported late but is never lost. Up to six ends can wait on one tag.
 
 ``out_epoch[k]`` starts at 0. After ``q.sof`` with epoch ``p`` it moves to ``p`` in the cycle
 after the counts of every other epoch of the stream are all 0. Until then, heads of
