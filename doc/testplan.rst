@@ -487,7 +487,10 @@ time were left out with ``--exclude`` (``bs_ori.sv``, ``bs_desc.sv`` and the
 new holding queue. Declarations of a named type are not drawn, because a wider array
 there is no fault of the logic. Row 48 left the table because its fault reversed a part
 select, which slang rejects and Verilator only warns about, and row 58 was drawn in its
-place. A mutant run now counts such a fault as one that does not build.
+place. A mutant run now counts such a fault as one that does not build. Rows 14 and 18
+left the table when the suppression row buffer (``bs_nms_rows``) was rewritten, and
+rows 59 and 60 were drawn in their place with ``draw --count 2``, from the suppression
+files that were not under change.
 
 Rows 53 to 55 are picked by hand, one for each property that carries correctness. Their
 note starts with ``property``.
