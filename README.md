@@ -94,14 +94,17 @@ current commit. Compiling the five top-level builds is the largest part of the t
 
 The 55 rows of the mutation table were run once with 2 jobs and `-O1`
 (`dv/scripts/mutants.py run --discover --jobs 2`, which also found the catching test of
-15 new rows) on a machine shared with layout runs and other builds at a load of about
-25 on its 8 cores. The run took 45.4 minutes and 2,130 processor seconds, or 35.5
-minutes of one core. A row took 15 seconds at the median, 36 rows took 20 seconds or
-less, and the rows that compile a whole build (the first row of each file list, and a
-fault that changes a header of the model) took 45 to 320 seconds. Rows 43 and 44 were moved afterwards to the CORDIC unit test `ori_cordic`,
-which caught each in 15 seconds instead of 171 and 315 seconds with a rebuild of the
-orientation testbench. The two-core figure with `taskset -c 0,1` has not been measured,
-because the machine was fully loaded.
+15 new rows) on a machine shared with layout runs and other builds at a load of about 25
+on its 8 cores. The run took 45.4 minutes and 2,130 processor seconds, or 35.5 minutes
+of one core. A row took 15 seconds at the median, 36 rows took 20 seconds or less, and
+the rows that compile a whole build (the first row of each file list, and a fault that
+changes a header of the model) took 45 to 320 seconds. Afterwards row 48 left the table
+because its fault does not build, rows 14 and 18 left with their lines in a rewritten
+file, and rows 58 to 60 were drawn in their place and caught in runs of their own. Rows
+43 and 44 were moved to the CORDIC unit test `ori_cordic`, which caught each in 15
+seconds instead of 171 and 315 seconds with a rebuild of the orientation testbench. The
+two-core figure with `taskset -c 0,1` has not been measured, because the machine was
+fully loaded.
 
 Outside CI:
 
