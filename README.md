@@ -104,12 +104,13 @@ file, and rows 58 to 60 were drawn in their place and caught in runs of their ow
 43 and 44 were moved to the CORDIC unit test `ori_cordic`, which caught each in 15
 seconds instead of 171 and 315 seconds with a rebuild of the orientation testbench. The
 whole table has not been run with `taskset -c 0,1`, because the machine was fully
-loaded. The 16 front-end rows were: `taskset -c 0,1 dv/scripts/mutants.py run --jobs 2
---filter ' (iig|det|nms)$'` took 5.8 minutes and 377 processor seconds, with two whole
-builds of 106 and 96 seconds and 8 to 16 seconds for each other row. With one row at a
-time the wall clock follows the processor time, so the whole table should take about 28
-minutes on two cores (the 2,130 processor seconds less the discovery of row 48 and the
-old cost of rows 43 and 44), against 27.8 for 30 rows before.
+loaded. The 16 front-end rows were run that way (`taskset -c 0,1 dv/scripts/mutants.py
+run --jobs 2 --filter ' (iig|det|nms)$'`) and took 5.8 minutes and 377 processor
+seconds, with two whole builds of 106 and 96 seconds and 8 to 16 seconds for each other
+row. With one row at a time the wall clock follows the processor time, so the whole
+table should take about 28 minutes on two cores (the 2,130 processor seconds less the
+discovery of row 48 and the old cost of rows 43 and 44), against 27.8 for 30 rows
+before.
 
 Outside CI:
 
