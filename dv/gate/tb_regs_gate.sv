@@ -149,8 +149,11 @@ module tb_regs_gate;
     end
     rdata = prdata;
     error = pslverr;
+    // One idle cycle, so that the next transfer's setup is not a second assignment to psel
+    // and penable in this time step, which Verilator 5.052 resolves in the wrong order
     psel <= 1'b0;
     penable <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] value,

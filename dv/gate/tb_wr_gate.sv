@@ -179,7 +179,10 @@ module tb_wr_gate;
       rec_slot[engine] <= SLOT_W'(slot);
       @(posedge clk);
     end
+    // One idle cycle, so that the next record does not assign rec_valid a second time in
+    // this time step, which Verilator 5.052 resolves in the wrong order
     rec_valid[engine] <= 1'b0;
+    @(posedge clk);
   endtask
 
   // AXI subordinate: accept bursts, check them against the expected records, answer OKAY
