@@ -246,6 +246,8 @@ package bs_tlm_pkg;
     bit arm_pending;
     longint th;
     int frame_count;
+    // Threshold each frame was detected with, by frame number
+    longint frame_th[int];
 
     // Frame state
     protected int fw;
@@ -696,6 +698,24 @@ package bs_tlm_pkg;
       return idx;
     endfunction
 
+    // A frame that ended before its first complete row: no candidate, and the loop sees none
+    function void run_empty_frame();
+      longint d;
+      longint u;
+      if (arm_pending) begin
+        active = armed;
+        arm_pending = 1'b0;
+        th = active.th_init;
+      end
+      frame_th[frame_count] = th;
+      d = -longint'(active.min_pts);
+      u = th + (d >>> active.th_gain);
+      if (u < active.th_min) u = active.th_min;
+      if (u > active.th_max) u = active.th_max;
+      th = u;
+      frame_count++;
+    endfunction
+
     function void run_frame(byte unsigned pix[], int width, int height, ref bs_tlm_point pts[$]);
       int gx, gy, cell_cap, admitted, lanes;
       int cell_count[256];
@@ -710,6 +730,7 @@ package bs_tlm_pkg;
       end
       cfg = active;
       if (new_epoch) th = cfg.th_init;
+      frame_th[frame_count] = th;
       fw = width;
       fh = height;
       build_integral(pix);

@@ -13,6 +13,12 @@ class bs_tb_camera_job;
   int early_line_row = -1;
   // Lone tuser beats right before the first pixel, each discarded by the next
   int lone_tusers = 0;
+  // Last row sent, -1 for all. The frame then ends with the next job's tuser or stays cut
+  // by a short line on that row.
+  int last_row = -1;
+  // Row whose last beat has no tlast, and the beats a long line adds
+  int no_tlast_row = -1;
+  int long_line_extra = 8;
 
   // Filled in by the camera
   longint unsigned sof_cycle;
@@ -28,7 +34,8 @@ class bs_tb_camera_job;
   endfunction
 
   function bit faulty();
-    return short_line_row >= 0 || long_line_row >= 0 || early_tuser_row >= 0 || lost_beats;
+    return short_line_row >= 0 || long_line_row >= 0 || early_tuser_row >= 0 || last_row >= 0 ||
+        no_tlast_row >= 0 || lost_beats;
   endfunction
 endclass
 
@@ -148,8 +155,9 @@ class bs_tb_camera;
       int row = rows[i];
       int length = job.frame.width;
       int slack;
+      if (job.last_row >= 0 && i > job.last_row) break;
       if (i == job.short_line_row) length = job.frame.width / 2;
-      if (i == job.long_line_row) length = job.frame.width + 8;
+      if (i == job.long_line_row) length = job.frame.width + job.long_line_extra;
       if (i == 0) begin
         if (line_start < sys.cycle + 1 + 64'(job.lone_tusers))
           line_start = sys.cycle + 1 + 64'(job.lone_tusers);
@@ -178,7 +186,7 @@ class bs_tb_camera;
           idle_cycle();
           slack--;
         end
-        beat(job, data, restart[i] && x == 0, x == length - 1);
+        beat(job, data, restart[i] && x == 0, x == length - 1 && i != job.no_tlast_row);
       end
       idle_cycle();
       if (i + 1 == job.early_line_row) line_start += job.line_period / 2;

@@ -76,6 +76,20 @@ localparam int DROP_WINDOW = 4;
 localparam int DROP_BUS_ERROR = 5;
 localparam int NUM_DROPS = 6;
 
+// Admission decisions replayed by bs_tb_adm_monitor
+typedef enum int {
+  ADM_NONE,
+  ADM_ADMITTED,
+  ADM_CELL,
+  ADM_FRAME,
+  ADM_QUEUE
+} bs_tb_decision_e;
+
+// Stage 1 entry to the decision, and to the events, in cycles
+localparam int ADM_DECIDE_CYCLES = 5;
+localparam int ADM_EVENT_CYCLES = 6;
+localparam int ADM_STALL_CYCLES = 10;
+
 localparam int REC_BYTES = 144;
 localparam int REC_BEATS = 9;
 

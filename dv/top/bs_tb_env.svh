@@ -68,6 +68,8 @@ class bs_tb_env;
     scoreboard.open_dump(base);
     void'($urandom(seed));
     model = new(build, scoreboard, $test$plusargs("tlm"));
+    admission = new(build, scoreboard, model);
+    scoreboard.admission = admission;
     mem.aw_ready_pct = 80;
     mem.w_ready_pct = 80;
     mem.b_lat_min = 1;
@@ -94,6 +96,7 @@ class bs_tb_env;
 
   task start();
     fork
+      check_probes();
       cameras[0].run();
       cameras[1].run();
       cameras[2].run();
@@ -103,6 +106,24 @@ class bs_tb_env;
       irq_monitor.run();
       watchdog();
     join_none
+  endtask
+
+  // The probes have all started by the first falling edge
+  task check_probes();
+    int found = 0;
+    int wanted = 2 * build.num_streams + build.num_engines + 1;
+    @(negedge sys.clk);
+    foreach (probe_paths[i]) begin
+      bs_tb_log::debug({"probe ", probe_paths[i]});
+      if (probe_paths[i].substr(probe_paths[i].len() - 2, probe_paths[i].len() - 1) != "-1")
+        found++;
+    end
+    bs_tb_log::info($sformatf(
+                    "%0d probes on the admission, dispatch and credit interfaces of bs_top", found));
+    if (found != wanted) begin
+      foreach (probe_paths[i]) bs_tb_log::info({"probe ", probe_paths[i]});
+      bs_tb_log::error($sformatf("%0d probes found, expected %0d", found, wanted));
+    end
   endtask
 
   task watchdog();
@@ -266,6 +287,7 @@ class bs_tb_env;
                        bound,
                        stats.sprint()
                        ));
+    admission.check_frames_done(stream, stats.frames);
     if (stats.drop[DROP_ROW_LOST] != 0 && !allow_drop[stream][DROP_ROW_LOST])
       bs_tb_log::error($sformatf(
                        "stream %0d dropped %0d points as ROW_LOST in traffic inside the ingress contract",
@@ -332,6 +354,12 @@ class bs_tb_env;
                        stats.candidates,
                        scoreboard.expected_total[stream]
                        ));
+    if (admission.streams[stream].exact) begin
+      check_replay_counts(stream, stats);
+      return;
+    end
+    bs_tb_log::info($sformatf("stream %0d: admission not replayed (%s)", stream,
+                              admission.streams[stream].inexact_reason));
     scoreboard.judge_capped(stream, stats.rej_queue);
     if (stats.rej_queue == 0) begin
       if (stats.admitted != scoreboard.expected_admitted[stream])
@@ -352,6 +380,37 @@ class bs_tb_env;
                          stats.dropped()
                          ));
     end
+  endfunction
+
+  // Statistics against the admission replay: every admitted point has a record or a drop
+  function void check_replay_counts(int stream, bs_tb_stats stats);
+    bs_tb_adm_stream replay = admission.streams[stream];
+    int unmatched = scoreboard.replay_unmatched(stream);
+    bs_tb_log::info($sformatf(
+                    "stream %0d admission replayed: %0d candidates, %0d admitted, rejected %0d by cell, %0d by frame, %0d by a full queue; %0d admitted without a record",
+                    stream,
+                    replay.candidates,
+                    replay.admitted,
+                    replay.rej_cell,
+                    replay.rej_frame,
+                    replay.rej_queue,
+                    unmatched
+                    ));
+    if (stats.candidates != replay.candidates || stats.admitted != replay.admitted ||
+        stats.rej_cell != replay.rej_cell || stats.rej_frame != replay.rej_frame ||
+        stats.rej_queue != replay.rej_queue)
+      bs_tb_log::error($sformatf("stream %0d statistics differ from the admission replay: %s",
+                                 stream, stats.sprint()));
+    // A record written whole but answered with an error, or after the output halted, is
+    // matched by the scoreboard and still dropped as BUS_ERROR
+    if (unmatched + scoreboard.failed_records[stream] != stats.dropped())
+      bs_tb_log::error($sformatf(
+                       "stream %0d: %0d admitted points without a record and %0d records failed, %0d dropped",
+                       stream,
+                       unmatched,
+                       scoreboard.failed_records[stream],
+                       stats.dropped()
+                       ));
   endfunction
 
   // Wait until every stream has resolved all its points and reported its frames

@@ -58,7 +58,7 @@ class bs_tb_model;
     int grid_y;
     if (!enabled || !tracking[stream]) return;
     if (job.short_line_row >= 0 || job.long_line_row >= 0 || job.early_tuser_row >= 0 ||
-        job.early_line_row >= 0) begin
+        job.early_line_row >= 0 || job.last_row >= 0 || job.no_tlast_row >= 0) begin
       tracking[stream] = 1'b0;
       return;
     end
@@ -76,18 +76,39 @@ class bs_tb_model;
       point.y = points[i].y;
       point.capped = points[i].capped;
       point.grid_cell = points[i].grid_cell;
+      point.response = points[i].response;
       point.max_pts = models[stream].active.max_pts;
       point.cell_cap = (point.max_pts + grid_x * grid_y - 1) / (grid_x * grid_y);
       foreach (point.rec[b]) point.rec[b] = points[i].rec[b];
       scoreboard.add_expected(point);
     end
     bs_tb_log::info($sformatf(
-                    "model: stream %0d frame %0d gives %0d candidates, threshold next %0d",
+                    "model: stream %0d frame %0d gives %0d candidates at threshold %0d, threshold next %0d",
                     stream,
                     models[stream].frame_count - 1,
                     points.size(),
+                    models[stream].frame_th[models[stream].frame_count-1],
                     models[stream].threshold()
                     ));
 `endif
+  endfunction
+
+  // A frame that the block ends before its first complete row
+  function void run_empty(int stream);
+`ifdef BS_TB_TLM
+    if (!enabled || !tracking[stream]) return;
+    models[stream].run_empty_frame();
+    bs_tb_log::info($sformatf("model: stream %0d frame %0d has no complete row, threshold next %0d",
+                              stream, models[stream].frame_count - 1, models[stream].threshold()));
+`endif
+  endfunction
+
+  // Threshold the model detected a frame with, -1 for a frame it does not know
+  function longint frame_threshold(int stream, int frame_num);
+`ifdef BS_TB_TLM
+    if (enabled && models[stream].frame_th.exists(frame_num))
+      return models[stream].frame_th[frame_num];
+`endif
+    return -1;
   endfunction
 endclass

@@ -7,6 +7,28 @@ package bs_tb_pkg;
   longint unsigned nms_hold_cycles = 0;
   int unsigned nms_hold_raised = 0;
 
+  // Admission replay and frame ledger, fed by the probes bound into bs_top's interfaces
+  typedef class bs_tb_adm_monitor;
+  bs_tb_adm_monitor admission;
+  string probe_paths[$];
+
+  // Index of an interface instance of bs_top from its path, or -1 for another instance
+  function automatic int probe_index(string path, string name);
+    string prefix = {"tb_top.u_dut.", name, "["};
+    int value = 0;
+    int i;
+    if (path.len() <= prefix.len() || path.substr(0, prefix.len() - 1) != prefix) return -1;
+    for (i = prefix.len(); i < path.len() && path[i] >= "0" && path[i] <= "9"; i++)
+      value = value * 10 + (path[i] - "0");
+    if (i == prefix.len() || i >= path.len() || path[i] != "]") return -1;
+    return value;
+  endfunction
+
+  // Probe instances and the index each took, -1 for one outside bs_top's own interfaces
+  function automatic void probe_found(string path, int index);
+    probe_paths.push_back($sformatf("%s %0d", path, index));
+  endfunction
+
   `include "bs_tb_defs.svh"
   `include "bs_tb_cfg.svh"
   `include "bs_tb_frame.svh"
@@ -15,6 +37,7 @@ package bs_tb_pkg;
   `include "bs_tb_scoreboard.svh"
   `include "bs_tb_apb.svh"
   `include "bs_tb_model.svh"
+  `include "bs_tb_ledger.svh"
   `include "bs_tb_monitors.svh"
   `include "bs_tb_env.svh"
   `include "bs_tb_tests.svh"
@@ -24,6 +47,7 @@ package bs_tb_pkg;
   `include "bs_tb_cover.svh"
   `include "bs_tb_rearm.svh"
   `include "bs_tb_dense.svh"
+  `include "bs_tb_edge.svh"
   `include "bs_tb_run.svh"
 
 endpackage

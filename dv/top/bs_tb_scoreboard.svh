@@ -75,11 +75,16 @@ class bs_tb_expect;
   bit capped;
   bit matched;
   byte unsigned rec[REC_BYTES];
+  longint unsigned response;
   // Admission context of its frame, and the cycle its record was complete
   int grid_cell;
   int cell_cap;
   int max_pts;
   longint unsigned record_cycle;
+  // Admission replayed from the probes: the candidate reached bs_adm, and what was decided
+  bit arrived;
+  int decision;
+  longint unsigned decision_cycle;
 
   function string key();
     return $sformatf("%0d/%0d/%0d/%0d/%0d", stream, frame_num, scale, x, y);
@@ -150,6 +155,7 @@ class bs_tb_scoreboard;
   // Records of points the model caps, judged once STAT_REJ_QUEUE of the stream is known
   string capped_records[4][$];
   int unsigned rej_queue_seen[4];
+  bs_tb_adm_monitor admission;
 
   function new(bs_tb_build_t build);
     this.build = build;
@@ -378,7 +384,17 @@ class bs_tb_scoreboard;
       return;
     end
     point = expected[record.key()];
-    if (point.capped) capped_records[record.stream].push_back(where);
+    if (point.decision != ADM_NONE) begin
+      // Admission replayed exactly: only an admitted point may have a record
+      if (point.decision != ADM_ADMITTED)
+        bs_tb_log::error($sformatf(
+                         "record of a point that admission rejected (%s) in cycle %0d: %s",
+                         decision_name(point.decision),
+                         point.decision_cycle,
+                         where
+                         ));
+      else if (!point.matched) matched[record.stream]++;
+    end else if (point.capped) capped_records[record.stream].push_back(where);
     else if (!point.matched) matched[record.stream]++;
     point.matched = 1'b1;
     point.record_cycle = record.cycle;
@@ -523,6 +539,27 @@ class bs_tb_scoreboard;
   function bit capped_pending();
     foreach (capped_records[k]) if (capped_records[k].size() != 0) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function string decision_name(int decision);
+    case (decision)
+      ADM_ADMITTED: return "admitted";
+      ADM_CELL: return "cell cap";
+      ADM_FRAME: return "frame cap";
+      ADM_QUEUE: return "queue full";
+      default: return "none";
+    endcase
+  endfunction
+
+  // Points the admission replay admitted that no record matched
+  function int replay_unmatched(int stream);
+    int count = 0;
+    foreach (expected[key]) begin
+      if (expected[key].stream == stream && expected[key].decision == ADM_ADMITTED &&
+          !expected[key].matched)
+        count++;
+    end
+    return count;
   endfunction
 
   // Admitted points of the model that no record matched

@@ -7,5 +7,6 @@ dv/top/bs_tb_axis_if.sv
 dv/tlm/bs_tlm_pkg.sv
 dv/top/bs_tb_pkg.sv
 dv/top/bs_tb_hold_probe.sv
+dv/top/bs_tb_probes.sv
 dv/top/tb_top.sv
 dv/top/bs_tb_dpi.cpp
