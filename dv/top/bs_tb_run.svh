@@ -36,6 +36,11 @@ task automatic bs_tb_run_test(bs_tb_env env);
     "top_caps_queue": test_caps_queue(env);
     "top_rearm_discarded": test_rearm_discarded(env);
     "top_rearm_wrap": test_rearm_wrap(env);
+    "top_threshold_epoch": test_threshold_epoch(env);
+    "top_threshold_cut": test_threshold_cut(env);
+    "top_cut_replay": test_cut_replay(env);
+    "top_ingress_joined": test_ingress_joined(env);
+    "top_ledger_stall": test_ledger_stall(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
