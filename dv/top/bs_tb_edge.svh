@@ -122,7 +122,10 @@ endtask
 // reference), then by a 64-pixel frame at its smallest legal line period that starts during
 // the Haar row replay, and then by a 64-pixel frame whose first line is short, so that it
 // also ends during the replay. No frame follows the last cut until the cut frame is done.
-// The cut frames carry the same lines, so each must have the records of the reference.
+// The cut frames carry the same lines, so neither may lose more points to ROW_LOST than
+// the reference. The narrow frame's short line period shortens the deadlines of the first
+// cut frame's points, which may then be dropped as DEADLINE instead, but nothing follows the
+// second, so it must have every record of the reference.
 task automatic test_cut_replay(bs_tb_env env);
   int width = env.build.max_width < 640 ? env.build.max_width : 640;
   int height = 96;
@@ -234,7 +237,7 @@ task automatic test_cut_replay(bs_tb_env env);
                       row_lost[i],
                       row_lost[0]
                       ));
-      if (missing != 0 || row_lost[i] > row_lost[0])
+      if ((i == 2 && missing != 0) || row_lost[i] > row_lost[0])
         bs_tb_log::error($sformatf(
                          "cut frame %0d lost %0d records of the reference cut frame, ROW_LOST %0d against %0d",
                          frame_nums[i],
