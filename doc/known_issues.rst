@@ -20,6 +20,16 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+   * - ``top_threshold_cut``
+     - A frame that starts an epoch and is cut by an early ``tuser`` at line 12, before
+       its first detector row, is followed by a frame of the same epoch that is detected
+       at the old threshold (``TH_INIT``) instead of the one the loop set at the cut
+       frame's end token. The first such candidate reaches admission in cycle 33,456.
+       ``top_threshold_epoch``, where the epoch's first frame is whole, passes.
+   * - ``top_ledger_stall``
+     - ``STAT_FRAMES`` ends at 7 of 9 after ``wready`` was held low for six frame times,
+       with every point resolved, because the ledger's 2-bit frame tag merges frames four
+       apart (Limits and weaknesses, Store and dispatch).
 
 Missed targets and missing features
 -----------------------------------
@@ -73,8 +83,6 @@ Front end:
 - A stream's line period must be at least the detector row time of its previous frame,
   because up to 15 tail rows of that frame finish under the new period. Frames must be
   at least 32 lines high.
-- When a long last line and an early ``tuser`` fall in the same cycle, one ingress
-  error is counted instead of two.
 - The suppression row RAMs are addressed by stream and beat padded to a power of two,
   about 1.3 Mb more than needed in the default build, and the full-size build tiles
   them into 512 ``fakeregfile_128x64`` macros, which will be hard to place.
@@ -106,12 +114,21 @@ Store and dispatch:
   ends less than 14 cycles apart, which only frames without stored rows can have. No
   test provokes either case, and the checker asserts only that the queue never
   overflows.
+- In ``top_cut_replay`` a 640-pixel frame cut at line 60 by a 64-pixel frame at the
+  smallest legal line period keeps 31 of the 44 records that the same cut frame has when
+  a whole frame of its own width follows. The other 13 are dropped as ``DEADLINE``,
+  because the narrow frame's line period shortens their deadlines, and ``ROW_LOST`` (39)
+  stays below the reference (74). Followed by a 64-pixel frame that ends during the
+  replay, the cut frame has all 44 records and is done with no frame after it.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
   kept and checked by the ring checker in simulation only.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
-  write stall across four 32-line frames would share its count with a later frame.
+  write stall across four 32-line frames shares its count with a later frame. In
+  ``top_ledger_stall``, ``wready`` held low for six frame times over nine 32-line frames
+  leaves ``STAT_FRAMES`` at 7 of 9 with every point resolved. No frame is reported done
+  early. The testbench's own ledger counts by frame number.
 
 Engines and writer:
 
@@ -131,10 +148,23 @@ Engines and writer:
 
 Testbench:
 
-- On a stream with both queue-full rejections and drops, up to that many records of
-  points that the model caps are accepted, and their bytes are compared, because a
-  dropped point and a point rejected by a full queue both leave no record. Only
-  ``top_caps_queue``, which drops nothing, replays admission exactly.
+- The admission replay needs the model's candidates, so on a stream it stops at the
+  first frame with an ingress fault that the model does not follow (every one but the
+  cuts of ``send_cut`` and the frames without a complete row), until the next reset.
+  There, as before, a record of a point that the model caps is accepted while the stream
+  has as many queue-full rejections.
+- The model's threshold loop counts the points its own caps admit. On a stream with
+  queue-full rejections and a threshold that moves, its later thresholds differ from
+  the block's, and the replay reports candidates the model does not predict, a limit of
+  the model rather than of the block.
+- The admission replay and the frame ledger have been run with 27 tests of the default
+  build only. The tests of the one-engine, upright, one-octave and layout builds, among
+  them ``top_caps_queue``, whose queues fill often, have not been run with them. The
+  only queue-full rejection replayed so far is one of ``top_cover`` (stream 3, which
+  also drops 22 points).
+- The probes of the admission replay and the frame ledger read ``bs_cand_if``,
+  ``bs_q_if``, ``bs_disp_if`` and ``bs_credit_if`` by their instance names in
+  ``bs_top``, and every test fails if they are not found.
 - The recall of ``top_accuracy`` is read from 95 correspondences, where one match is
   worth 0.011.
 - A unit synthesized on its own gets the default widths of its interface ports, so the
@@ -150,12 +180,12 @@ Testbench:
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
   weight 1.
-- In Verilator 5.052, when a task makes two nonblocking assignments to one variable in
-  one time step (an increment after an ``@(posedge clk)`` and then a reset), the first
-  one wins, against the standard's order. A 20-line module shows it. Because of this
-  ``sched_frame_end`` never restarted its row age. The directed scheduler tests now
-  assign the age once per cycle. Other testbenches have not been searched for the
-  pattern.
+- Verilator 5.052 can apply two nonblocking assignments that one process makes to one
+  variable in one time step in the wrong order. A small module shows it where a loop's
+  body ends with an increment after ``@(posedge clk)`` and the next pass starts with a
+  reset, and a task with a set before and a clear after its ``@(posedge clk)`` called
+  in a loop loses every set after the first. Every testbench has been searched, and
+  each now makes at most one such assignment per variable and time step.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. ``top_random_ring_2`` reproduced its original drain time-out only on a build with
   another engine latency, so that path was not seen again after the fix.

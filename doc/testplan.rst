@@ -6,7 +6,10 @@ firmware would, and checks every record against the transaction-level model. It 
 set of plain SystemVerilog classes in ``dv/top`` around one module, ``tb_top``, which
 instantiates the block with the parameters of the build. Expected values come from the
 model (``dv/tlm``) and from the rules of ``doc/interface.rst`` and ``doc/spec``, never
-from the RTL.
+from the RTL. Besides the ports, the testbench watches a few interfaces between the units
+through probes bound into them (``bs_tb_probes.sv``): what reaches admission, what it
+queues and pops, what is dispatched to the engines and which record slots come back. It
+never drives them.
 
 Testbench
 ---------
@@ -26,8 +29,9 @@ Testbench
      - One per stream. A frame starts a line every ``LINE_PERIOD`` cycles, also across
        frames, and never waits. ``tready`` must be high whenever ``rst_n`` is high and
        low in reset. Faults can be injected: short line, long line, early ``tuser``,
-       early line start, extra lines, and lone ``tuser`` beats right before the first
-       pixel of a frame.
+       early line start, extra lines, a row without ``tlast``, a frame that stops after a
+       given row (so that the next frame's ``tuser`` cuts it), and lone ``tuser`` beats
+       right before the first pixel of a frame.
    * - AXI memory
      - Accepts AW and W with random ``awready`` and ``wready``, answers B after a random
        latency (in order per ID), and can answer chosen bursts with SLVERR. It checks
@@ -41,15 +45,36 @@ Testbench
        upright angle, position inside the frame, frame number, refined scale within
        half a step, descriptor length 32767, sum of magnitudes at least the magnitude
        of the sum), for duplicates by (stream, frame, scale, x, y), and bit-exact
-       against the model's record of the same key. A record of a point the model
-       rejects by a cap is an error only on a stream whose ``STAT_REJ_QUEUE`` is 0,
-       because the model has no scale queue and a queue-full rejection leaves cap room
-       for a later candidate. Such records are judged when that count is read, at the
-       end of a test or before a reset. On a stream that drops nothing, every admitted
-       point has a record, and ``top_caps_queue`` replays admission exactly (see below).
+       against the model's record of the same key. Only a point that the admission
+       replay admitted may have a record. Where the replay has stopped (below), a record of
+       a point the model rejects by a cap is an error only on a stream whose
+       ``STAT_REJ_QUEUE`` is 0, because a queue-full rejection leaves cap room for a later
+       candidate, and such records are judged when that count is read.
        A slot may not be rewritten before software has read it. Every record goes to
        ``<test>_records.txt`` and every frame to ``<test>_manifest.txt`` in the build
        folder, in the format of ``dv/model/compare.py``.
+   * - Admission replay
+     - Replays the admission of every stream the model follows, candidate by candidate,
+       from the candidates and tokens seen on ``bs_cand_if`` and the pops seen on
+       ``bs_q_if``, with the rules of the admission section: the holding queue and the
+       derivation stall of a new epoch, the decision five cycles after stage 1, the cell
+       and frame caps of the frame's settings, and the queue occupancy left by the
+       decisions and pops before the decision cycle. Every admission must show as an
+       ``admit`` pulse six cycles after stage 1, and no other pulse may come. Every
+       candidate must be one the model predicts, at the threshold the model's loop set
+       for its frame, and every candidate of the model must have arrived when its frame's
+       end token is decided. At the end the candidates, admissions and the three
+       rejection counts equal the statistics, and the admitted points without a record
+       equal the drops. The replay of a stream stops, with a note in the log, when the
+       model stops following the stream (a frame that does not reach the block whole) or
+       after a candidate the model does not predict, which is an error.
+   * - Frame ledger
+     - Counts per stream and frame number (not the 2-bit frame tag) the points admitted
+       (``admit`` pulses, assigned to frames by the start tokens in order), still queued,
+       held by an engine or the writer (from the dispatch to the slot's release or abort),
+       and written with responses still due. At every statistics read for a frame-done
+       interrupt and at the end, ``STAT_FRAMES`` may not exceed the frames whose end token
+       has passed admission and that hold none of these points.
    * - Ring reader
      - Behaves like firmware: reads ``RING_PROD``, takes the records from the consumer
        index up to it, writes ``RING_CONS`` with the ring epoch, and drains the old
@@ -69,8 +94,8 @@ Testbench
        are errors, and a test that provokes a reason fails if it never happens. A
        ``ROW_LOST`` drop fails every test whose traffic keeps the ingress contract, and
        the count is also read before every reset, which clears it. With the model, the
-       candidate count matches the model's, and without queue-full rejections the
-       admitted count and the drops match too.
+       candidate count matches the model's, and the admission replay gives the admitted
+       count and the drops.
    * - Watchdog
      - Every test stops with ``TEST FAILED`` after ``+max_cycles`` cycles (2,000,000 by
        default), and the end-of-test drain has its own time-out.
@@ -252,6 +277,38 @@ reach the block whole.
        between the short frames and no ``wready`` stall
      - ``top_cover_latency``
      - As ``top_cover``, without the ``DEADLINE`` requirement
+   * - Threshold at a new epoch: each of three epochs starts with a 32-line frame of the
+       dense tile at ``TH_INIT`` below ``TH_MIN`` = ``TH_MAX``, whose rows are all
+       detected once the frame is in, so that its start token, a burst of candidates and
+       its end token reach admission close together while the epoch's grid is derived. A
+       frame of texture follows at one empty line period.
+     - ``top_threshold_epoch``
+     - Every candidate of each frame is one the model predicts at the threshold its loop
+       set for that frame, and none is missing
+   * - The same with the epoch's first frame cut by an early ``tuser`` at line 12, before
+       its first detector row, so that its start and end tokens arrive back to back
+     - ``top_threshold_cut``
+     - As ``top_threshold_epoch``, and one ingress error per cut
+   * - A 640-pixel frame cut at line 60 by the ``tuser`` of a 64-pixel frame at its
+       smallest legal line period (the previous frame's detector row time), which starts
+       during the cut frame's Haar row replay, then by a 64-pixel frame whose first line is
+       short, so that it also ends during the replay, with no frame after it. The same cut
+       followed by a whole frame of its own width is the reference.
+     - ``top_cut_replay``
+     - Each cut frame is done within 60 of its line periods after the cut with every
+       point emitted or dropped, records match the model, neither cut frame has more
+       ``ROW_LOST`` drops than the reference, and the one that nothing follows has every
+       record of the reference. The narrow frame's line period shortens the deadlines of
+       the first cut frame's points, so some of them may be dropped as ``DEADLINE``.
+   * - A row without ``tlast`` followed by the next frame's ``tuser``, with and without
+       extra beats, the same on the last row, and a long line and an early ``tuser`` apart
+     - ``top_ingress_joined``
+     - Two ingress errors where a long line meets an early ``tuser``, as when the two
+       come apart, one on the last row, no timing error
+   * - ``wready`` held low for six frame times over nine 32-line frames of texture, so
+       that records wait in ``bs_wr`` across more frames than the frame tag tells apart
+     - ``top_ledger_stall``
+     - The frame ledger at every frame done, records match the model, exact accounting
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per
