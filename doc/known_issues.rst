@@ -49,28 +49,40 @@ Missed targets and missing features
        ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
        limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
        current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
-       ``bs_det`` and ``bs_engine`` have not been laid out. Two sub-units are over
-       50,000 cells with no module inside to split along: ``bs_nms_solve`` (76,393
-       cells) and ``bs_desc_acc`` (56,160). The figures are in Implementation, Layout.
+       ``bs_det`` and ``bs_engine`` have not been laid out, the halves of
+       ``bs_nms_solve`` and ``bs_desc_acc`` included. The figures are in
+       Implementation, Layout.
    * - Full-size synthesis, ``make synth``
-     - Every unit meets timing after floorplan, but the units were synthesized at five
-       different commits, so the full-size total of about 2.0 million cells is not from
-       one commit.
+     - Every unit but ``bs_nms`` meets timing after floorplan (see Limits and
+       weaknesses, Front end), and the units were synthesized at different commits, so
+       the full-size total of about 1.95 million cells is not from one commit.
    * - Gate level, ``make gate``
-     - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
-       ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
-       of the finished layouts those of ``bs_adm``, ``bs_wr`` and ``bs_regs``. The
-       netlists are of ``9a88fe9``, before the four-cycle store read and the ``int_o``
-       token fix, and have not been synthesized again since. ``bs_det``, ``bs_msr`` and
-       ``bs_engine`` have no gate-level testbench, and ``tb_sri_gate`` runs on the
-       layout build only. No top-level test has run on a netlist, because the layout
+     - The synthesized ``bs_msr_scale`` of scale 2 does not keep its control outputs
+       known in traffic after reset from X (``haar_any``, ``fbase_valid`` and the read
+       valids are X from the first sampled line on). The cause is most likely X
+       pessimism: ``next_x``, which is not reset, never becomes known in the netlist.
+       The netlists simulated, with their commits and results, are listed in
+       Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
+       ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc`` with its two
+       halves, the other filter sizes of ``bs_det_filter`` and the stores of scales 3 to
+       5 have not been simulated at gate level. The sub-unit testbenches compare the
+       netlist with the RTL, so they find a netlist that differs from the RTL and not an
+       error that both share. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
    * - Formal depth
-     - Claim exclusivity and pop accounting are proved unbounded by k-induction on
-       ``bs_sched``. Bounded wait is proved at weights 3 and 1 to depth 40 with a credit
-       bank of one point in the harness. The design's bank of eight points gives a
-       bound beyond that depth, and is asserted in every simulation instead.
-       ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
+     - Three proofs are unbounded, by k-induction. No sample is read from a retired row
+       of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
+       queues pop every admitted point once, in order. On ``bs_sched``, claims are
+       exclusive, every pop is accounted for, and the wait is bounded at the design's
+       bank of 8 points. ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
+       The rest of the exactly-once chain,
+       from dispatch through the engine and from record to release in ``bs_wr``, is not
+       proved formally and is asserted in every simulation by ``bs_engine_sva`` and
+       ``bs_wr_sva``. The engine is far too large. A bounded proof of ``bs_wr`` at two
+       streams and one engine was tried, and its solver took over a minute per step from
+       step 26 on, before the first record could be emitted, which does not fit the time
+       of a formal task. The store proof takes the write side's row events as
+       assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------
@@ -83,13 +95,21 @@ Front end:
 - A stream's line period must be at least the detector row time of its previous frame,
   because up to 15 tail rows of that frame finish under the new period. Frames must be
   at least 32 lines high.
-- The suppression row RAMs are addressed by stream and beat padded to a power of two,
-  about 1.3 Mb more than needed in the default build, and the full-size build tiles
-  them into 512 ``fakeregfile_128x64`` macros, which will be hard to place.
+- The dense address of the suppression row RAMs is one register after synthesis, which
+  drives 642 macro address pins at full size and fails floorplan timing by 4,596.6 ps
+  before buffering (``make synth SYNTH_UNITS=bs_nms`` at ``6bd00cc``). It must be
+  registered again per group of macro rows. The 320 ``fakeregfile_128x64`` macros of the
+  row RAMs are still many to place.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
   (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
+- ``bs_nms_solve`` delays the whole queue entry through its 24 stages, with the
+  derivative terms (303 bits) that ``bs_nms`` does not read after the solve. They are
+  7,272 of the 11,834 flops of ``bs_nms_solve_cof``. Synthesis of the whole ``bs_nms``
+  does not remove them either, since its sub-units synthesized alone come to only 1,503
+  cells more than their part of the whole. Dropping them needs a narrower output of the
+  solve, and so a change to ``bs_nms``.
 
 Store and dispatch:
 
@@ -107,13 +127,13 @@ Store and dispatch:
   dropped as ``ROW_LOST``. The interface document still gives three row periods for a
   frame that ends early. No test measures the burst's losses (``msr_cut_next`` reads
   the cut frame's rows only at its closure).
-- The Haar side queue skips replays when it comes within 48 entries of full, and a frame
-  end that finds both places of the end queue taken is dropped, so its frame is never
-  closed. The first is not reached by a next frame of any width at a line period equal
-  to its width (the store specification gives the counts), and the second needs frame
-  ends less than 14 cycles apart, which only frames without stored rows can have. No
-  test provokes either case, and the checker asserts only that the queue never
-  overflows.
+- The Haar side queue stops and skips replays when it comes within 48 entries of full,
+  which no next frame of any width reaches at a line period equal to its width (the store
+  specification gives the counts), or when four frame ends wait, which takes four frames
+  ending during one replay. A frame end that finds all four places taken replaces the
+  last one, whose frame is never closed. Only frames of a few beats can end that close
+  together. ``msr_cut_burst`` has three such frames end during a replay, and no test
+  fills the queue or the four places.
 - In ``top_cut_replay`` a 640-pixel frame cut at line 60 by a 64-pixel frame at the
   smallest legal line period keeps 31 of the 44 records that the same cut frame has when
   a whole frame of its own width follows. The other 13 are dropped as ``DEADLINE``,
@@ -123,7 +143,11 @@ Store and dispatch:
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
-  kept and checked by the ring checker in simulation only.
+  kept and checked by the ring checker in simulation only. The read port is right
+  because a row completes live at least two cycles after its start, so that a read
+  checked against the old tag of a slot never meets the slot's new row. A line of one or
+  two beats would break that. Such a frame has no points, and a read for another frame
+  fails the tag compare, so no read depends on it.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
   write stall across four 32-line frames shares its count with a later frame. In
   ``top_ledger_stall``, ``wready`` held low for six frame times over nine 32-line frames
@@ -140,9 +164,6 @@ Engines and writer:
 - One engine is 181,442 standard cells after synthesis (``bs_ori`` 83,159, ``bs_desc``
   65,379, ``bs_norm`` 32,902), large for the reduced layout build, and its synthesis
   takes over half an hour on a loaded machine.
-- The elaboration checks of ``ENG_DESC_CYCLES_MAX`` and ``ENG_ORI_CYCLES_MAX`` sit in
-  the bound checkers, so lint and every simulation build stop on them, but synthesis and
-  ``make elab`` do not.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
 
@@ -174,8 +195,11 @@ Testbench:
 - ``tb_sri_gate`` sends reads that are not constant only to stores its engine holds,
   because the checker of ``bs_sri`` asserts that, so ``rsp_ok`` = 0 for a read that is
   not granted is not tested at gate level. ``tb_sched_gate`` runs one engine with one
-  point at a time and checks the decision only where the flags of every head have
-  settled.
+  point at a time. ``tb_sched_pool_gate`` runs three engines with several points in
+  flight, but a head or claim that changed in the 5 cycles before a dispatch may or may
+  not have been seen, so about half of its decisions are checked only for being
+  allowed, not for being the one required. It does not check which engine a decision
+  goes to beyond that the engine was open.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
