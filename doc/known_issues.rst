@@ -24,14 +24,9 @@ Failing tests
      - A frame that starts an epoch and is cut by an early ``tuser`` at line 12, before
        its first detector row, is followed by a frame of the same epoch that is detected
        at the old threshold (``TH_INIT``) instead of the one the loop set at the cut
-       frame's end token. The first such candidate reaches admission in cycle 33,456,
-       also after ``16d22c1``. ``top_threshold_epoch``, where the epoch's first frame is
-       whole, passes.
-   * - ``top_ledger_stall``
-     - ``STAT_FRAMES`` ended at 7 of 9 after ``wready`` was held low for six frame times,
-       with every point resolved, because the ledger's 2-bit frame tag merged frames four
-       apart (Limits and weaknesses, Store and dispatch). Seen before ``a199f10``, which
-       counts every end of frame of a shared tag, and not run since.
+       frame's end token. The first such candidate reaches admission in cycle 33,457 at
+       ``df7443d``. ``top_threshold_epoch``, where the epoch's first frame is whole,
+       passes.
 
 Missed targets and missing features
 -----------------------------------
@@ -151,11 +146,10 @@ Store and dispatch:
   two beats would break that. Such a frame has no points, and a read for another frame
   fails the tag compare, so no read depends on it.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
-  write stall across four 32-line frames shares its count with a later frame. In
-  ``top_ledger_stall``, ``wready`` held low for six frame times over nine 32-line frames
-  left ``STAT_FRAMES`` at 7 of 9 with every point resolved, before ``a199f10`` counted
-  every end of frame of a shared tag. No frame was reported done early. The
-  testbench's own ledger counts by frame number.
+  write stall across four 32-line frames shares its count with a later frame, and the
+  two frames report done together. ``top_ledger_stall`` holds ``wready`` low for six
+  frame times over nine 32-line frames and passes since ``a199f10``. Before it,
+  ``STAT_FRAMES`` stayed at 7 of 9. The testbench's own ledger counts by frame number.
 
 Engines and writer:
 
