@@ -140,7 +140,10 @@ A frame that ends early is processed as a frame of the lines received. At each s
 store keeps the lines up to the last complete line y for which y + 1 is a multiple of
 the cell size (2 to 5). A point whose window reaches below that line is dropped as
 ``ROW_LOST``, and so can be a point that went out less than three row periods (three
-times the cell size in line periods) ahead of its deadline when the frame ended.
+times the cell size in line periods) ahead of its deadline when the frame ended. When a
+narrow next frame starts while the cut frame's last row is replayed, its first Haar rows
+are held and then written in a burst, and the bound is five row periods instead of
+three.
 
 Configuration and epochs
 ------------------------

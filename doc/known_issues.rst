@@ -64,10 +64,12 @@ Missed targets and missing features
        weaknesses, Front end), and the units were synthesized at different commits, so
        the full-size total of about 1.95 million cells is not from one commit.
    * - Gate level, ``make gate``
-     - The synthesized ``bs_msr_scale`` of scale 2 does not keep its control outputs
-       known in traffic after reset from X (``haar_any``, ``fbase_valid`` and the read
-       valids are X from the first sampled line on). The cause is most likely X
-       pessimism: ``next_x``, which is not reset, never becomes known in the netlist.
+     - The synthesized ``bs_msr_scale`` of scale 2 at ``fd30933`` did not keep its
+       control outputs known in traffic after reset from X (``haar_any``,
+       ``fbase_valid`` and the read valids were X from the first sampled line on),
+       because ``next_x``, which was not reset, never became known in the netlist. The
+       grid position, row counters and Haar slots of a scale are reset since
+       ``7acad6d``, and that netlist has not been synthesized and simulated again.
        The netlists simulated, with their commits and results, are listed in
        Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
        ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc`` with its two
@@ -131,8 +133,7 @@ Store and dispatch:
   64-pixel frame at a 64-cycle line period. They retire the cut frame's rows faster than
   the deadline contract allows, by two rows more than ``FAST_ROWS`` covers, so a point
   of the cut frame dispatched less than five row periods ahead of its deadline can be
-  dropped as ``ROW_LOST``. The interface document still gives three row periods for a
-  frame that ends early. No test measures the burst's losses (``msr_cut_next`` reads
+  dropped as ``ROW_LOST`` (Interface, Pixel ingress, gives both bounds). No test measures the burst's losses (``msr_cut_next`` reads
   the cut frame's rows only at its closure).
 - The Haar side queue stops and skips replays when it comes within 48 entries of full,
   which no next frame of any width reaches at a line period equal to its width (the store
