@@ -1,10 +1,10 @@
 // Response rows and maxima search of the suppression stage. Every stream keeps its two
 // previous rows of maps 0 to 3 and its two previous even rows of maps 1, 3, 4 and 5 in
 // RAM, tagged with their row numbers. The RAMs are packed densely, stream after stream,
-// and a beat's address is formed in a register stage at the input. A beat reads the older
-// rows at its own columns, overwrites the oldest, and the last two columns are kept in
-// flops to close the 3x3 window. Each beat yields at most one octave 1 and one octave 2
-// entry.
+// and a beat's address is formed at the input and registered inside the RAMs. A beat
+// reads the older rows at its own columns, overwrites the oldest, and the last two
+// columns are kept in flops to close the 3x3 window. Each beat yields at most one octave
+// 1 and one octave 2 entry.
 module bs_nms_rows
   import bs_pkg::*;
   import bs_nms_pkg::*;
@@ -75,7 +75,7 @@ module bs_nms_rows
   } in_t;
 
   in_t              in_q;
-  logic [O1_AW-1:0] o1_addr;
+  logic [O1_AW-1:0] o1_addr_next;
   logic [O1_AW-1:0] o1_beat;
   logic [ O1_W-1:0] o1_wdata;
   logic [ O2_W-1:0] o2_wdata;
@@ -95,6 +95,11 @@ module bs_nms_rows
 
   assign o1_beat = (DET_LANES == 2) ? O1_AW'(resp.x[POS_W-1:1]) : O1_AW'(resp.x);
 
+  // Dense address, stream times a constant plus the beat, a few shifted adds. The RAMs
+  // register it with the input stage, one copy per group of macros, because one
+  // register here would drive every macro address pin of the rows.
+  assign o1_addr_next = O1_AW'(SID_W'(resp.stream)) * O1_AW'(O1_BEATS) + o1_beat;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_q.valid <= 1'b0;
@@ -108,8 +113,6 @@ module bs_nms_rows
     in_q.y <= resp.y;
     in_q.tok_stream <= resp.tok_stream;
     in_q.tok <= resp.tok;
-    // Dense address, stream times a constant plus the beat, a few shifted adds
-    o1_addr <= O1_AW'(SID_W'(resp.stream)) * O1_AW'(O1_BEATS) + o1_beat;
     o1_wdata <= o1_cells;
     o2_wdata <= o2_cells;
   end
@@ -171,16 +174,17 @@ module bs_nms_rows
 
   for (genvar s = 0; s < 2; s++) begin : g_o1
     bs_ram_1r1w #(
-        .DEPTH (O1_DEPTH),
-        .WIDTH (O1_W),
-        .RD_LAT(2)
+        .DEPTH   (O1_DEPTH),
+        .WIDTH   (O1_W),
+        .RD_LAT  (2),
+        .ADDR_REG(1'b1)
     ) u_ram (
         .clk    (clk),
         .wr_en  (in_q.valid && (slot1 == 1'(s))),
-        .wr_addr(o1_addr),
+        .wr_addr(o1_addr_next),
         .wr_data(o1_wdata),
         .rd_en  (in_q.valid),
-        .rd_addr(o1_addr),
+        .rd_addr(o1_addr_next),
         .rd_data(o1_rdata[s])
     );
   end
@@ -192,25 +196,25 @@ module bs_nms_rows
   assign o2_beat = OCTAVE2_EN && in_q.valid && even_row && even_col;
 
   if (OCTAVE2_EN) begin : g_o2
-    logic [O2_AW-1:0] o2_addr;
+    logic [O2_AW-1:0] o2_addr_next;
 
-    // Dense address of the even column, registered with the input stage
-    always_ff @(posedge clk) begin
-      o2_addr <= O2_AW'(SID_W'(resp.stream)) * O2_AW'(O2_BEATS) + O2_AW'(resp.x[POS_W-1:1]);
-    end
+    // Dense address of the even column
+    assign o2_addr_next = O2_AW'(SID_W'(resp.stream)) * O2_AW'(O2_BEATS)
+        + O2_AW'(resp.x[POS_W-1:1]);
 
     for (genvar s = 0; s < 2; s++) begin : g_slot
       bs_ram_1r1w #(
-          .DEPTH (O2_DEPTH),
-          .WIDTH (O2_W),
-          .RD_LAT(2)
+          .DEPTH   (O2_DEPTH),
+          .WIDTH   (O2_W),
+          .RD_LAT  (2),
+          .ADDR_REG(1'b1)
       ) u_ram (
           .clk    (clk),
           .wr_en  (o2_beat && (slot2 == 1'(s))),
-          .wr_addr(o2_addr),
+          .wr_addr(o2_addr_next),
           .wr_data(o2_wdata),
           .rd_en  (o2_beat),
-          .rd_addr(o2_addr),
+          .rd_addr(o2_addr_next),
           .rd_data(o2_rdata[s])
       );
     end

@@ -1,8 +1,11 @@
 // Two-port RAM built from ASAP7 fakeregfile macros (one read, one write port), tiled
-// to DEPTH x WIDTH with the smallest total area. Read latency is one cycle.
+// to DEPTH x WIDTH with the smallest total area. Read latency is one cycle. With
+// ADDR_REG set, the addresses come one cycle early and each group of macro rows
+// registers its own copy of them.
 module bs_ram_1r1w_macro #(
-    parameter  int DEPTH  = 1024,
-    parameter  int WIDTH  = 32,
+    parameter  int DEPTH    = 1024,
+    parameter  int WIDTH    = 32,
+    parameter  bit ADDR_REG = 1'b0,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -48,18 +51,38 @@ module bs_ram_1r1w_macro #(
   localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [ROW_W-1:0] wr_row;
+  // A group's address registers load at most 16 macros per net
+  localparam int GROUP_ROWS = (COLS >= 16) ? 1 : 16 / COLS;
+  localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
+  logic [GROUPS-1:0][ADDR_W-1:0] group_waddr;
+  logic [GROUPS-1:0][ADDR_W-1:0] group_raddr;
   logic [ROW_W-1:0] rd_row;
   logic [ROW_W-1:0] rd_row_q;
   logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
   logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
+  // Address copies. Keep stops Yosys from merging the equal registers back into one,
+  // whose nets would load every address pin of the array.
+  if (ADDR_REG) begin : g_addr_reg
+    for (genvar g = 0; g < GROUPS; g++) begin : g_copy
+      (* keep *)
+      always_ff @(posedge clk) begin
+        group_waddr[g] <= wr_addr;
+        group_raddr[g] <= rd_addr;
+      end
+    end
+  end else begin : g_addr
+    for (genvar g = 0; g < GROUPS; g++) begin : g_copy
+      assign group_waddr[g] = wr_addr;
+      assign group_raddr[g] = rd_addr;
+    end
+  end
+
   assign wide_wdata = (COLS * MACRO_WIDTH)'(wr_data);
   if (ROWS > 1) begin : g_row_sel
-    assign wr_row = ROW_W'(wr_addr >> MACRO_ADDR_W);
-    assign rd_row = ROW_W'(rd_addr >> MACRO_ADDR_W);
+    assign rd_row = ROW_W'(group_raddr[0] >> MACRO_ADDR_W);
   end else begin : g_one_row
-    assign wr_row = '0;
     assign rd_row = '0;
   end
 
@@ -70,46 +93,57 @@ module bs_ram_1r1w_macro #(
   end
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row
+    localparam int GROUP = row / GROUP_ROWS;
+
+    logic [ROW_W-1:0] wr_row;
+    logic [ROW_W-1:0] row_rd_row;
     logic row_wen;
     logic row_ren;
+    if (ROWS > 1) begin : g_row_sel
+      assign wr_row = ROW_W'(group_waddr[GROUP] >> MACRO_ADDR_W);
+      assign row_rd_row = ROW_W'(group_raddr[GROUP] >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign row_rd_row = '0;
+    end
     assign row_wen = wr_en && (wr_row == ROW_W'(row));
-    assign row_ren = rd_en && (rd_row == ROW_W'(row));
+    assign row_ren = rd_en && (row_rd_row == ROW_W'(row));
     for (genvar col = 0; col < COLS; col++) begin : g_col
       logic [MACRO_WIDTH-1:0] part_rdata;
       if (SHAPE == SHAPE_128X64) begin : g_m
         fakeregfile_128x64 u_macro (
             .wclk     (clk),
             .wen_in   (row_wen),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
+            .waddr_in (MACRO_ADDR_W'(group_waddr[GROUP])),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
             .rclk     (clk),
             .ren_in   (row_ren),
-            .raddr_in (MACRO_ADDR_W'(rd_addr)),
+            .raddr_in (MACRO_ADDR_W'(group_raddr[GROUP])),
             .rdata_out(part_rdata)
         );
       end else if (SHAPE == SHAPE_64X64) begin : g_m
         fakeregfile_64x64 u_macro (
             .wclk     (clk),
             .wen_in   (row_wen),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
+            .waddr_in (MACRO_ADDR_W'(group_waddr[GROUP])),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
             .rclk     (clk),
             .ren_in   (row_ren),
-            .raddr_in (MACRO_ADDR_W'(rd_addr)),
+            .raddr_in (MACRO_ADDR_W'(group_raddr[GROUP])),
             .rdata_out(part_rdata)
         );
       end else begin : g_m
         fakeregfile_32x46 u_macro (
             .wclk     (clk),
             .wen_in   (row_wen),
-            .waddr_in (MACRO_ADDR_W'(wr_addr)),
+            .waddr_in (MACRO_ADDR_W'(group_waddr[GROUP])),
             .wdata_in (wide_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in ({MACRO_WIDTH{1'b1}}),
             .rclk     (clk),
             .ren_in   (row_ren),
-            .raddr_in (MACRO_ADDR_W'(rd_addr)),
+            .raddr_in (MACRO_ADDR_W'(group_raddr[GROUP])),
             .rdata_out(part_rdata)
         );
       end
