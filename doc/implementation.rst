@@ -712,11 +712,12 @@ with serial dividers) were added. At ``4191b69`` it had 19,355 cells and 579.6 p
 slack. ``bs_msr`` was synthesized again at ``31371f6`` with ``make synth SYNTH_UNITS=bs_msr``,
 after the registered bank write port and the four-cycle read. ``bs_nms`` was
 synthesized at ``a501a23`` (171,322 cells, 568 macros, 582.0 ps of slack, worst path in
-the solve) and again at ``6bd00cc`` with the dense row RAMs, both with ``make synth
-SYNTH_UNITS=bs_nms``. At ``e5a0c83`` it had 171,631 cells. The run at ``6bd00cc`` wrote
-its floorplan and timing report and then failed to move its temporary floorplan log. A
-first run at the same commit had been stopped in the same folder, which is the likely
-cause, and it was not repeated. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
+the solve), at ``6bd00cc`` with the dense row RAMs (163,647 cells, 376 macros,
+-4,596.6 ps) and again at ``dcd9a08``, where the row RAM address is registered once per
+group of macro rows, all with ``make synth SYNTH_UNITS=bs_nms``. At ``e5a0c83`` it had
+171,631 cells. The run at ``6bd00cc`` wrote its floorplan and timing report and then
+failed to move its temporary floorplan log. A first run at the same commit had been
+stopped in the same folder, which is the likely cause, and it was not repeated. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
 table above. The table gives one instance of each unit, and "Count" is the number
 of instances in ``bs_top``.
 
@@ -754,12 +755,11 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_nms``
      - 1
-     - 163,647
+     - 164,717
      - 376
-     - -4,596.6
-     - ``u_rows/g_o2.o2_addr[6]`` to ``u_rows/beat1[37]``, 12 cells, fanout 642 (the row
-       RAM address, see Problems found)
-     - ``6bd00cc``
+     - 591.1
+     - ``u_fifo/ptr_pipe[11]`` to ``u_solve.u_cof/mag1[26]``, 30 cells, fanout 10
+     - ``dcd9a08``
    * - ``bs_msr``
      - 4
      - 140,652
@@ -804,14 +804,16 @@ of instances in ``bs_top``.
      - ``out_epoch[2]`` to ``s1_tag[3]``, 34 cells, fanout 10
      - ``931e7c5``
 
-No RAM array over 4,096 bits is left in flops in any unit, and every unit but
-``bs_nms`` meets timing after floorplan. ``bs_msr`` missed by 156 ps at ``1e8caf3``, because the Haar ring's bank
+No RAM array over 4,096 bits is left in flops in any unit, and every unit meets timing
+after floorplan. ``bs_msr`` missed by 156 ps at ``1e8caf3``, because the Haar ring's bank
 write address was one unbuffered net per bit with a fanout of 64. Its RAM wrapper now
 registers the write port once per group of macro rows (at most 16 macros per net) and
 forwards a write to a read of the same entry in the cycle it lands, and the read port
 forms the slot in a stage of its own, which made the store's read latency four cycles.
-The engine rate is unchanged (``top_perf_engine``, 580.6 cycles per record). Weighted by
-their instance counts, the units add up to 1,950,884 standard cells and 3,702 macros for
+The engine rate is unchanged (``top_perf_engine``, 580.6 cycles per record). ``bs_nms``
+failed by 4,596.6 ps at ``6bd00cc`` for the same reason, with one address register
+driving 642 macro address pins of its row RAMs (see Problems found). Weighted by
+their instance counts, the units add up to 1,951,954 standard cells and 3,702 macros for
 the full-size build, from runs at the commits in the table. Later changes to ``bs_iig``,
 ``bs_det`` (the epoch-only start token) and ``bs_sched`` (the per-stream credit bank and
 the deadline age at a frame end) are not in these figures.
@@ -1200,19 +1202,6 @@ These are the problems in the RTL that the runs above show, worst first.
    * - Unit
      - Where
      - Problem
-   * - ``bs_nms``
-     - ``rtl/nms/bs_nms_rows.sv``, row RAMs
-     - The four row RAMs were addressed by stream and beat padded to a power of two
-       (octave 1, 4,096 x 272 bits, and octave 2, 4,096 x 136 bits, two of each), which
-       took 512 ``fakeregfile_128x64`` tiles at full size. They are now addressed
-       densely (stream times beats per row plus beat, formed in a register stage) and
-       hold 2,560 words each, which takes 320 tiles. With ``make synth
-       SYNTH_UNITS=bs_nms``, ``bs_nms`` went from 171,322 cells and 568 macros at
-       ``a501a23`` to 163,647 cells and 376 macros at ``6bd00cc``. Yosys merges the
-       octave 1 and octave 2 address registers, which are equal at full size, and the
-       merged register drives 642 macro address pins. Before buffering that net fails
-       floorplan timing by 4,596.6 ps. The address must be registered again per group
-       of macro rows, as in the ``bs_msr`` wrappers.
    * - ``bs_engine``
      - ``rtl/ori``, ``rtl/desc``, ``rtl/norm``
      - 181,442 standard cells per engine, over the size that routes in about two
@@ -1228,7 +1217,15 @@ Earlier problems of this table are fixed: the ``int_o`` tokens of ``bs_iig`` lea
 with their pixels, the ``bs_iig`` line buffer is now 38
 masked two-port RAMs per stream with registered and replicated write data, the
 ``bs_adm`` cell counts are in a two-port RAM, the ``bs_msr`` banks pack two words per
-macro word, and ``bs_sched`` registers ``pop``.
+macro word, and ``bs_sched`` registers ``pop``. The ``bs_nms`` row RAMs are addressed
+densely (stream times beats per row plus beat), which took them from 512 to 320
+``fakeregfile_128x64`` tiles at full size. Yosys merged the octave 1 and octave 2
+address registers, which are equal at full size, into one that drove 642 macro address
+pins and failed floorplan timing by 4,596.6 ps at ``6bd00cc``. The RAM wrapper now takes
+the address a cycle early and registers a copy per group of macro rows, kept from
+merging, so no net loads more than 15 macro address pins. With ``make synth
+SYNTH_UNITS=bs_nms`` at ``dcd9a08``, ``bs_nms`` has 164,717 cells, 376 macros and
+591.1 ps of slack.
 
 Yosys crash in the sub-pixel solve
 ----------------------------------

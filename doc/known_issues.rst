@@ -43,9 +43,9 @@ Missed targets and missing features
        ``bs_nms_solve`` and ``bs_desc_acc`` included. The figures are in
        Implementation, Layout.
    * - Full-size synthesis, ``make synth``
-     - Every unit but ``bs_nms`` meets timing after floorplan (see Limits and
-       weaknesses, Front end), and the units were synthesized at different commits, so
-       the full-size total of about 1.95 million cells is not from one commit.
+     - Every unit meets timing after floorplan, but the units were synthesized at
+       different commits, so the full-size total of about 1.95 million cells is not from
+       one commit.
    * - Gate level, ``make gate``
      - The synthesized ``bs_msr_scale`` of scale 2 does not keep its control outputs
        known in traffic after reset from X (``haar_any``, ``fbase_valid`` and the read
@@ -87,11 +87,8 @@ Front end:
   at least 32 lines high.
 - When a long last line and an early ``tuser`` fall in the same cycle, one ingress
   error is counted instead of two.
-- The dense address of the suppression row RAMs is one register after synthesis, which
-  drives 642 macro address pins at full size and fails floorplan timing by 4,596.6 ps
-  before buffering (``make synth SYNTH_UNITS=bs_nms`` at ``6bd00cc``). It must be
-  registered again per group of macro rows. The 320 ``fakeregfile_128x64`` macros of the
-  row RAMs are still many to place.
+- The suppression row RAMs take 320 ``fakeregfile_128x64`` macros at full size, which
+  are many to place.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
