@@ -92,25 +92,10 @@ each ran beside it). The two-core run was made on an earlier commit with fewer t
 on a machine shared with layout and synthesis jobs, and has not been repeated at the
 current commit. Compiling the five top-level builds is the largest part of the time.
 
-The 55 rows of the mutation table were run once with 2 jobs and `-O1`
-(`dv/scripts/mutants.py run --discover --jobs 2`, which also found the catching test of
-15 new rows) on a machine shared with layout runs and other builds at a load of about 25
-on its 8 cores. The run took 45.4 minutes and 2,130 processor seconds, or 35.5 minutes
-of one core. A row took 15 seconds at the median, 36 rows took 20 seconds or less, and
-the rows that compile a whole build (the first row of each file list, and a fault that
-changes a header of the model) took 45 to 320 seconds. Afterwards row 48 left the table
-because its fault does not build, rows 14 and 18 left with their lines in a rewritten
-file, and rows 58 to 60 were drawn in their place and caught in runs of their own. Rows
-43 and 44 were moved to the CORDIC unit test `ori_cordic`, which caught each in 15
-seconds instead of 171 and 315 seconds with a rebuild of the orientation testbench. The
-whole table has not been run with `taskset -c 0,1`, because the machine was fully
-loaded. The 16 front-end rows were run that way (`taskset -c 0,1 dv/scripts/mutants.py
-run --jobs 2 --filter ' (iig|det|nms)$'`) and took 5.8 minutes and 377 processor
-seconds, with two whole builds of 106 and 96 seconds and 8 to 16 seconds for each other
-row. With one row at a time the wall clock follows the processor time, so the whole
-table should take about 28 minutes on two cores (the 2,130 processor seconds less the
-discovery of row 48 and the old cost of rows 43 and 44), against 27.8 for 30 rows
-before.
+The 55 rows of the mutation table were last run with 2 jobs and `-O1` on a machine
+shared with layout runs (`dv/scripts/mutants.py run --discover --jobs 2`, 45.4 minutes,
+2,130 processor seconds). A row takes 15 seconds at the median, and the first row of
+each file list, which compiles a whole build, 45 to 320 seconds.
 
 Outside CI:
 
@@ -118,8 +103,8 @@ Outside CI:
 |---|---|
 | `make pnr` | OpenROAD flow on one unit of the layout build (`PNR_TOP`, `PNR_PARAMS`, `PNR_NAME`), then the sign-off checks of `syn/pnr_check.py` |
 | `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan, added up by instance count (`syn/synth_units.sh`) |
-| `make gate` | Unit netlists in Icarus with the ASAP7 cell models, from each unit's layout run if there is one, else from `make synth`, each with a directed testbench that also checks every control output after reset from X |
-| `make gate-rtl` | The same testbenches on the RTL in Verilator, at the layout-build sizes |
+| `make gate` | The netlists of the runs in `dv/gate/runs.txt` (units and layout sub-units) in Icarus with the ASAP7 cell models, from the run's layout if there is one (`GATE_PNR_DIR`), else from its synthesis. Whole units have directed testbenches, sub-units are compared cycle by cycle with vectors of the RTL, and every run checks the control outputs after reset from X |
+| `make gate-rtl` | The same testbenches on the RTL in Verilator at the layout-build sizes, which also write the vectors of the sub-units |
 | `make pnr-corners` | Worst setup and hold slack per corner of a finished `make pnr` run, then its sign-off checks again |
 
 The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
