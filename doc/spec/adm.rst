@@ -90,8 +90,8 @@ stall fills at most ``ADM_DERIVE_CYCLES`` entries. Afterwards it sends one entry
 cycle and receives at most one, so it never grows again. The sum of its entries and the
 stall cycles left falls by one in every cycle without an arrival. Every new-epoch start
 token except the first after reset comes after the end token of the previous frame, and
-``bs_nms`` sends nothing in the 12 cycles after an end token (detection front end,
-section Order and timing). Because 12 is at least ``ADM_DERIVE_CYCLES``, those cycles
+``bs_nms`` sends nothing in the 24 cycles after an end token (detection front end,
+section Order and timing). Because 24 is at least ``ADM_DERIVE_CYCLES``, those cycles
 leave the queue empty and the pipeline free before the next new-epoch start token
 arrives. That token then enters stage 1 at once, so no stall starts with entries already
 waiting and ``ADM_HOLD_DEPTH`` = ``ADM_DERIVE_CYCLES`` entries are enough. A checker

@@ -380,9 +380,10 @@ token, epoch-only tokens included, or it is the first frame after reset), and ot
 
 To make sure of that, the queue ahead of the solve stops when it reads out an end token of
 frame f of stream k, and it starts again once ``th[k].frame`` reads f + 1 (modulo 4),
-which ``bs_adm`` sets together with the new threshold, and at least 12 cycles later.
-Nothing of any stream leaves in between, so ``bs_nms`` emits nothing for any stream in
-the 12 cycles after an end token, and the next candidate of stream k is compared with
+which ``bs_adm`` sets together with the new threshold. Nothing of any stream leaves in
+between, and whatever leaves next still has the 24 stages of the solve ahead of it, so
+``bs_nms`` emits nothing for any stream in the 24 cycles after an end token, and the
+next candidate of stream k is compared with
 the new threshold however long the token waits inside ``bs_adm``. The outputs are quiet
 for 34 to 44 cycles after each end token in ``fe_threshold_backlog`` (the solve pipeline,
 the token's path through ``bs_adm`` and the restart), against rows of several hundred

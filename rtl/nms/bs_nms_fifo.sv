@@ -1,15 +1,13 @@
 // Queue of found maxima and tokens ahead of the sub-pixel solve. Two entries can arrive in
 // one cycle, so the queue is two RAM banks by position parity. An end-of-frame token read
-// out rewinds the reader past the two entries behind it and pauses it for at least
-// EOF_GAP cycles and for as long as pause is high, which keeps the next candidates clear
-// of the threshold update that the token triggers.
+// out rewinds the reader past the two entries behind it, and pause then holds the reader
+// until the threshold update that the token triggers has landed.
 module bs_nms_fifo
   import bs_pkg::*;
   import bs_nms_pkg::*;
 #(
     parameter int DEPTH = 1024,
     parameter int HOLD_FREE = 704,
-    parameter int EOF_GAP = 12,
     localparam int PTR_W = $clog2(DEPTH)
 ) (
     input  logic        clk,
@@ -27,12 +25,10 @@ module bs_nms_fifo
   localparam int BANK_DEPTH = DEPTH / 2;
   localparam int BANK_AW = PTR_W - 1;
   localparam int ENT_W = $bits(bs_nms_ent_t);
-  localparam int GAP_W = $clog2(EOF_GAP + 1);
 
   logic        [    PTR_W:0]              wr_ptr;
   logic        [    PTR_W:0]              rd_ptr;
   logic        [    PTR_W:0]              issue_ptr;
-  logic        [  GAP_W-1:0]              gap;
 
   // Writes
   logic                                   first_valid;
@@ -70,7 +66,7 @@ module bs_nms_fifo
   logic [1:0][ENT_W-1:0] bank_rdata;
   logic                  rewind;
 
-  assign issue = (issue_ptr != wr_ptr) && (gap == '0) && !pause && !rewind;
+  assign issue = (issue_ptr != wr_ptr) && !pause && !rewind;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     bs_ram_1r1w #(
@@ -98,7 +94,6 @@ module bs_nms_fifo
       rd_ptr <= '0;
       issue_ptr <= '0;
       issue_pipe <= '0;
-      gap <= '0;
     end else begin
       wr_ptr <= wr_ptr + (PTR_W + 1)'(first_valid) + (PTR_W + 1)'(second_valid);
       issue_pipe <= {issue_pipe[0] && !rewind, issue};
@@ -107,14 +102,8 @@ module bs_nms_fifo
       end
       if (rewind) begin
         issue_ptr <= ptr_pipe[1] + 1'b1;
-        gap <= GAP_W'(EOF_GAP);
-      end else begin
-        if (issue) begin
-          issue_ptr <= issue_ptr + 1'b1;
-        end
-        if (gap != '0) begin
-          gap <= gap - 1'b1;
-        end
+      end else if (issue) begin
+        issue_ptr <= issue_ptr + 1'b1;
       end
     end
   end
