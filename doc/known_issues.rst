@@ -20,13 +20,6 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
-   * - ``mutants``
-     - Row 23 survives. Its fault makes the gap counter of ``bs_nms_fifo`` count up, so
-       the queue pauses 4 cycles after an end token instead of ``EOF_GAP`` (12). Since
-       suppression waits for the next frame's threshold, the queue also pauses until
-       that threshold has landed, which took longer than 12 cycles in every test, so no
-       test sees the shorter gap. Neither a test nor a proof of equivalence exists yet.
-       The other 54 rows are caught or waived.
    * - ``top_threshold_cut``
      - A frame that starts an epoch and is cut by an early ``tuser`` at line 12, before
        its first detector row, is followed by a frame of the same epoch that is detected

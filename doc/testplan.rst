@@ -585,8 +585,12 @@ because every testbench gave both configuration banks the same line period. The
 directed test ``sched_frame_end_armed`` was added for it. It gives the armed bank a
 longer line period than the active one and checks that the deadline still follows the
 shorter period. Rows 28 and 57 are waived as equivalent, with the reason in their note.
-Both assign a slice wider than the target, which keeps the same low bits. Row 23 survives
-and is listed in the known issues.
+Both assign a slice wider than the target, which keeps the same low bits. Row 23 survived
+once the suppression queue began to wait for the next frame's threshold after an end
+token, because that wait always outlasted the queue's fixed gap of 12 cycles after the
+token, which the row shortened. The gap counter was then removed as redundant, and the
+row left the table with its line. No row was drawn in its place, because the
+suppression unit keeps seven.
 
 ``make mutants`` builds each row's file list without coverage, with Verilator's C++ in
 small files that are not grouped (``--output-groups 0``, ``--output-split 3000``). The
