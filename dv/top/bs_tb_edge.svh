@@ -59,6 +59,9 @@ task automatic test_threshold_cut(bs_tb_env env);
     );
     env.configure(0, cfg);
     send_cut(env, 0, frame, 12, 1'b1, frame_gap(cfg));
+    // The next arm must wait for the whole frame's tuser, which ends the job, or that
+    // frame takes it and starts the next epoch itself
+    env.cameras[0].wait_idle();
   end
   env.finish_checks();
   if (env.last_stats[0] != null && env.last_stats[0].ingress_err != epochs)
