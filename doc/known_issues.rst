@@ -20,16 +20,6 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
-   * - ``top_threshold_cut``
-     - A frame that starts an epoch and is cut by an early ``tuser`` at line 12, before
-       its first detector row, is followed by a frame of the same epoch that is detected
-       at the old threshold (``TH_INIT``) instead of the one the loop set at the cut
-       frame's end token. The first such candidate reaches admission in cycle 33,457 at
-       ``df7443d``. ``top_threshold_epoch``, where the epoch's first frame is whole,
-       passes. A probe of the tokens shows the frame after the cut arriving with a new
-       epoch, because the test writes the next arm before that frame's ``tuser``, so the
-       block's ``TH_INIT`` may be right and the test's expectation wrong. This is not
-       settled yet.
 
 Missed targets and missing features
 -----------------------------------
