@@ -265,4 +265,22 @@ named here that does not pass yet is listed in the known issues.
      - After an end token of frame f, the suppression queue stays stopped until
        ``th.frame`` of that stream reads f + 1, which ``bs_adm`` sets with the new
        threshold. The outputs are then quiet for 34 to 44 cycles after an end token.
-     - ``fe_threshold_backlog``, ``fe_threshold_late``
+     - ``fe_threshold_backlog``, ``fe_threshold_late``, ``top_threshold_epoch``,
+       ``top_threshold_cut``
+   * - S13
+     - A line runs past ``WIDTH`` without ``tlast``, and on the beat that ends it the
+       next beat already carries ``tuser`` before ``HEIGHT`` lines. Both faults fall on
+       one beat, and one ingress error was counted where two separate events count two.
+     - Minor
+     - The second error of a beat is held and reported in the next cycle, so
+       ``STAT_INGRESS_ERR`` counts both.
+     - ``top_ingress_joined``, ``fe_ingress_errors``
+   * - S14
+     - Writes stall (``wready`` low) for six frame times over nine 32-line frames. The
+       ledger counts by 2-bit frame tag, so frame f + 4 ends while records of frame f
+       are still held, and the single pending flag per tag took both ends as one.
+       ``STAT_FRAMES`` stopped at 7 of 9 with every point resolved.
+     - Serious
+     - Each tag counts its waiting ends, and each is reported once the shared count is
+       0. The earlier frame can be reported late, and none is lost.
+     - ``top_ledger_stall``
