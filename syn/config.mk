@@ -27,9 +27,24 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# bs_iig has 79 register file macros, each with its 210 signal pins on one edge, and an
+# automatic placement at 25 % utilization ran out of memory in detailed routing. Its
+# macros go in columns of six by syn/macro_columns.tcl, each pair of columns facing one
+# channel of standard cells, in a die sized to fit them. Its I/O pins stay on the top
+# and bottom edges, where the channels end.
+ifeq ($(BS_TOP),bs_iig)
+export DIE_AREA            = 0 0 239.76 241.38
+export CORE_AREA           = 2.16 2.16 237.6 239.22
+export MACRO_PLACEMENT_TCL = $(BS_ROOT)/syn/macro_columns.tcl
+export MACRO_COLUMN_HEIGHT = 6
+export MACRO_CHANNEL       = 13.824
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+else
+export CORE_UTILIZATION = 35
+endif
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
 export TNS_END_PERCENT  = 100
@@ -47,9 +62,12 @@ export POST_CTS_TCL = $(BS_ROOT)/syn/post_cts.tcl
 # Worst slack per corner, which the flow's own metrics give only over both corners
 export POST_FINAL_REPORT_TCL = $(BS_ROOT)/syn/corner_slack.tcl
 
-# Hold is repaired before detailed routing, which then adds delay to the clock tree
-# and moved the worst hold path by 30 ps on bs_wr. Repair to that margin instead of 0.
-export HOLD_SLACK_MARGIN ?= 30
+# Hold is repaired before detailed routing, which then changes the clock tree a little
+# (the worst hold slack of the finished runs fell by up to 8.3 ps), so the repair aims at
+# 15 ps over the 20 ps hold uncertainty. At 30 ps every flop that feeds another flop
+# directly, which has 16 to 18 ps at BC, needed a hold buffer, and the delay lines of
+# bs_det_filter ran into the resizer's buffer limit.
+export HOLD_SLACK_MARGIN ?= 15
 
 # Yosys lists constant tables as read-only memories next to the RAM arrays, and the
 # largest table (bs_norm, 512 x 16) is 8,192 bits. The 4,096-bit rule for RAM arrays is

@@ -67,6 +67,21 @@ for corner in ("WC", "BC"):
 route_log = log_text("5_2_route")
 unrouted = int("unrouted nets" in route_log or "[ERROR" in route_log)
 
+# Run time and peak memory of the flow, from the line that ends every step's log
+elapsed = 0.0
+peak_kb = 0
+for path in sorted(logs.glob("*.log")):
+    for line in path.read_text(errors="replace").split("\n"):
+        if line.startswith("Elapsed time: ") and "Peak memory: " in line:
+            clock = line.split()[2].split("[")[0]
+            seconds = 0.0
+            for part in clock.split(":"):
+                seconds = seconds * 60 + float(part)
+            elapsed += seconds
+            peak_kb = max(peak_kb, int(line.split("Peak memory: ")[1].split("KB")[0]))
+run_time = f"{int(elapsed // 3600)}:{int(elapsed % 3600 // 60):02d} h"
+peak_memory = f"{peak_kb / 1024 / 1024:.1f} GB"
+
 mem_json = work / "results" / "asap7" / name / "base" / "mem.json"
 if not mem_json.exists():
     print(f"missing {mem_json}")
@@ -88,6 +103,9 @@ checks = [
     ("standard cells", metric("finish__design__instance__count__stdcell"), lambda v: True),
     ("macros", metric("finish__design__instance__count__macros"), lambda v: True),
     ("core utilization", metric("finish__design__instance__utilization"), lambda v: True),
+    ("core area (um^2)", round(metric("floorplan__design__core__area")), lambda v: True),
+    ("run time, sum of the steps", run_time, lambda v: True),
+    ("peak memory of a step", peak_memory, lambda v: True),
 ]
 ok = True
 for label, value, rule in checks:

@@ -37,6 +37,33 @@ set_output_delay {*}$port_clock -min $io_min [all_outputs]
 set_input_delay {*}$port_clock -max [expr {$clk_period * 0.1}] [get_ports rst_n]
 set_input_delay {*}$port_clock -min $io_min [get_ports rst_n]
 
+# Hold endpoints under the repair margin, by the kind of their startpoint
+proc report_hold_startpoints { } {
+  set margin $::env(HOLD_SLACK_MARGIN)
+  set paths [find_timing_paths -path_delay min -slack_max $margin \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  foreach kind {port register} {
+    set count($kind) 0
+    set worst($kind) 0.0
+  }
+  foreach path $paths {
+    set kind register
+    if { [sta::Pin_is_top_level_port [get_property $path startpoint]] } {
+      set kind port
+    }
+    incr count($kind)
+    set slack [get_property $path slack]
+    if { $slack < $worst($kind) } {
+      set worst($kind) $slack
+    }
+  }
+  foreach kind {port register} {
+    puts [format "Hold endpoints under %s ps from a %s: %d, worst %.1f ps" \
+      $margin $kind $count($kind) $worst($kind)]
+  }
+}
+report_hold_startpoints
+
 # Repair
 repair_timing_helper
 set result [catch { detailed_placement } msg]
