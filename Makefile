@@ -69,12 +69,13 @@ PNR_TOP       ?= bs_top
 PNR_PARAMS    ?= $(LAYOUT_PARAMS)
 PNR_NAME      ?= bs_layout
 PNR_JOBS      ?= 2
+PNR_GLUE      ?=
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk BS_ROOT=$(CURDIR) \
        WORK_HOME=$(CURDIR)/build/pnr/$(PNR_NAME) NUM_CORES=$(PNR_JOBS)
 
 .PHONY: pnr synth
 pnr:
-	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)"
+	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" BS_GLUE="$(PNR_GLUE)"
 	python3 syn/pnr_check.py build/pnr/$(PNR_NAME) $(PNR_NAME)
 
 # Slack per corner of a run that finished before the flow printed it

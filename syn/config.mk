@@ -12,6 +12,15 @@ export VERILOG_FILES      = $(shell cd $(BS_ROOT) && syn/files.sh rtl/bs_files.f
 export VERILOG_DEFINES    = -D BS_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(BS_PARAMS)
 export SDC_FILE           = $(BS_ROOT)/syn/bs.sdc
+
+# Glue run: the sub-unit modules listed in BS_GLUE are cut out by syn/glue.tcl. A pin of
+# the unit that went straight to a sub-unit is now wired to a port of the run, and is
+# left as a plain net instead of getting a buffer.
+ifneq ($(strip $(BS_GLUE)),)
+export BS_GLUE
+export SYNTH_CANONICALIZE_TCL = $(BS_ROOT)/syn/glue.tcl
+export SYNTH_INSBUF           = 0
+endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export SYNTH_ARGS         = -noabc
