@@ -15,7 +15,9 @@ export SDC_FILE           = $(BS_ROOT)/syn/bs.sdc
 
 # Glue run: the sub-unit modules listed in BS_GLUE are cut out by syn/glue.tcl. A pin of
 # the unit that went straight to a sub-unit is now wired to a port of the run, and is
-# left as a plain net instead of getting a buffer.
+# left as a plain net instead of getting a buffer. A glue run has few cells and many
+# pins, so its DIE_AREA and CORE_AREA are given on the command line, large enough for
+# the pins, and replace the core utilization.
 ifneq ($(strip $(BS_GLUE)),)
 export BS_GLUE
 export SYNTH_CANONICALIZE_TCL = $(BS_ROOT)/syn/glue.tcl
@@ -51,7 +53,7 @@ export MACRO_PLACEMENT_TCL = $(BS_ROOT)/syn/macro_columns.tcl
 export MACRO_COLUMN_HEIGHT = 6
 export MACRO_CHANNEL       = 13.824
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
-else
+else ifeq ($(strip $(DIE_AREA)),)
 export CORE_UTILIZATION = 35
 endif
 export GDS_ALLOW_EMPTY  = fake.*
