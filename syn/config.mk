@@ -38,6 +38,12 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The detailed router's memory grows with the fixed shapes of every region it has
+# routed. The platform grid joins the M1 and M2 rails with a via cut every 36 nm, 2.3
+# million cuts on bs_iig, and without them its route needed 3.4 GB instead of 5.8 GB at
+# 10 %. Our copy of the grid spaces those cuts 1.08 um apart.
+export PDN_TCL          = $(BS_ROOT)/syn/pdn.tcl
+
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 
