@@ -530,140 +530,273 @@ has not been done for layout alone.
 Layout
 ------
 
-Units are laid out one at a time with ``make pnr``, for example::
+Units are laid out one at a time with ``make pnr``, each run from a clean worktree of a
+named commit, so that every figure below belongs to one commit. For example::
 
-   make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr PNR_JOBS=3
+   git worktree add --detach ../pnr-92bcfe4 92bcfe4
+   cd ../pnr-92bcfe4
+   make pnr PNR_TOP=bs_det_filter PNR_PARAMS="L 9 LANES 1 EVEN_ONLY 0" PNR_NAME=bs_det_filter9 PNR_JOBS=2
 
-Hold is repaired at clock tree synthesis and again after global routing, to a margin of
-30 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because detailed routing then adds
-delay to the clock tree and moved the worst hold path by 30 ps on the first ``bs_wr``
-run. The results below are from ``syn/pnr_check.py`` on each finished run.
+``syn/pnr_check.py`` runs at the end of ``make pnr``. Besides the sign-off checks it
+prints the core area, the run time (the sum of the flow's steps) and the peak memory of
+the largest step, read from the ``Elapsed time`` line that ends each step's log.
+
+Port timing after clock tree synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Until clock tree synthesis the ports are timed against the virtual clock ``clk_io`` of
 ``syn/bs.sdc``, whose 200 ps of latency stands in for the SoC tree. A unit's own tree
 then turns out much longer and different per corner (``bs_iig``: about 650 ps at WC and
 440 ps at BC, of which 300 ps is the wire from the clock port to the middle of the
 block), so the fixed figure left every input a hold miss at WC and every output one at
-BC. The first ``bs_iig`` run needed 7,600 hold fixes and ``bs_sched`` 8,800. Since the
-far side of each port sits on the same balanced tree as our own flops,
-``syn/post_cts.tcl`` (run by the flow right after clock tree synthesis) now times the
+BC. Since the far side of each port sits on the same balanced tree as our own flops,
+``syn/post_cts.tcl`` (run by the flow right after clock tree synthesis) times the
 ports against the clock at the register whose latency is closest to the mean, with the
 same budgets, and runs the repair there. On ``bs_regs`` the hold fixes at that step
 went from 4,033 to 152.
 
-Units with many macros need two more settings. The macro clock tree had up to 400 ps of
-skew against the register tree on ``bs_iig``, so clock buffers are placed every 60 um
-(``CTS_BUF_DISTANCE``). Its leaf buffers also landed between macros packed with a 2 um
-halo, and legalization moved them by up to 200 um, so ``bs_iig`` is laid out with a halo
-of 6 um and 25 % core utilization, given on the command line::
+Hold repair margin
+~~~~~~~~~~~~~~~~~~
 
-   make pnr PNR_TOP=bs_iig PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_iig MACRO_PLACE_HALO="6 6" CORE_UTILIZATION=25
+Hold is repaired at clock tree synthesis and again after global routing, to a margin of
+15 ps over the 20 ps hold uncertainty (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+The margin was 30 ps until ``92bcfe4``, and at that value ``bs_det_filter`` (L 9) and
+``bs_nms_fifo`` stopped at clock tree synthesis on the resizer's buffer limit (20 % of
+the cells). ``syn/post_cts.tcl`` now prints the endpoints under the margin before the
+repair, split by the kind of startpoint. On ``bs_det_filter`` (L 9) 82 of the 1,445
+endpoints started at a port and 1,363 at a register, and 929 of those had 16 to 18 ps
+of slack at BC. These are flops fed directly by another flop, chiefly the column
+alignment line of the filter (22 stages of 33 bits at L 9) and its strips. At BC the
+clock-to-output delay of such a pair leaves 16 to 18 ps after the uncertainty, so a
+30 ps margin gave each of them one or two hold buffers. The input ports were not the
+cause, as we had first read it. The six runs that passed at 30 ps lost at most 8.3 ps
+of hold slack between the last repair and the end of detailed routing, which the
+15 ps margin still covers.
 
-The figures below are from ``syn/pnr_check.py`` at the end of ``make pnr``. The slack
-per corner of runs that finished before the flow printed it was read afterwards from
-the final database with ``make pnr-corners`` (same ``PNR_TOP``, ``PNR_PARAMS`` and
-``PNR_NAME``). Cells are counted after layout, with buffers, tie and tap cells, and
-without fill cells. Each run shared the machine with two to three others.
+Units with macros
+~~~~~~~~~~~~~~~~~
+
+The macro clock tree had up to 400 ps of skew against the register tree on ``bs_iig``,
+so clock buffers are placed every 60 um (``CTS_BUF_DISTANCE``).
+
+``bs_iig`` has 79 ``fakeregfile_128x64`` macros (two per line buffer bank and three for
+the column sums), each 8.36 um x 33.6 um with all of its 210 signal pins on M4 along
+one long edge, at a pitch of 96 nm. Placed by the flow's macro placer at 25 % core
+utilization and a 6 um halo, its detailed routing ran out of memory. The macros are
+now placed by ``syn/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``) in a die sized to
+them (``DIE_AREA`` and ``CORE_AREA`` in ``syn/config.mk``) instead of a utilization.
+They go in name order into 14 columns of six. Each pair of columns faces one channel
+of standard cells 13.8 um wide, the left column mirrored so that its pins point into
+the channel, and neighbouring pairs stand back to back 2.2 um apart, where no cell rows
+are left. The pins of a mirrored macro are kept centred on M5 tracks. The I/O pins are
+on the top and bottom edges, where the channels end. The core is 55,800 um\ :sup:`2`
+against 97,400 um\ :sup:`2` at 25 %, and the run uses two router threads
+(``PNR_JOBS=2``).
+
+Glue runs
+~~~~~~~~~
+
+Every cell of a unit that is laid out as sub-units must be in some run. The logic
+outside the sub-units (the glue, sized under Sub-units for layout) is laid out by a run
+of the whole unit with ``PNR_GLUE`` set to the sub-unit modules. ``syn/glue.tcl``
+then flattens the rest of the unit, removes each sub-unit instance and turns its pins
+into ports of the run, which ``syn/bs.sdc`` times like any other port (30 % of the
+period each way). The sub-unit clock pins are dropped. A glue run has few cells and
+thousands of ports, so its die is given on the command line, large enough for the pins,
+for example for ``bs_msr`` (199 cells, 5,150 port bits)::
+
+   make pnr PNR_TOP=bs_msr PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_msr_glue PNR_GLUE=bs_msr_scale \
+       DIE_AREA="0 0 140.4 140.4" CORE_AREA="2.16 2.16 138.24 138.24"
+
+``bs_engine`` has one glue run for itself, ``bs_ori`` and ``bs_desc`` together, with
+every leaf sub-unit of the three in ``PNR_GLUE``.
+
+Runs
+~~~~
+
+The table has every layout run, with the figures that ``syn/pnr_check.py`` prints at
+the end of ``make pnr``. Standard cells are counted after layout, with buffers, tie and
+tap cells, and without fill cells. The run time is the sum of the flow's steps and the
+peak memory that of the largest step. Every run shared the machine with one other
+layout run and several simulation and synthesis jobs, so the run times are long. The
+six runs of the first block passed every check at the commits given, before this flow
+recorded the core area, run time and peak memory, and their slack per corner was read
+from the final database with ``make pnr-corners`` where the flow had not printed it. Their results were not kept, so they
+must be run again before their netlists can be used (by ``make gate``, for example).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 8 7 13 13 6 8 31
+   :widths: 10 10 7 7 5 7 10 10 4 6 6 18
 
-   * - Unit or sub-unit
+   * - Run
+     - Module
+     - Commit
      - Std cells
      - Macros
+     - Core (um\ :sup:`2`)
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
      - DRC
-     - Routed
-     - Run
+     - Time
+     - Peak
+     - Result
    * - ``bs_regs``
+     - ``bs_regs``
+     - ``2df5429``
      - 26,036
      - 0
+     - not recorded
      - +492.5 / +772.5
      - +53.2 / +26.2
      - 0
-     - all nets
-     - Passes every check. Run at ``2df5429``, whose ``bs_regs`` RTL is that of
-       ``58cd209``. Its first route was stopped by the machine running out of memory,
-       and the second finished it from the global route.
+     - about 2 h
+     - not recorded
+     - Passes every check
    * - ``bs_wr``
+     - ``bs_wr``
+     - ``6bbf34f``
      - 18,557
      - 2
+     - not recorded
      - +161.4 / +913.0
      - +58.9 / +21.7
      - 0
-     - all nets
-     - Passes every check, third attempt, the first with the port timing of
-       ``syn/post_cts.tcl``. Run at ``6bbf34f``, whose ``bs_wr`` RTL is that of
-       ``58cd209``. The second attempt (``clk_io`` at
-       200 ps) missed hold by 2.4 ps on the output ``credit.release_slot[0]`` at BC.
+     - not recorded
+     - not recorded
+     - Passes every check
    * - ``bs_adm``
+     - ``bs_adm``
+     - ``2df5429``
      - 24,540
      - 5
+     - not recorded
      - +227.3 / +924.9
      - +60.3 / +23.6
      - 0
-     - all nets
-     - Passes every check, run at ``2df5429`` on the RTL of ``9a88fe9``, before the
-       holding queue and the
-       grid by reciprocals. The current ``bs_adm`` has not been laid out.
+     - not recorded
+     - not recorded
+     - Passes every check
    * - ``bs_det_sched``
+     - ``bs_det_sched``
+     - ``6bbf34f``
      - 9,057
      - 0
+     - not recorded
      - +591.7 / +1,142.6
      - +67.1 / +29.0
      - 0
-     - all nets
-     - Passes every check. Run at ``6bbf34f``, the same RTL as ``58cd209``.
+     - not recorded
+     - not recorded
+     - Passes every check
    * - ``bs_ori_weight``
+     - ``bs_ori_weight``
+     - ``6bbf34f``
      - 7,267
      - 0
+     - not recorded
      - +223.3 / +939.6
      - +78.5 / +30.4
      - 0
-     - all nets
-     - Passes every check. Run at ``6bbf34f``, the same RTL as ``58cd209``.
+     - not recorded
+     - not recorded
+     - Passes every check
    * - ``bs_desc_addr``
+     - ``bs_desc_addr``
+     - ``6bbf34f``
      - 7,719
      - 0
+     - not recorded
      - +491.1 / +1,089.4
      - +60.5 / +28.1
      - 0
-     - all nets
-     - Passes every check. Run at ``6bbf34f``, the same RTL as ``58cd209``.
-   * - ``bs_iig``
-     - none
-     - 79
-     - none
-     - none
-     - none
-     - no
-     - Four attempts, none finished. The first two stopped at clock tree synthesis,
-       where legalization could not place the 4,400 hold buffers among the macros. At
-       a 10 um halo the macros did not fit the core. At a 6 um halo and 25 % core
-       utilization the run passed clock tree synthesis (2,192 hold endpoints repaired)
-       and global routing (15 % usage, no overflow). Its detailed routing ran out of
-       memory twice: at 15.7 GB beside other runs, and again with the machine to itself
-       at 24.4 GB (four threads), 90 % through the first pass with 3,501 violations.
-       The large core of this setting is the likely cause, so the macro placement needs
-       another answer.
-   * - ``bs_det_filter`` (L 9)
-     - none
-     - 0
-     - none
-     - none
-     - none
-     - no
-     - Stopped at clock tree synthesis: the hold repair of 1,445 endpoints, most of them
-       paths from the input ports, reached the resizer's buffer limit. One attempt.
+     - not recorded
+     - not recorded
+     - Passes every check
 
-No other unit or sub-unit has been laid out: ``bs_sched`` (40,008 cells after
-synthesis), ``bs_sri`` (43,270), the four ``bs_msr_scale`` runs, the ``bs_nms``
-sub-units, the other ``bs_det`` sub-units and ``bs_engine`` sub-units of the table under
-Sub-units for layout, and ``bs_nms_solve`` and ``bs_desc_acc``, which are over 50,000
-cells. Six runs pass every sign-off check. Small runs took 20 to 30 minutes, and
-``bs_regs`` about two hours, on the shared machine.
+   * - ``bs_nms_fifo``
+     - ``bs_nms_fifo``
+     - ``a501a23``
+     - 13,064
+     - 28
+     - 24,541
+     - none
+     - none
+     - none
+     - 0:34 h
+     - 0.6 GB
+     - Stopped at clock tree synthesis, first attempt: 1,186 endpoints under the
+       30 ps hold margin of that commit, and the resizer's buffer limit was reached
+       after 2,644 hold buffers. RTL before the threshold wait.
+   * - ``bs_iig``
+     - ``bs_iig``
+     - ``92bcfe4``
+     - 34,859
+     - 79
+     - 55,813
+     - +444.3 (route guides)
+     - +15.2 (route guides)
+     - none
+     - 1:19 h
+     - 7.6 GB
+     - Stopped in detailed routing (fifth attempt, the first four before this
+       table), see below. Clock tree synthesis and global routing pass.
+
+``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
+reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
+``2df5429`` and the ``bs_wr``, ``bs_det_sched``, ``bs_ori_weight`` and ``bs_desc_addr``
+RTL of ``6bbf34f`` are those of ``58cd209``.
+
+The ``bs_iig`` run of ``92bcfe4`` shows where its detailed route spends memory. The
+netlist grows from 13,121 cells at floorplan to 34,859 after global routing: 2,392
+output buffers (most of its 3,108 ports are line buffer read data), 4,313 buffers on
+long or wide nets across the 240 um die, 3,375 hold buffers and 2,035 end caps and tap
+cells along the rows that the macro columns cut. Global routing used 15.8 % of the
+resources with no overflow. In detailed routing the memory then rose from 1.4 GB at
+the start by about 0.6 GB a minute with two threads, 5.8 GB at 10 % of the first pass
+with no violation, so we stopped it at 7.6 GB. Of the four earlier attempts, two
+stopped at clock tree synthesis, where legalization could not place the hold buffers
+among macros packed with a 2 um halo, and one did not fit the macros at a 10 um halo.
+The last, at a 6 um halo and 25 % utilization with four threads, ran out of memory
+the same way at 24.4 GB, 90 % through the first pass. On a copy of the global
+route database without the M1-M2 rail vias of the platform's power grid (2.3 million
+cuts, one every 36 nm of rail), the route reached 10 % at 3.4 GB. Those vias are now
+1.08 um apart (``syn/pdn.tcl`` from ``381186d``). The rest of the growth is not
+explained, and it is about what a 35,000-cell run needs here. The next step is a run
+with the sparse rail vias and the die cut to the macros' channels, whose read data
+buffers set the cell count.
+
+Not laid out
+~~~~~~~~~~~~
+
+Two runs were still going when this was written: ``bs_sched`` at ``a501a23`` (in
+detailed routing) and ``bs_det_filter9`` at ``54eaa5e`` (in detailed routing).
+
+These units and sub-units of the layout build have no layout run at the current RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Runs not made at the current RTL
+   * - ``bs_adm``
+     - ``bs_adm`` (the run above is of the RTL before the holding queue)
+   * - ``bs_sri``
+     - ``bs_sri``
+   * - ``bs_msr``
+     - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
+   * - ``bs_nms``
+     - ``bs_nms_rows``, ``bs_nms_fifo``, ``bs_nms_solve_cof``, ``bs_nms_solve_quot``
+   * - ``bs_det``
+     - ``bs_det_read``, ``bs_det_filter15``, ``bs_det_filter21``, ``bs_det_filter27``,
+       ``bs_det_filter39``, ``bs_det_filter51``
+   * - ``bs_engine``
+     - ``bs_norm``, ``bs_ori_haar``, ``bs_ori_bin_cordic``, ``bs_ori_sector``,
+       ``bs_ori_final_cordic``, ``bs_desc_acc_prod``, ``bs_desc_acc_sum``
+
+The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det`` and ``bs_engine`` (which covers
+``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
+``bs_msr`` through placement only (199 cells, 5,150 ports).
 
 Full-size synthesis
 -------------------
@@ -1060,9 +1193,7 @@ at elaboration. The next worst endpoint of that run was a stage 4 product
 Not run
 -------
 
-The following parts of sign-off have not been run: a layout of any unit that passes
-every check of ``syn/pnr_check.py``, placement and routing of ``bs_iig``, ``bs_det``,
-``bs_nms``, ``bs_msr``, ``bs_sri`` and ``bs_engine`` (or of sub-units of the larger
-ones), a flat synthesis of the full-size build, a gate-level run of the finished
+The following parts of sign-off have not been run: the layouts listed under Layout, Not
+laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a gate-level run of the finished
 layout (``6_final.v``) of any unit but ``bs_adm`` and ``bs_wr``, and a gate-level run of
 ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.

@@ -31,17 +31,18 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Six runs pass every sign-off check: ``bs_regs``, ``bs_wr`` (third attempt),
-       ``bs_adm`` (on its RTL before the holding queue), ``bs_det_sched``,
-       ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_iig`` has no finished layout after
-       four attempts: the last passed clock tree synthesis and global routing, and its
-       detailed routing ran out of memory, last with the machine to itself at 24.4 GB.
-       ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
-       limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
-       current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
-       ``bs_det`` and ``bs_engine`` have not been laid out. Two sub-units are over
-       50,000 cells with no module inside to split along: ``bs_nms_solve`` (76,393
-       cells) and ``bs_desc_acc`` (56,160). The figures are in Implementation, Layout.
+     - Six runs pass every sign-off check, all from earlier commits whose RTL of those
+       units is current: ``bs_regs``, ``bs_wr``, ``bs_det_sched``, ``bs_ori_weight``,
+       ``bs_desc_addr`` and ``bs_adm`` (on its RTL before the holding queue). Their
+       results were not kept, so they must be run again for their netlists.
+       ``bs_iig`` has no finished layout after five attempts: with its macros in
+       columns it passes clock tree synthesis and global routing, and the memory of
+       its detailed routing grows by about 0.6 GB a minute, so the last run was
+       stopped at 7.6 GB, 10 % through the first pass. ``bs_nms_fifo`` stopped at
+       clock tree synthesis on the resizer's buffer limit at the former 30 ps hold
+       margin. The remaining units and sub-units, and the glue runs of ``bs_msr``,
+       ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
+       RTL. The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at five
        different commits, so the full-size total of about 2.0 million cells is not from
