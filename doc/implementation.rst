@@ -1194,6 +1194,7 @@ Not run
 -------
 
 The following parts of sign-off have not been run: the layouts listed under Layout, Not
-laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a gate-level run of the finished
-layout (``6_final.v``) of any unit but ``bs_adm`` and ``bs_wr``, and a gate-level run of
-``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
+laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
+gate-level run of the finished layout (``6_final.v``) of any unit but ``bs_adm`` and
+``bs_wr``, and a gate-level run of ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole
+build.
