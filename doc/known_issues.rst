@@ -20,6 +20,23 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+   * - ``mutants``
+     - Row 23 survives. Its fault makes the gap counter of ``bs_nms_fifo`` count up, so
+       the queue pauses 4 cycles after an end token instead of ``EOF_GAP`` (12). Since
+       suppression waits for the next frame's threshold, the queue also pauses until
+       that threshold has landed, which took longer than 12 cycles in every test, so no
+       test sees the shorter gap. Neither a test nor a proof of equivalence exists yet.
+       The other 54 rows are caught or waived.
+   * - ``top_threshold_cut``
+     - A frame that starts an epoch and is cut by an early ``tuser`` at line 12, before
+       its first detector row, is followed by a frame of the same epoch that is detected
+       at the old threshold (``TH_INIT``) instead of the one the loop set at the cut
+       frame's end token. The first such candidate reaches admission in cycle 33,457 at
+       ``df7443d``. ``top_threshold_epoch``, where the epoch's first frame is whole,
+       passes. A probe of the tokens shows the frame after the cut arriving with a new
+       epoch, because the test writes the next arm before that frame's ``tuser``, so the
+       block's ``TH_INIT`` may be right and the test's expectation wrong. This is not
+       settled yet.
 
 Missed targets and missing features
 -----------------------------------
@@ -44,24 +61,38 @@ Missed targets and missing features
        ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
        RTL. The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``
-     - Every unit meets timing after floorplan, but the units were synthesized at five
-       different commits, so the full-size total of about 2.0 million cells is not from
-       one commit.
+     - Every unit but ``bs_nms`` meets timing after floorplan (see Limits and
+       weaknesses, Front end), and the units were synthesized at different commits, so
+       the full-size total of about 1.95 million cells is not from one commit.
    * - Gate level, ``make gate``
-     - The layout-build netlists of ``bs_wr``, ``bs_regs``, ``bs_nms``, ``bs_adm``,
-       ``bs_iig``, ``bs_sched`` and ``bs_sri`` have been simulated, from synthesis, and
-       of the finished layouts those of ``bs_adm``, ``bs_wr`` and ``bs_regs``. The
-       netlists are of ``9a88fe9``, before the four-cycle store read and the ``int_o``
-       token fix, and have not been synthesized again since. ``bs_det``, ``bs_msr`` and
-       ``bs_engine`` have no gate-level testbench, and ``tb_sri_gate`` runs on the
-       layout build only. No top-level test has run on a netlist, because the layout
+     - The synthesized ``bs_msr_scale`` of scale 2 at ``fd30933`` did not keep its
+       control outputs known in traffic after reset from X (``haar_any``,
+       ``fbase_valid`` and the read valids were X from the first sampled line on),
+       because ``next_x``, which was not reset, never became known in the netlist. The
+       grid position, row counters and Haar slots of a scale are reset since
+       ``7acad6d``, and that netlist has not been synthesized and simulated again.
+       The netlists simulated, with their commits and results, are listed in
+       Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
+       ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc`` with its two
+       halves, the other filter sizes of ``bs_det_filter`` and the stores of scales 3 to
+       5 have not been simulated at gate level. The sub-unit testbenches compare the
+       netlist with the RTL, so they find a netlist that differs from the RTL and not an
+       error that both share. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
    * - Formal depth
-     - Claim exclusivity and pop accounting are proved unbounded by k-induction on
-       ``bs_sched``. Bounded wait is proved at weights 3 and 1 to depth 40 with a credit
-       bank of one point in the harness. The design's bank of eight points gives a
-       bound beyond that depth, and is asserted in every simulation instead.
-       ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
+     - Three proofs are unbounded, by k-induction. No sample is read from a retired row
+       of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
+       queues pop every admitted point once, in order. On ``bs_sched``, claims are
+       exclusive, every pop is accounted for, and the wait is bounded at the design's
+       bank of 8 points. ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
+       The rest of the exactly-once chain,
+       from dispatch through the engine and from record to release in ``bs_wr``, is not
+       proved formally and is asserted in every simulation by ``bs_engine_sva`` and
+       ``bs_wr_sva``. The engine is far too large. A bounded proof of ``bs_wr`` at two
+       streams and one engine was tried, and its solver took over a minute per step from
+       step 26 on, before the first record could be emitted, which does not fit the time
+       of a formal task. The store proof takes the write side's row events as
+       assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------
@@ -74,15 +105,21 @@ Front end:
 - A stream's line period must be at least the detector row time of its previous frame,
   because up to 15 tail rows of that frame finish under the new period. Frames must be
   at least 32 lines high.
-- When a long last line and an early ``tuser`` fall in the same cycle, one ingress
-  error is counted instead of two.
-- The suppression row RAMs are addressed by stream and beat padded to a power of two,
-  about 1.3 Mb more than needed in the default build, and the full-size build tiles
-  them into 512 ``fakeregfile_128x64`` macros, which will be hard to place.
+- The dense address of the suppression row RAMs is one register after synthesis, which
+  drives 642 macro address pins at full size and fails floorplan timing by 4,596.6 ps
+  before buffering (``make synth SYNTH_UNITS=bs_nms`` at ``6bd00cc``). It must be
+  registered again per group of macro rows. The 320 ``fakeregfile_128x64`` macros of the
+  row RAMs are still many to place.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
   (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
+- ``bs_nms_solve`` delays the whole queue entry through its 24 stages, with the
+  derivative terms (303 bits) that ``bs_nms`` does not read after the solve. They are
+  7,272 of the 11,834 flops of ``bs_nms_solve_cof``. Synthesis of the whole ``bs_nms``
+  does not remove them either, since its sub-units synthesized alone come to only 1,503
+  cells more than their part of the whole. Dropping them needs a narrower output of the
+  solve, and so a change to ``bs_nms``.
 
 Store and dispatch:
 
@@ -97,22 +134,34 @@ Store and dispatch:
   64-pixel frame at a 64-cycle line period. They retire the cut frame's rows faster than
   the deadline contract allows, by two rows more than ``FAST_ROWS`` covers, so a point
   of the cut frame dispatched less than five row periods ahead of its deadline can be
-  dropped as ``ROW_LOST``. The interface document still gives three row periods for a
-  frame that ends early. No test measures the burst's losses (``msr_cut_next`` reads
+  dropped as ``ROW_LOST`` (Interface, Pixel ingress, gives both bounds). No test measures the burst's losses (``msr_cut_next`` reads
   the cut frame's rows only at its closure).
-- The Haar side queue skips replays when it comes within 48 entries of full, and a frame
-  end that finds both places of the end queue taken is dropped, so its frame is never
-  closed. The first is not reached by a next frame of any width at a line period equal
-  to its width (the store specification gives the counts), and the second needs frame
-  ends less than 14 cycles apart, which only frames without stored rows can have. No
-  test provokes either case, and the checker asserts only that the queue never
-  overflows.
+- The Haar side queue stops and skips replays when it comes within 48 entries of full,
+  which no next frame of any width reaches at a line period equal to its width (the store
+  specification gives the counts), or when four frame ends wait, which takes four frames
+  ending during one replay. A frame end that finds all four places taken replaces the
+  last one, whose frame is never closed. Only frames of a few beats can end that close
+  together. ``msr_cut_burst`` has three such frames end during a replay, and no test
+  fills the queue or the four places.
+- In ``top_cut_replay`` a 640-pixel frame cut at line 60 by a 64-pixel frame at the
+  smallest legal line period keeps 31 of the 44 records that the same cut frame has when
+  a whole frame of its own width follows. The other 13 are dropped as ``DEADLINE``,
+  because the narrow frame's line period shortens their deadlines, and ``ROW_LOST`` (39)
+  stays below the reference (74). Followed by a 64-pixel frame that ends during the
+  replay, the cut frame has all 44 records and is done with no frame after it.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
-  kept and checked by the ring checker in simulation only.
+  kept and checked by the ring checker in simulation only. The read port is right
+  because a row completes live at least two cycles after its start, so that a read
+  checked against the old tag of a slot never meets the slot's new row. A line of one or
+  two beats would break that. Such a frame has no points, and a read for another frame
+  fails the tag compare, so no read depends on it.
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
-  write stall across four 32-line frames would share its count with a later frame.
+  write stall across four 32-line frames shares its count with a later frame, and the
+  two frames report done together. ``top_ledger_stall`` holds ``wready`` low for six
+  frame times over nine 32-line frames and passes since ``a199f10``. Before it,
+  ``STAT_FRAMES`` stayed at 7 of 9. The testbench's own ledger counts by frame number.
 
 Engines and writer:
 
@@ -124,18 +173,35 @@ Engines and writer:
 - One engine is 181,442 standard cells after synthesis (``bs_ori`` 83,159, ``bs_desc``
   65,379, ``bs_norm`` 32,902), large for the reduced layout build, and its synthesis
   takes over half an hour on a loaded machine.
-- The elaboration checks of ``ENG_DESC_CYCLES_MAX`` and ``ENG_ORI_CYCLES_MAX`` sit in
-  the bound checkers, so lint and every simulation build stop on them, but synthesis and
-  ``make elab`` do not.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
 
 Testbench:
 
-- On a stream with both queue-full rejections and drops, up to that many records of
-  points that the model caps are accepted, and their bytes are compared, because a
-  dropped point and a point rejected by a full queue both leave no record. Only
-  ``top_caps_queue``, which drops nothing, replays admission exactly.
+- The random scheduler scenarios give both configuration banks of a stream the same
+  height and line period. Only ``sched_frame_end_armed`` gives the armed bank another
+  line period, and no test gives the banks different heights, which the deadline check
+  also takes the smaller of. Mutation row 37 showed the gap.
+- The orientation testbench does not check that ``bs_sri`` sends no store read while in
+  reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
+  mutant runs (row 41).
+- The admission replay needs the model's candidates, so on a stream it stops at the
+  first frame with an ingress fault that the model does not follow (every one but the
+  cuts of ``send_cut`` and the frames without a complete row), until the next reset.
+  There, as before, a record of a point that the model caps is accepted while the stream
+  has as many queue-full rejections.
+- The model's threshold loop counts the points its own caps admit. On a stream with
+  queue-full rejections and a threshold that moves, its later thresholds differ from
+  the block's, and the replay reports candidates the model does not predict, a limit of
+  the model rather than of the block.
+- The admission replay and the frame ledger have been run with 27 tests of the default
+  build only. The tests of the one-engine, upright, one-octave and layout builds, among
+  them ``top_caps_queue``, whose queues fill often, have not been run with them. The
+  only queue-full rejection replayed so far is one of ``top_cover`` (stream 3, which
+  also drops 22 points).
+- The probes of the admission replay and the frame ledger read ``bs_cand_if``,
+  ``bs_q_if``, ``bs_disp_if`` and ``bs_credit_if`` by their instance names in
+  ``bs_top``, and every test fails if they are not found.
 - The recall of ``top_accuracy`` is read from 95 correspondences, where one match is
   worth 0.011.
 - A unit synthesized on its own gets the default widths of its interface ports, so the
@@ -145,18 +211,21 @@ Testbench:
 - ``tb_sri_gate`` sends reads that are not constant only to stores its engine holds,
   because the checker of ``bs_sri`` asserts that, so ``rsp_ok`` = 0 for a read that is
   not granted is not tested at gate level. ``tb_sched_gate`` runs one engine with one
-  point at a time and checks the decision only where the flags of every head have
-  settled.
+  point at a time. ``tb_sched_pool_gate`` runs three engines with several points in
+  flight, but a head or claim that changed in the 5 cycles before a dispatch may or may
+  not have been seen, so about half of its decisions are checked only for being
+  allowed, not for being the one required. It does not check which engine a decision
+  goes to beyond that the engine was open.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
   weight 1.
-- In Verilator 5.052, when a task makes two nonblocking assignments to one variable in
-  one time step (an increment after an ``@(posedge clk)`` and then a reset), the first
-  one wins, against the standard's order. A 20-line module shows it. Because of this
-  ``sched_frame_end`` never restarted its row age. The directed scheduler tests now
-  assign the age once per cycle. Other testbenches have not been searched for the
-  pattern.
+- Verilator 5.052 can apply two nonblocking assignments that one process makes to one
+  variable in one time step in the wrong order. A small module shows it where a loop's
+  body ends with an increment after ``@(posedge clk)`` and the next pass starts with a
+  reset, and a task with a set before and a clear after its ``@(posedge clk)`` called
+  in a loop loses every set after the first. Every testbench has been searched, and
+  each now makes at most one such assignment per variable and time step.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. ``top_random_ring_2`` reproduced its original drain time-out only on a build with
   another engine latency, so that path was not seen again after the fix.

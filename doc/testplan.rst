@@ -6,7 +6,10 @@ firmware would, and checks every record against the transaction-level model. It 
 set of plain SystemVerilog classes in ``dv/top`` around one module, ``tb_top``, which
 instantiates the block with the parameters of the build. Expected values come from the
 model (``dv/tlm``) and from the rules of ``doc/interface.rst`` and ``doc/spec``, never
-from the RTL.
+from the RTL. Besides the ports, the testbench watches a few interfaces between the units
+through probes bound into them (``bs_tb_probes.sv``): what reaches admission, what it
+queues and pops, what is dispatched to the engines and which record slots come back. It
+never drives them.
 
 Testbench
 ---------
@@ -26,8 +29,9 @@ Testbench
      - One per stream. A frame starts a line every ``LINE_PERIOD`` cycles, also across
        frames, and never waits. ``tready`` must be high whenever ``rst_n`` is high and
        low in reset. Faults can be injected: short line, long line, early ``tuser``,
-       early line start, extra lines, and lone ``tuser`` beats right before the first
-       pixel of a frame.
+       early line start, extra lines, a row without ``tlast``, a frame that stops after a
+       given row (so that the next frame's ``tuser`` cuts it), and lone ``tuser`` beats
+       right before the first pixel of a frame.
    * - AXI memory
      - Accepts AW and W with random ``awready`` and ``wready``, answers B after a random
        latency (in order per ID), and can answer chosen bursts with SLVERR. It checks
@@ -41,15 +45,36 @@ Testbench
        upright angle, position inside the frame, frame number, refined scale within
        half a step, descriptor length 32767, sum of magnitudes at least the magnitude
        of the sum), for duplicates by (stream, frame, scale, x, y), and bit-exact
-       against the model's record of the same key. A record of a point the model
-       rejects by a cap is an error only on a stream whose ``STAT_REJ_QUEUE`` is 0,
-       because the model has no scale queue and a queue-full rejection leaves cap room
-       for a later candidate. Such records are judged when that count is read, at the
-       end of a test or before a reset. On a stream that drops nothing, every admitted
-       point has a record, and ``top_caps_queue`` replays admission exactly (see below).
+       against the model's record of the same key. Only a point that the admission
+       replay admitted may have a record. Where the replay has stopped (below), a record of
+       a point the model rejects by a cap is an error only on a stream whose
+       ``STAT_REJ_QUEUE`` is 0, because a queue-full rejection leaves cap room for a later
+       candidate, and such records are judged when that count is read.
        A slot may not be rewritten before software has read it. Every record goes to
        ``<test>_records.txt`` and every frame to ``<test>_manifest.txt`` in the build
        folder, in the format of ``dv/model/compare.py``.
+   * - Admission replay
+     - Replays the admission of every stream the model follows, candidate by candidate,
+       from the candidates and tokens seen on ``bs_cand_if`` and the pops seen on
+       ``bs_q_if``, with the rules of the admission section: the holding queue and the
+       derivation stall of a new epoch, the decision five cycles after stage 1, the cell
+       and frame caps of the frame's settings, and the queue occupancy left by the
+       decisions and pops before the decision cycle. Every admission must show as an
+       ``admit`` pulse six cycles after stage 1, and no other pulse may come. Every
+       candidate must be one the model predicts, at the threshold the model's loop set
+       for its frame, and every candidate of the model must have arrived when its frame's
+       end token is decided. At the end the candidates, admissions and the three
+       rejection counts equal the statistics, and the admitted points without a record
+       equal the drops. The replay of a stream stops, with a note in the log, when the
+       model stops following the stream (a frame that does not reach the block whole) or
+       after a candidate the model does not predict, which is an error.
+   * - Frame ledger
+     - Counts per stream and frame number (not the 2-bit frame tag) the points admitted
+       (``admit`` pulses, assigned to frames by the start tokens in order), still queued,
+       held by an engine or the writer (from the dispatch to the slot's release or abort),
+       and written with responses still due. At every statistics read for a frame-done
+       interrupt and at the end, ``STAT_FRAMES`` may not exceed the frames whose end token
+       has passed admission and that hold none of these points.
    * - Ring reader
      - Behaves like firmware: reads ``RING_PROD``, takes the records from the consumer
        index up to it, writes ``RING_CONS`` with the ring epoch, and drains the old
@@ -69,8 +94,8 @@ Testbench
        are errors, and a test that provokes a reason fails if it never happens. A
        ``ROW_LOST`` drop fails every test whose traffic keeps the ingress contract, and
        the count is also read before every reset, which clears it. With the model, the
-       candidate count matches the model's, and without queue-full rejections the
-       admitted count and the drops match too.
+       candidate count matches the model's, and the admission replay gives the admitted
+       count and the drops.
    * - Watchdog
      - Every test stops with ``TEST FAILED`` after ``+max_cycles`` cycles (2,000,000 by
        default), and the end-of-test drain has its own time-out.
@@ -252,6 +277,38 @@ reach the block whole.
        between the short frames and no ``wready`` stall
      - ``top_cover_latency``
      - As ``top_cover``, without the ``DEADLINE`` requirement
+   * - Threshold at a new epoch: each of three epochs starts with a 32-line frame of the
+       dense tile at ``TH_INIT`` below ``TH_MIN`` = ``TH_MAX``, whose rows are all
+       detected once the frame is in, so that its start token, a burst of candidates and
+       its end token reach admission close together while the epoch's grid is derived. A
+       frame of texture follows at one empty line period.
+     - ``top_threshold_epoch``
+     - Every candidate of each frame is one the model predicts at the threshold its loop
+       set for that frame, and none is missing
+   * - The same with the epoch's first frame cut by an early ``tuser`` at line 12, before
+       its first detector row, so that its start and end tokens arrive back to back
+     - ``top_threshold_cut``
+     - As ``top_threshold_epoch``, and one ingress error per cut
+   * - A 640-pixel frame cut at line 60 by the ``tuser`` of a 64-pixel frame at its
+       smallest legal line period (the previous frame's detector row time), which starts
+       during the cut frame's Haar row replay, then by a 64-pixel frame whose first line is
+       short, so that it also ends during the replay, with no frame after it. The same cut
+       followed by a whole frame of its own width is the reference.
+     - ``top_cut_replay``
+     - Each cut frame is done within 60 of its line periods after the cut with every
+       point emitted or dropped, records match the model, neither cut frame has more
+       ``ROW_LOST`` drops than the reference, and the one that nothing follows has every
+       record of the reference. The narrow frame's line period shortens the deadlines of
+       the first cut frame's points, so some of them may be dropped as ``DEADLINE``.
+   * - A row without ``tlast`` followed by the next frame's ``tuser``, with and without
+       extra beats, the same on the last row, and a long line and an early ``tuser`` apart
+     - ``top_ingress_joined``
+     - Two ingress errors where a long line meets an early ``tuser``, as when the two
+       come apart, one on the last row, no timing error
+   * - ``wready`` held low for six frame times over nine 32-line frames of texture, so
+       that records wait in ``bs_wr`` across more frames than the frame tag tells apart
+     - ``top_ledger_stall``
+     - The frame ledger at every frame done, records match the model, exact accounting
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per
@@ -349,14 +406,194 @@ Where the specification leaves a point open, the testbench assumes the following
   the last Haar row of that whole frame. ``top_cut_frames`` relies on this to use the
   model of whole frames.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys files listed in ``dv/formal/proofs.txt`` through
+``dv/scripts/formal.py``, which reports every task with its mode and depth. A task that
+ends undecided fails. The harnesses in ``dv/formal`` drive a unit at reduced size from
+free inputs, constrained only by the guarantees of its neighbours, and state each
+property as an immediate assertion with explicit history registers. The invariants that
+k-induction needs are assertions in the same harness, so they are proved too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 28 12
+
+   * - Task
+     - Property
+     - Method and size
+     - Time
+   * - ``msr_ring sii``, ``msr_ring haar``
+     - No sample from a retired row. A bank is read only for the slot of one of the two
+       requested rows, only while that row is among the last ``ROWS`` started, live and
+       of the requested frame tag, and a row reported ok that the border rule sends to
+       the store is such a row.
+     - k-induction, depth 3. ``bs_msr_ring`` with ``bs_msr_rd`` and its four bank RAMs,
+       6 slots, 4 columns, frame table and requests free.
+     - 11 s and 16 s
+   * - ``adm_queue prove``
+     - Every point written into the admission queues becomes its queue's head in
+       admission order, carrying its frame, epoch and frame number, and is popped once.
+       One point, picked freely, is followed, and the counts agree with the queue's
+       occupancy.
+     - k-induction, depth 6. ``bs_adm_queue``, 4 scales of 4 entries.
+     - 8 s
+   * - ``sched induction``
+     - Claim exclusivity, pop accounting (every pop is one dispatch or one drop with a
+       reason) and the bounded wait at the design's bank of 8 points.
+     - k-induction, depth 6. ``bs_sched``, 2 streams of weights 3 and 1, 2 engines.
+     - 103 s
+   * - ``sched_adm bmc``
+     - The properties above on ``bs_adm`` and ``bs_sched`` together, and each admission
+       event of the ledger as the queue write of the cycle before, never into a full
+       queue. The bank is one point here, so that the wait bound (2 and 5) falls within
+       the depth.
+     - Bounded, 40 cycles from reset. 2 streams, 2 engines, 4-deep queues.
+     - 160 s
+   * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
+     - Reachability of the cases the proofs are about: a read of two live rows, a lost
+       row, a read of the oldest live row, the watched point popped from a full queue and
+       a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
+     - Cover, 30, 30, 32 and 40 cycles.
+     - 18 s, 9 s, 144 s, 269 s
+
+The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
+of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
+stream of weight 1 at most 12. The harness keeps, while a stream waits, the system time at
+which its wait began, and asserts the argument of that section as invariants: every
+virtual time stays within a few increments of the system time, the other stream's virtual
+time grows by its increment with each win, and once the system time has moved past the
+waiting stream's own increment the other stream can no longer win a contest. The engines
+of the harness finish at free times, so the bound holds for every engine timing.
+
+The accounting of a point from admission to the writer is proved unit by unit where the
+units are small enough, and asserted in simulation where they are not. Each unit's
+assumptions are the guarantees of its neighbour:
+
+- ``bs_adm`` writes a point into its queue exactly when it reports the admission, never
+  into a full queue (``sched_adm bmc``, and ``bs_adm_queue_sva`` in every simulation).
+- ``bs_adm_queue`` pops every written point once, in order (``adm_queue prove``), given
+  that no invalid head is popped.
+- ``bs_sched`` pops only valid heads, and every pop is exactly one dispatch or one drop
+  with reason ``DEADLINE``, ``RING_FULL`` or ``STALE`` (``sched induction``).
+- ``bs_engine`` lets every dispatched point leave once, in dispatch order, as its
+  record's last beat or as an abort with reason ``ROW_LOST`` (``bs_engine_sva``,
+  simulation only).
+- ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
+  ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
+  reports idle (``bs_wr_sva``, simulation only).
+
+The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``
+asserts in every simulation of the store: a row completes only after its start, a live
+row at least two cycles after it (``a_live_after_start``), and the write side stays at
+most 3 rows ahead of the completions (``a_newest_behind_top``). A frame has at most the
+ring's columns.
+
+Every proved property is also a concurrent assertion in a bound checker, run by the unit
+tests that compile it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - Property
+     - Assertions
+     - Tests
+   * - No sample from a retired row
+     - ``a_read_tag``, ``a_read_recent``, ``a_ok_live`` in ``bs_msr_sva``
+     - ``msr_*``, top-level tests
+   * - Admission queues pop once, in order
+     - ``a_pop_in_order``, ``a_count`` in ``bs_adm_queue_sva``
+     - ``adm_*``, top-level tests
+   * - Pop accounting, claims, bounded wait
+     - ``bs_sched_sva``
+     - ``sched_*``, top-level tests
+   * - Engine leaves once
+     - ``a_record_of_point``, ``a_abort_of_point``, ``a_leave_once`` in ``bs_engine_sva``
+     - ``engine_*``, top-level tests
+   * - Writer releases once
+     - ``a_release_once``, ``a_resolve_once``, ``a_idle_settled`` in ``bs_wr_sva``
+     - ``wr_*``, top-level tests
+
+The times are wall clock from ``python3 dv/scripts/formal.py --jobs 1``, which also
+prints the processor time of each task (between 4 s and 150 s). The machine was shared
+with other builds at a load average of about 26 on 8 cores, so the figures are upper
+ones. The whole run took 445 s.
+
 Mutation table
 --------------
 
-``dv/mutants/table.tsv`` holds 30 one-line faults, drawn with ``shuf`` across the units
-by ``dv/scripts/mutants.py draw``, half in control logic. These are deliberate test bugs:
-each is applied to a copy of the tree and run against the test named in its row, and
-the shipped RTL never contains them. A row follows its line when the file is edited.
-Rows 5 and 6 left the table because their lines were removed (the write response logic
-moved into ``bs_wr_resp`` and the line buffer's pair register went with the new line
-buffer), and rows 31 and 32 were drawn in their place. Row 28 is waived as equivalent,
-with the reason in its note.
+``dv/mutants/table.tsv`` holds 55 one-line faults in the RTL. These are deliberate test
+bugs: each is applied to a copy of the tree and run against the test named in its row,
+and the shipped RTL never contains them. A fault is caught when that test fails on a
+check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no
+catch. A row follows its line when the file is edited, and leaves the table only when
+its line is gone or the fault does not build.
+
+Every row but 53 to 55 is drawn by ``dv/scripts/mutants.py draw`` with ``shuf``
+from a fixed seed. The script takes each line's fault from a fixed list of operators
+and keeps about half the rows in control logic. The first 30 rows were drawn across the
+units at once. Rows 5 and 6 left the table because their lines were removed (the write
+response logic moved into ``bs_wr_resp`` and the line buffer's pair register went with
+the new line buffer), and rows 31 and 32 were drawn in their place. Rows 33 to 58 come
+from ``draw --per-unit 4``, which gives every unit at least four drawn rows, half of
+them in control logic where the unit has them. Files that were being rewritten at the
+time were left out with ``--exclude`` (``bs_ori.sv``, ``bs_desc.sv`` and the
+``bs_desc_acc`` files), and the two admission rows were drawn last, on the RTL of the
+new holding queue. Declarations of a named type are not drawn, because a wider array
+there is no fault of the logic. Row 48 left the table because its fault reversed a part
+select, which slang rejects and Verilator only warns about, and row 58 was drawn in its
+place. A mutant run now counts such a fault as one that does not build. Rows 14 and 18
+left the table when the suppression row buffer (``bs_nms_rows``) was rewritten, and
+rows 59 and 60 were drawn in their place with ``draw --count 2``, from the suppression
+files that were not under change.
+
+Rows 53 to 55 are picked by hand, one for each property that carries correctness. Their
+note starts with ``property``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 37 25
+
+   * - Row
+     - Property
+     - Fault
+     - Caught by
+   * - 53
+     - No sample is read from a retired row
+     - The store read port (``bs_msr_rd``) drops the row distance check, so a slot
+       whose row has moved on is still read while its frame tag matches
+     - ``msr_tag``
+   * - 54
+     - Every admitted point is emitted once or dropped with a reason
+     - A drop in ``bs_sched`` pops its queue head without resolving it, so the ledger
+       and the drop counts never see the point
+     - ``sched_deadline``
+   * - 55
+     - Each claim on a stream and scale is exclusive
+     - ``bs_sched`` grants a store held by one engine to another engine
+     - ``sched_deadline``
+
+Each row names the cheapest test of its unit's own list that catches it, found with
+``mutants.py run --discover``, which tries the unit's tests from the cheapest and keeps
+the first that fails. ``bs_sri`` has no list of its own. Its rows are caught by the
+orientation tests, which run ``bs_sri`` against behavioural stores, or by
+``sri_gate_rtl``, the testbench of ``make gate-rtl`` listed in ``dv/mutants/tests.txt``,
+which checks that no store read leaves in reset. Row 37 survived every scheduler test,
+because every testbench gave both configuration banks the same line period. The
+directed test ``sched_frame_end_armed`` was added for it. It gives the armed bank a
+longer line period than the active one and checks that the deadline still follows the
+shorter period. Rows 28 and 57 are waived as equivalent, with the reason in their note.
+Both assign a slice wider than the target, which keeps the same low bits. Row 23 survives
+and is listed in the known issues.
+
+``make mutants`` builds each row's file list without coverage, with Verilator's C++ in
+small files that are not grouped (``--output-groups 0``, ``--output-split 3000``). The
+objects are kept for the run by the content they were compiled from, so a row whose
+file list was built before compiles only the files that its fault changes, typically
+two. A fault that changes a header (a register that disappears, for example) compiles
+everything again. The evaluation code is compiled with ``-O1``. The orientation build,
+the largest, compiled in 300 to 330 seconds at ``-O1`` against 415 at ``-O2`` on the same
+loaded machine, and no test named in the table runs longer than a few seconds at either
+level, so the lighter level is faster overall.

@@ -155,21 +155,32 @@ module bs_msr_scale
   end
 
   always_ff @(posedge clk) begin
-    if (in_sof) begin
-      frame <= in_frame;
-    end
-    if (in_valid) begin
-      next_x <= sample ? cur_next_x + POS_W'(S0) : cur_next_x;
-      col <= sample ? cur_col + 1'b1 : cur_col;
-    end
-    if (in_sof || line_end) begin
-      next_y <= line_end ? cur_next_y + POS_W'(S0) : cur_next_y;
-      row <= line_end ? cur_row + 1'b1 : cur_row;
-      lane <= line_end ? lane_next(cur_lane) : cur_lane;
-      end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
-    end
-    if (line_first) begin
-      sii_line_slot <= cur_sii_slot;
+    if (!rst_n) begin
+      frame <= '0;
+      next_x <= POS_W'(S0 - 1);
+      col <= '0;
+      next_y <= POS_W'(S0 - 1);
+      row <= '0;
+      lane <= '0;
+      end_seq <= ROWSEQ_W'(MSR_SEQ_FIRST);
+      sii_line_slot <= '0;
+    end else begin
+      if (in_sof) begin
+        frame <= in_frame;
+      end
+      if (in_valid) begin
+        next_x <= sample ? cur_next_x + POS_W'(S0) : cur_next_x;
+        col <= sample ? cur_col + 1'b1 : cur_col;
+      end
+      if (in_sof || line_end) begin
+        next_y <= line_end ? cur_next_y + POS_W'(S0) : cur_next_y;
+        row <= line_end ? cur_row + 1'b1 : cur_row;
+        lane <= line_end ? lane_next(cur_lane) : cur_lane;
+        end_seq <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
+      end
+      if (line_first) begin
+        sii_line_slot <= cur_sii_slot;
+      end
     end
   end
 
@@ -342,6 +353,7 @@ module bs_msr_scale
   logic   haar_busy;
   logic   hold_full;
   logic   hold_overflow;
+  logic   hold_merge_late;
 
   assign in_event = '{
       adv: line_adv_q,
@@ -374,19 +386,20 @@ module bs_msr_scale
       .ENDS  (MSR_HOLD_ENDS),
       .SPARE (MSR_HOLD_SPARE)
   ) u_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (line_adv_q || flush_adv_q || smp_q),
-      .in_data     (in_event),
-      .in_end      (end_q),
-      .in_end_data (in_end),
-      .busy        (haar_busy),
-      .out_valid   (ev_valid),
-      .out_data    (ev),
-      .end_valid   (ev_end_valid),
-      .end_data    (ev_end),
-      .full        (hold_full),
-      .overflow    (hold_overflow)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (line_adv_q || flush_adv_q || smp_q),
+      .in_data       (in_event),
+      .in_end        (end_q),
+      .in_end_data   (in_end),
+      .busy          (haar_busy),
+      .out_valid     (ev_valid),
+      .out_data      (ev),
+      .end_valid     (ev_end_valid),
+      .end_data      (ev_end),
+      .full          (hold_full),
+      .overflow      (hold_overflow),
+      .end_merge_late(hold_merge_late)
   );
 
   // Haar slots. A row start takes the slot after the ring's top, and a flushed row start
@@ -406,11 +419,16 @@ module bs_msr_scale
   assign ev_flush_slot = ev_flush_adv ? haar_slot_next(haar_top_slot) : flush_slot;
 
   always_ff @(posedge clk) begin
-    if (ev_adv) begin
-      line_slot <= ev_line_slot;
-    end
-    if (ev_flush_adv) begin
-      flush_slot <= ev_flush_slot;
+    if (!rst_n) begin
+      line_slot  <= '0;
+      flush_slot <= '0;
+    end else begin
+      if (ev_adv) begin
+        line_slot <= ev_line_slot;
+      end
+      if (ev_flush_adv) begin
+        flush_slot <= ev_flush_slot;
+      end
     end
   end
 
@@ -431,7 +449,7 @@ module bs_msr_scale
   // Replay of a cut frame's last complete row. It starts a few cycles after the frame's
   // last event, so that it follows the clamp column of a line that ended with the frame,
   // and the frame closes after it. A full queue, which the ingress contract rules out,
-  // stops the replay and skips those of queued frames, whose flushed rows then pass
+  // stops the replay and skips those of waiting frames, whose flushed rows then pass
   // without a tag like the other end rows.
   logic                     replay_cut;
   logic                     replay_stop;
