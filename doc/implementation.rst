@@ -590,7 +590,8 @@ clock-to-output delay of such a pair leaves 16 to 18 ps after the uncertainty, s
 30 ps margin gave each of them one or two hold buffers. The input ports were not the
 cause, as we had first read it. The six runs that passed at 30 ps lost at most 8.3 ps
 of hold slack between the last repair and the end of detailed routing, which the
-15 ps margin still covers.
+15 ps margin still covers. At 15 ps ``bs_det_filter`` (L 9) repaired 312 endpoints
+with 360 hold buffers and finished with 11.6 ps of hold slack at BC.
 
 Units with macros
 ~~~~~~~~~~~~~~~~~
@@ -731,6 +732,19 @@ must be run again before their netlists can be used (by ``make gate``, for examp
      - not recorded
      - not recorded
      - Passes every check
+   * - ``bs_det_filter9``
+     - ``bs_det_filter``
+     - ``54eaa5e``
+     - 11,375
+     - 0
+     - 4,677
+     - +822.0 / +1,234.4
+     - +45.4 / +11.6
+     - 0
+     - 0:53 h
+     - 4.0 GB
+     - Passes every check, second attempt. The first stopped at clock tree
+       synthesis at the 30 ps hold margin.
    * - ``bs_nms_fifo``
      - ``bs_nms_fifo``
      - ``a501a23``
@@ -787,7 +801,7 @@ Not laid out
 ~~~~~~~~~~~~
 
 Two runs were still going when this was written: ``bs_sched`` at ``a501a23`` (in
-detailed routing) and ``bs_det_filter9`` at ``54eaa5e`` (in detailed routing).
+detailed routing, at 12 GB) and ``bs_msr_scale2`` at ``94f05a3``.
 
 These units and sub-units of the layout build have no layout run at the current RTL:
 
