@@ -638,11 +638,13 @@ The table has every layout run, with the figures that ``syn/pnr_check.py`` print
 the end of ``make pnr``. Standard cells are counted after layout, with buffers, tie and
 tap cells, and without fill cells. The run time is the sum of the flow's steps and the
 peak memory that of the largest step. Every run shared the machine with one other
-layout run and several simulation and synthesis jobs, so the run times are long. The
-six runs of the first block passed every check at the commits given, before this flow
-recorded the core area, run time and peak memory, and their slack per corner was read
-from the final database with ``make pnr-corners`` where the flow had not printed it. Their results were not kept, so they
-must be run again before their netlists can be used (by ``make gate``, for example).
+layout run and several simulation and synthesis jobs, so the run times are long.
+
+The first six rows passed every check at the commits given, before the flow recorded
+the core area, run time and peak memory. Their slack per corner was read from the final
+database with ``make pnr-corners`` where the flow had not printed it. Their results
+were not kept, so they must be run again before their netlists can be used (by
+``make gate``, for example).
 
 .. list-table::
    :header-rows: 1
