@@ -795,7 +795,10 @@ the same way at 24.4 GB, 90 % through the first pass. On a copy of the global
 route database without the M1-M2 rail vias of the platform's power grid (2.3 million
 cuts, one every 36 nm of rail), the route reached 10 % at 3.4 GB. Those vias are now
 1.08 um apart (``syn/pdn.tcl`` from ``381186d``). The rest of the growth is not
-explained, and it is about what a 35,000-cell run needs here. The next step is a run
+explained, and it is about what a 35,000-cell run needs here. The growth is not
+particular to ``bs_iig``: the detailed route of ``bs_sched`` (50,741 cells after global
+routing, 16,483 um\ :sup:`2`) held 14 GB at 80 % of its first pass, so two runs of that
+size do not fit on this machine together. The next step is a run
 with the sparse rail vias and the die cut to the macros' channels, whose read data
 buffers set the cell count.
 
@@ -803,7 +806,8 @@ Not laid out
 ~~~~~~~~~~~~
 
 Two runs were still going when this was written: ``bs_sched`` at ``a501a23`` (in
-detailed routing, at 12 GB) and ``bs_msr_scale2`` at ``94f05a3``.
+detailed routing at 14 GB, with the ``bs_sched`` RTL before the ledger fix of the
+current main) and ``bs_msr_scale2`` at ``94f05a3`` (in placement).
 
 These units and sub-units of the layout build have no layout run at the current RTL:
 
@@ -815,8 +819,9 @@ These units and sub-units of the layout build have no layout run at the current 
      - Runs not made at the current RTL
    * - ``bs_adm``
      - ``bs_adm`` (the run above is of the RTL before the holding queue)
-   * - ``bs_sri``
-     - ``bs_sri``
+   * - ``bs_sched``, ``bs_sri``
+     - ``bs_sched`` (the run of ``a501a23`` is of the RTL before the ledger fix),
+       ``bs_sri``
    * - ``bs_msr``
      - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
    * - ``bs_nms``

@@ -56,7 +56,10 @@ Missed targets and missing features
        ``bs_iig`` has no finished layout after five attempts: with its macros in
        columns it passes clock tree synthesis and global routing, and the memory of
        its detailed routing grows by about 0.6 GB a minute, so the last run was
-       stopped at 7.6 GB, 10 % through the first pass. ``bs_nms_fifo`` stopped at
+       stopped at 7.6 GB, 10 % through the first pass. The detailed router's memory
+       grows with its progress on every run (``bs_sched``, 50,741 cells: 14 GB at
+       80 % of the first pass), so two runs of that size do not fit on the machine
+       together. ``bs_nms_fifo`` stopped at
        clock tree synthesis on the resizer's buffer limit at the former 30 ps hold
        margin. The remaining units and sub-units, and the glue runs of ``bs_msr``,
        ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
