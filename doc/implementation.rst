@@ -774,6 +774,20 @@ were not kept, so they must be run again before their netlists can be used (by
      - 7.6 GB
      - Stopped in detailed routing (fifth attempt, the first four before this
        table), see below. Clock tree synthesis and global routing pass.
+   * - ``bs_msr_scale2``
+     - ``bs_msr_scale``
+     - ``94f05a3``
+     - 30,945
+     - 65
+     - 59,892
+     - +393.8 (placement)
+     - none
+     - none
+     - 0:19 h
+     - 0.7 GB
+     - Stopped during the hold repair of clock tree synthesis (3,784 endpoints under
+       the margin, worst -205.2 ps), first attempt. It was not a flow error: we stopped
+       it because the machine had less than 1.8 GB of memory left beside a CI run.
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -805,9 +819,9 @@ buffers set the cell count.
 Not laid out
 ~~~~~~~~~~~~
 
-Two runs were still going when this was written: ``bs_sched`` at ``a501a23`` (in
+One run was still going when this was written: ``bs_sched`` at ``a501a23`` (in
 detailed routing at 14 GB, with the ``bs_sched`` RTL before the ledger fix of the
-current main) and ``bs_msr_scale2`` at ``94f05a3`` (in placement).
+current main).
 
 These units and sub-units of the layout build have no layout run at the current RTL:
 
