@@ -783,8 +783,8 @@ were not kept, so they must be run again before their netlists can be used (by
      - +393.8 (placement)
      - none
      - none
-     - 0:19 h
-     - 0.7 GB
+     - 0:18 h
+     - 1.0 GB
      - Stopped during the hold repair of clock tree synthesis (3,784 endpoints under
        the margin, worst -205.2 ps), first attempt. It was not a flow error: we stopped
        it because the machine had less than 1.8 GB of memory left beside a CI run.
