@@ -788,6 +788,20 @@ were not kept, so they must be run again before their netlists can be used (by
      - Stopped during the hold repair of clock tree synthesis (3,784 endpoints under
        the margin, worst -205.2 ps), first attempt. It was not a flow error: we stopped
        it because the machine had less than 1.8 GB of memory left beside a CI run.
+   * - ``bs_sched``
+     - ``bs_sched``
+     - ``a501a23``
+     - 50,741
+     - 0
+     - 16,483
+     - +79.7 (route guides)
+     - +30.0 (route guides)
+     - none
+     - 3:10 h
+     - 14.2 GB
+     - Stopped in detailed routing at 80 % of the first pass (5,487 violations), first
+       attempt, to keep memory for a CI run. The ``bs_sched`` RTL of ``a501a23`` is
+       before the ledger fix of the current main.
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -811,17 +825,13 @@ cuts, one every 36 nm of rail), the route reached 10 % at 3.4 GB. Those vias are
 1.08 um apart (``syn/pdn.tcl`` from ``381186d``). The rest of the growth is not
 explained, and it is about what a 35,000-cell run needs here. The growth is not
 particular to ``bs_iig``: the detailed route of ``bs_sched`` (50,741 cells after global
-routing, 16,483 um\ :sup:`2`) held 14 GB at 80 % of its first pass, so two runs of that
+routing, 16,483 um\ :sup:`2`) held 14.2 GB at 80 % of its first pass, so two runs of that
 size do not fit on this machine together. The next step is a run
 with the sparse rail vias and the die cut to the macros' channels, whose read data
 buffers set the cell count.
 
 Not laid out
 ~~~~~~~~~~~~
-
-One run was still going when this was written: ``bs_sched`` at ``a501a23`` (in
-detailed routing at 14 GB, with the ``bs_sched`` RTL before the ledger fix of the
-current main).
 
 These units and sub-units of the layout build have no layout run at the current RTL:
 

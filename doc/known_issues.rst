@@ -61,7 +61,8 @@ Missed targets and missing features
        80 % of the first pass), so two runs of that size do not fit on the machine
        together. ``bs_nms_fifo`` stopped at
        clock tree synthesis on the resizer's buffer limit at the former 30 ps hold
-       margin. The remaining units and sub-units, and the glue runs of ``bs_msr``,
+       margin. ``bs_sched`` (older RTL) and ``bs_msr_scale2`` were stopped to keep
+       memory for CI runs, in detailed routing and clock tree synthesis. The remaining units and sub-units, and the glue runs of ``bs_msr``,
        ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
        RTL. The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``

@@ -171,7 +171,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 149 passing tests, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
-| Units through layout with every sign-off check | every unit | seven runs pass: `bs_det_filter9` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (fifth attempt) stopped in detailed routing on memory and `bs_nms_fifo` at clock tree synthesis; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
+| Units through layout with every sign-off check | every unit | seven runs pass: `bs_det_filter9` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (fifth attempt) and `bs_sched` stopped in detailed routing on memory, `bs_nms_fifo` and `bs_msr_scale2` at clock tree synthesis; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
 
 ## Status
 
