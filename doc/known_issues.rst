@@ -31,17 +31,23 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Six runs pass every sign-off check: ``bs_regs``, ``bs_wr`` (third attempt),
-       ``bs_adm`` (on its RTL before the holding queue), ``bs_det_sched``,
-       ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_iig`` has no finished layout after
-       four attempts: the last passed clock tree synthesis and global routing, and its
-       detailed routing ran out of memory, last with the machine to itself at 24.4 GB.
-       ``bs_det_filter`` (L 9) stopped at clock tree synthesis on the resizer's buffer
-       limit during hold repair of its input paths. ``bs_sched``, ``bs_sri``, the
-       current ``bs_adm``, and the remaining sub-units of ``bs_msr``, ``bs_nms``,
-       ``bs_det`` and ``bs_engine`` have not been laid out, the halves of
-       ``bs_nms_solve`` and ``bs_desc_acc`` included. The figures are in
-       Implementation, Layout.
+     - Seven runs pass every sign-off check: ``bs_det_filter`` (L 9) at the current
+       RTL, and from earlier commits whose RTL of those units is current ``bs_regs``,
+       ``bs_wr``, ``bs_det_sched``, ``bs_ori_weight``, ``bs_desc_addr`` and ``bs_adm``
+       (on its RTL before the holding queue). The results of the six earlier runs were
+       not kept, so they must be run again for their netlists.
+       ``bs_iig`` has no finished layout after five attempts: with its macros in
+       columns it passes clock tree synthesis and global routing, and the memory of
+       its detailed routing grows by about 0.6 GB a minute, so the last run was
+       stopped at 7.6 GB, 10 % through the first pass. The detailed router's memory
+       grows with its progress on every run (``bs_sched``, 50,741 cells: 14 GB at
+       80 % of the first pass), so two runs of that size do not fit on the machine
+       together. ``bs_nms_fifo`` stopped at
+       clock tree synthesis on the resizer's buffer limit at the former 30 ps hold
+       margin. ``bs_sched`` (older RTL) and ``bs_msr_scale2`` were stopped to keep
+       memory for CI runs, in detailed routing and clock tree synthesis. The remaining units and sub-units, and the glue runs of ``bs_msr``,
+       ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
+       RTL. The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from

@@ -12,6 +12,17 @@ export VERILOG_FILES      = $(shell cd $(BS_ROOT) && syn/files.sh rtl/bs_files.f
 export VERILOG_DEFINES    = -D BS_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(BS_PARAMS)
 export SDC_FILE           = $(BS_ROOT)/syn/bs.sdc
+
+# Glue run: the sub-unit modules listed in BS_GLUE are cut out by syn/glue.tcl. A pin of
+# the unit that went straight to a sub-unit is now wired to a port of the run, and is
+# left as a plain net instead of getting a buffer. A glue run has few cells and many
+# pins, so its DIE_AREA and CORE_AREA are given on the command line, large enough for
+# the pins, and replace the core utilization.
+ifneq ($(strip $(BS_GLUE)),)
+export BS_GLUE
+export SYNTH_CANONICALIZE_TCL = $(BS_ROOT)/syn/glue.tcl
+export SYNTH_INSBUF           = 0
+endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export SYNTH_ARGS         = -noabc
@@ -27,9 +38,30 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 35
+# The detailed router's memory grows with the fixed shapes of every region it has
+# routed. The platform grid joins the M1 and M2 rails with a via cut every 36 nm, 2.3
+# million cuts on bs_iig, and without them its route needed 3.4 GB instead of 5.8 GB at
+# 10 %. Our copy of the grid spaces those cuts 1.08 um apart.
+export PDN_TCL          = $(BS_ROOT)/syn/pdn.tcl
+
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# bs_iig has 79 register file macros, each with its 210 signal pins on one edge, and an
+# automatic placement at 25 % utilization ran out of memory in detailed routing. Its
+# macros go in columns of six by syn/macro_columns.tcl, each pair of columns facing one
+# channel of standard cells, in a die sized to fit them. Its I/O pins stay on the top
+# and bottom edges, where the channels end.
+ifeq ($(BS_TOP),bs_iig)
+export DIE_AREA            = 0 0 239.76 241.38
+export CORE_AREA           = 2.16 2.16 237.6 239.22
+export MACRO_PLACEMENT_TCL = $(BS_ROOT)/syn/macro_columns.tcl
+export MACRO_COLUMN_HEIGHT = 6
+export MACRO_CHANNEL       = 13.824
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+else ifeq ($(strip $(DIE_AREA)),)
+export CORE_UTILIZATION = 35
+endif
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
 export TNS_END_PERCENT  = 100
@@ -47,9 +79,12 @@ export POST_CTS_TCL = $(BS_ROOT)/syn/post_cts.tcl
 # Worst slack per corner, which the flow's own metrics give only over both corners
 export POST_FINAL_REPORT_TCL = $(BS_ROOT)/syn/corner_slack.tcl
 
-# Hold is repaired before detailed routing, which then adds delay to the clock tree
-# and moved the worst hold path by 30 ps on bs_wr. Repair to that margin instead of 0.
-export HOLD_SLACK_MARGIN ?= 30
+# Hold is repaired before detailed routing, which then changes the clock tree a little
+# (the worst hold slack of the finished runs fell by up to 8.3 ps), so the repair aims at
+# 15 ps over the 20 ps hold uncertainty. At 30 ps every flop that feeds another flop
+# directly, which has 16 to 18 ps at BC, needed a hold buffer, and the delay lines of
+# bs_det_filter ran into the resizer's buffer limit.
+export HOLD_SLACK_MARGIN ?= 15
 
 # Yosys lists constant tables as read-only memories next to the RAM arrays, and the
 # largest table (bs_norm, 512 x 16) is 8,192 bits. The 4,096-bit rule for RAM arrays is
