@@ -48,6 +48,15 @@ Missed targets and missing features
        memory for CI runs, in detailed routing and clock tree synthesis. The remaining units and sub-units, and the glue runs of ``bs_msr``,
        ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
        RTL. The figures are in Implementation, Layout.
+   * - CI time on two cores
+     - ``taskset -c 0,1 bash .ci/run`` at ``4b8ecfb`` was stopped after 97 minutes, with
+       lint, elab, formal, all 28 test builds and 21 of 160 tests done, on a machine
+       that other runs shared. The test stage alone took 121 processor minutes of
+       compiles and 72 of test runs in the six-core run of ``8099803``, so on two cores
+       the whole run needs about 135 minutes, over the 90-minute budget and over the
+       110 minutes that ``dv/scripts/ci.py`` allows, where a target that cannot finish
+       counts as failed. The builds and runs have not yet been shared or shortened to
+       bring it back.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from

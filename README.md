@@ -84,18 +84,19 @@ that its fault changes (Test plan, Mutation table).
 
 | Run | Command | Time | Result |
 |---|---|---|---|
-| Eight cores | `bash .ci/run` | 19.8 minutes (test 15.5, mutants 4.3), 130 processor minutes | 207 passed, 0 failed |
-| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) | 79.5 minutes (test 51.7, mutants 27.8) | 189 passed, 4 failed, on an earlier commit: two tests and two moved coverage exclusions, all fixed since (the mutation table, with three rows whose lines had gone, was then a listed failure) |
+| Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803` | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
+| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2), at `4b8ecfb` | stopped after 97 minutes, with lint, elab, formal, all 28 builds and 21 of 160 tests done | over the 90-minute budget, a known issue |
 
-The eight-core run had the machine nearly to itself (a few gate-level runs of seconds
-each ran beside it). The two-core run was made on an earlier commit with fewer tests,
-on a machine shared with layout and synthesis jobs, and has not been repeated at the
-current commit. Compiling the five top-level builds is the largest part of the time.
+Both runs shared the machine, the six-core run with the two-core run and the two-core
+run with layout runs and other builds until the six-core run took their place. The
+commits after `8099803` change only documents and the layout scripts. The test stage
+took 121 processor minutes of compiles and 72 of test runs, so on two cores it alone
+needs about 97 minutes, and the whole run about 135. Compiling the five top-level
+builds with coverage is the largest part of the time.
 
-The mutation table (then 55 rows) was last run with 2 jobs and `-O1` on a machine
-shared with layout runs (`dv/scripts/mutants.py run --discover --jobs 2`, 45.4 minutes,
-2,130 processor seconds). A row takes 15 seconds at the median, and the first row of
-each file list, which compiles a whole build, 45 to 320 seconds.
+In the six-core run the 54 mutant rows took 1,526 processor seconds. A row takes about
+15 seconds, and the first row of each file list, which compiles a whole build, 45 to 320
+seconds.
 
 Outside CI:
 
