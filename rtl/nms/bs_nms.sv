@@ -70,14 +70,12 @@ module bs_nms
   );
 
   // Sub-pixel solve
-  /* verilator lint_off UNUSEDSIGNAL */
-  bs_nms_ent_t               sol_meta;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      sol_valid;
-  logic                      sol_accept;
-  logic        [COORD_W-1:0] sol_x;
-  logic        [COORD_W-1:0] sol_y;
-  logic        [SIGMA_W-1:0] sol_sigma;
+  bs_nms_meta_t               sol_meta;
+  logic                       sol_valid;
+  logic                       sol_accept;
+  logic         [COORD_W-1:0] sol_x;
+  logic         [COORD_W-1:0] sol_y;
+  logic         [SIGMA_W-1:0] sol_sigma;
 
   bs_nms_solve u_solve (
       .clk       (clk),

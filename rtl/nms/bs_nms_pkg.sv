@@ -22,6 +22,16 @@ package bs_nms_pkg;
     bs_tok_t             tok;
   } bs_nms_ent_t;
 
+  // Entry fields that bs_nms reads after the sub-pixel solve
+  typedef struct packed {
+    logic                is_tok;
+    logic [STREAM_W-1:0] stream;
+    logic [SCALE_W-1:0]  scale;
+    logic [RESP_W-1:0]   c;
+    logic                lap;
+    bs_tok_t             tok;
+  } bs_nms_meta_t;
+
   // Neighbourhood of one centre: [scale][row][column] around the centre
   typedef logic [2:0][2:0][2:0][RESP_W-1:0] bs_nms_cube_t;
   typedef logic [2:0][2:0][2:0] bs_nms_cube_ok_t;

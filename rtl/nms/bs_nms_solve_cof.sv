@@ -1,30 +1,31 @@
 // First half of the sub-pixel solve, stages 1 to 8. The matrix and right side are brought
 // to 16 bits by a common shift, the six cofactors of the symmetric matrix are formed, and
-// they are brought to 16 bits by a second common shift. The entry itself is delayed here
-// by the whole latency of the solve, so the second half carries only its scale and
-// position.
+// they are brought to 16 bits by a second common shift. The derivative terms are used
+// only by stage 1, so just the entry's position and the fields that bs_nms reads travel
+// on with the cofactors.
 module bs_nms_solve_cof
   import bs_pkg::*;
   import bs_nms_pkg::*;
 #(
     localparam int V_W = 16
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  bs_nms_ent_t                        ent,
-    input  logic                               ent_valid,
-    output logic                               out_valid,
-    output logic        [SCALE_W-1:0]          out_scale,
-    output logic        [  POS_W-1:0]          out_x,
-    output logic        [  POS_W-1:0]          out_y,
-    output logic        [        5:0][V_W-1:0] out_mat,
-    output logic        [        2:0][V_W-1:0] out_rhs,
-    output logic        [        5:0][V_W-1:0] out_cof,
-    output bs_nms_ent_t                        solved_meta
+    input  logic                              clk,
+    input  logic                              rst_n,
+    // The queue's valid flag arrives as ent_valid, so ent.valid is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bs_nms_ent_t                       ent,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              ent_valid,
+    output logic                              out_valid,
+    output bs_nms_meta_t                      out_meta,
+    output logic         [POS_W-1:0]          out_x,
+    output logic         [POS_W-1:0]          out_y,
+    output logic         [      5:0][V_W-1:0] out_mat,
+    output logic         [      2:0][V_W-1:0] out_rhs,
+    output logic         [      5:0][V_W-1:0] out_cof
 );
 
   localparam int STAGES = 8;
-  localparam int SOLVE_STAGES = 24;
   localparam int M_W = A_W + 2;
   localparam int P_W = 32;
   localparam int E_W = $clog2(M_W + 1);
@@ -44,9 +45,15 @@ module bs_nms_solve_cof
     return value[M_W-1] ? M_W'(-value) : M_W'(value);
   endfunction
 
-  // Entry through the whole solve
-  bs_nms_ent_t [SOLVE_STAGES-1:0] meta;
-  logic        [      STAGES-1:0] valid;
+  // Entry fields through this half
+  typedef struct packed {
+    bs_nms_meta_t     meta;
+    logic [POS_W-1:0] x;
+    logic [POS_W-1:0] y;
+  } carry_t;
+
+  carry_t [STAGES-1:0] carry;
+  logic   [STAGES-1:0] valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -54,9 +61,20 @@ module bs_nms_solve_cof
     end else begin
       valid <= {valid[STAGES-2:0], ent_valid};
     end
-    meta[0] <= ent;
-    for (int i = 1; i < SOLVE_STAGES; i++) begin
-      meta[i] <= meta[i-1];
+    carry[0] <= '{
+        meta: '{
+            is_tok: ent.is_tok,
+            stream: ent.stream,
+            scale: ent.scale,
+            c: ent.c,
+            lap: ent.lap,
+            tok: ent.tok
+        },
+        x: ent.x,
+        y: ent.y
+    };
+    for (int i = 1; i < STAGES; i++) begin
+      carry[i] <= carry[i-1];
     end
   end
 
@@ -209,9 +227,8 @@ module bs_nms_solve_cof
   end
 
   assign out_valid = valid[STAGES-1];
-  assign out_scale = meta[STAGES-1].scale;
-  assign out_x = meta[STAGES-1].x;
-  assign out_y = meta[STAGES-1].y;
-  assign solved_meta = meta[SOLVE_STAGES-1];
+  assign out_meta = carry[STAGES-1].meta;
+  assign out_x = carry[STAGES-1].x;
+  assign out_y = carry[STAGES-1].y;
 
 endmodule

@@ -8,20 +8,21 @@ module bs_nms_solve_quot
 #(
     localparam int V_W = 16
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    input  logic [SCALE_W-1:0]          in_scale,
-    input  logic [  POS_W-1:0]          in_x,
-    input  logic [  POS_W-1:0]          in_y,
-    input  logic [        5:0][V_W-1:0] in_mat,
-    input  logic [        2:0][V_W-1:0] in_rhs,
-    input  logic [        5:0][V_W-1:0] in_cof,
-    output logic                        out_valid,
-    output logic                        out_accept,
-    output logic [COORD_W-1:0]          out_x,
-    output logic [COORD_W-1:0]          out_y,
-    output logic [SIGMA_W-1:0]          out_sigma
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                in_valid,
+    input  bs_nms_meta_t                        in_meta,
+    input  logic         [  POS_W-1:0]          in_x,
+    input  logic         [  POS_W-1:0]          in_y,
+    input  logic         [        5:0][V_W-1:0] in_mat,
+    input  logic         [        2:0][V_W-1:0] in_rhs,
+    input  logic         [        5:0][V_W-1:0] in_cof,
+    output logic                                out_valid,
+    output bs_nms_meta_t                        out_meta,
+    output logic                                out_accept,
+    output logic         [COORD_W-1:0]          out_x,
+    output logic         [COORD_W-1:0]          out_y,
+    output logic         [SIGMA_W-1:0]          out_sigma
 );
 
   // Stages are numbered as in the whole solve, so that index i holds stage i + 1
@@ -50,15 +51,16 @@ module bs_nms_solve_quot
 
   localparam seed_table_t SEEDS = seed_table();
 
-  // Scale and position through this half
+  // Entry fields through this half. The position is last read by stage 24, so it stops
+  // one stage short of the fields that leave with the result.
   typedef struct packed {
-    logic [SCALE_W-1:0] scale;
-    logic [POS_W-1:0]   x;
-    logic [POS_W-1:0]   y;
+    logic [POS_W-1:0] x;
+    logic [POS_W-1:0] y;
   } place_t;
 
-  place_t [STAGES-1:FIRST] place;
-  logic   [STAGES-1:FIRST] valid;
+  bs_nms_meta_t [STAGES-1:FIRST] meta;
+  place_t       [STAGES-2:FIRST] place;
+  logic         [STAGES-1:FIRST] valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,8 +68,12 @@ module bs_nms_solve_quot
     end else begin
       valid <= {valid[STAGES-2:FIRST], in_valid};
     end
-    place[FIRST] <= '{scale: in_scale, x: in_x, y: in_y};
+    meta[FIRST] <= in_meta;
     for (int i = FIRST + 1; i < STAGES; i++) begin
+      meta[i] <= meta[i-1];
+    end
+    place[FIRST] <= '{x: in_x, y: in_y};
+    for (int i = FIRST + 1; i < STAGES - 1; i++) begin
       place[i] <= place[i-1];
     end
   end
@@ -287,6 +293,7 @@ module bs_nms_solve_quot
   end
 
   always_ff @(posedge clk) begin
+    logic        [SCALE_W-1:0] scale;
     place_t                    m;
     logic                      octave2;
     logic signed [    Q_W+1:0] step_x;
@@ -296,12 +303,13 @@ module bs_nms_solve_quot
     logic signed [    Q_W+1:0] off_x;
     logic signed [    Q_W+1:0] off_y;
     logic signed [SIGMA_W-1:0] off_s;
+    scale = meta[STAGES-2].scale;
     m = place[STAGES-2];
-    octave2 = m.scale[1];
+    octave2 = scale[1];
     step_x = octave2 ? ((Q_W + 2)'(delta[0]) <<< 1) : (Q_W + 2)'(delta[0]);
     step_y = octave2 ? ((Q_W + 2)'(delta[1]) <<< 1) : (Q_W + 2)'(delta[1]);
     step_s = (Q_W + 11)'(delta[2]) * (octave2 ? (Q_W + 11)'(410) : (Q_W + 11)'(205));
-    case (m.scale)
+    case (scale)
       2'd0: base = SIGMA_W'(512);
       2'd1: base = SIGMA_W'(717);
       2'd2: base = SIGMA_W'(922);
@@ -317,5 +325,6 @@ module bs_nms_solve_quot
   end
 
   assign out_valid = valid[STAGES-1];
+  assign out_meta  = meta[STAGES-1];
 
 endmodule
