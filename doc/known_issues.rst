@@ -108,12 +108,6 @@ Front end:
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
 - The epoch-only start token of a disabled frame is checked at the top level only
   (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
-- ``bs_nms_solve`` delays the whole queue entry through its 24 stages, with the
-  derivative terms (303 bits) that ``bs_nms`` does not read after the solve. They are
-  7,272 of the 11,834 flops of ``bs_nms_solve_cof``. Synthesis of the whole ``bs_nms``
-  does not remove them either, since its sub-units synthesized alone come to only 1,503
-  cells more than their part of the whole. Dropping them needs a narrower output of the
-  solve, and so a change to ``bs_nms``.
 
 Store and dispatch:
 

@@ -350,6 +350,26 @@ and shift ``|det|`` and every ``|num_i|`` right by k (left by -k if k < 0) to ``
 in units of 1/256 sample. The hardware forms the quotient with a reciprocal table and
 one Newton step and corrects it to the exact floor.
 
+The solve takes one queue entry a clock and has 24 stages, split after the cofactors
+(stage 8). The derivative terms G, A and B (303 bits of the entry) are read by stage 1
+only and go no further. Only what the candidate, the token and the threshold need
+travels on with the solve:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Bits
+     - Carried through
+   * - ``is_tok``, ``stream``, ``scale``, ``c``, ``lap`` and the token
+     - 73
+     - stages 1 to 24, and out of the solve to the frame state and candidate registers
+   * - ``x``, ``y``
+     - 24
+     - stages 1 to 23, then stage 24 adds the offsets to them
+
+The queue's own valid flag is not carried, because the solve has a valid bit per stage.
+
 Candidate
 ~~~~~~~~~
 
