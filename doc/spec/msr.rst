@@ -189,8 +189,9 @@ was cut had already started it. The replay feeds one column per cycle from cycle
 ``+C+4``, the row's values are written as in a last line, and it completes at cycle
 ``+C+10``. The closure and the Haar end rows then follow ``C + 3`` cycles later than in a
 whole frame: ``closed`` and ``last_seq`` are visible from cycle ``+C+15``, the lower
-margin row passes at ``+C+16``, and the Haar side is free again from ``+C+17``. A replay always runs to its
-end, so a cut frame always gets its flushed row and its closure.
+margin row passes at ``+C+16``, and the Haar side is free again from ``+C+17``. Unless
+the queue in front of the Haar side is full (see Full queue), a replay always runs to its
+end, so a cut frame gets its flushed row and its closure.
 
 Haar side queue. A narrow next frame can start its first sampled line long before the
 replay ends. Its SII rows are still stored as its lines arrive, but its Haar events (row
@@ -288,20 +289,66 @@ largest number, because its end comes before its last events. The queue depth is
 
 ``2^ceil(log2((ceil(MAX_WIDTH / s0) + 24) / s0^2 + 48))``
 
-entries, which leaves 48 entries above these figures. Four frame ends can wait. If the
-queue fills to within 48 entries of its depth or all four places for ends are taken,
-which the ingress contract rules out, the running replay stops and the replays of frames
-whose ends wait are skipped. Such a frame closes at once, and its flushed row passes
-without a tag like the other end rows, so it reads as lost. The Haar side then takes the
-next end within 14 cycles. An end that comes before that takes the place of the last
-waiting end, whose frame is then never closed, and its end rows reach past that frame's
-rows, so the rings stay in step. A frame that sends events lasts at least 64 beats, so no
-event lies between the two ends (the checker asserts this).
+entries, which leaves 48 entries above these figures.
 
 A ring can hold up to three started rows that are not yet complete. This happens when
 the last line follows the previous sampled line directly (a partial block of one line):
 the Haar row of the previous line is still being written when the last line starts
 both of its rows.
+
+Full queue
+----------
+
+Four frame ends can wait in the queue. The queue is *full* in a cycle in which it holds
+``DEPTH - 48`` events or more, or four ends wait. Within the ingress contract it never
+is. An event is counted from the cycle after it arrives to the cycle before the Haar side
+takes it, and an end from the cycle after it arrives to the cycle in which it is taken.
+An event or end that passes in its own cycle is never counted. While the queue is full
+no replay runs:
+
+* a replay that is waiting to start or running in the first full cycle x stops there,
+  and its frame is closed from cycle x + 11;
+* a cut frame whose end is taken in a full cycle is not replayed, and it closes like a
+  whole frame, from the ninth cycle after its end is taken.
+
+The flushed row of such a frame then passes without a tag like the other end rows, so it
+reads as lost. The fourth waiting end arrives at cycle +3 of its token, so the queue is
+full from +4 and a replay in progress stops at +4 of that token.
+
+An end that arrives while four ends wait (an end taken in that cycle still counts)
+*displaces* the newest waiting end. It takes that end's place in the queue, and the frame
+of the displaced end is closed at once: its ``closed`` and ``last_seq`` (``fbase + Rf -
+1``) are visible from cycle +4 of the displacing token, and the read ports apply its
+``Rf`` from the same cycle. The displaced frame is never replayed. If it was cut, its
+flushed row and every row after it read as lost, and its earlier rows are still written
+from its queued events and become live as they complete. Its flushed row and lower margin
+row pass without a tag when the displacing end is taken, because that end's rows lie past
+them, so the rings stay in step.
+
+For example, take ``MAX_WIDTH`` = 1280 at s0 = 2. A full-width frame is cut, and during
+its replay three frames of two beats end, then a 64-pixel frame at a 64-cycle line period
+that is cut at its line 5 (``Rf`` = 2), then another two-beat frame, 2 cycles after it.
+The 64-pixel frame's end is the fourth to wait, so the replay stops 4 cycles after its
+token and the full-width frame loses its flushed row. The last end displaces the
+64-pixel frame, which is closed from cycle +4 of the last token with ``last_seq = fbase +
+1``. Its Haar row 0 is written when its events leave the queue, and its row 1 reads as
+lost. A point of that frame whose window reaches row 1 becomes ready for the scheduler
+once ``haar_newest`` reaches ``fbase + 1``, which happens when the last frame's end rows
+pass, and is then dropped as ``ROW_LOST``.
+
+A closure that comes after a later frame with the same frame tag has started leaves the
+frame table as it is, because the tag then names the later frame. The store tells the
+two apart by sequence number: the closing frame's lower margin row lies before the
+``fbase`` that the tag holds. This happens when four frames start during one replay, as
+in the example, where the full-width frame closes after the 64-pixel frame, which has
+the same tag, has started and has been closed.
+
+The displacing frame has sent no Haar event, which the checker asserts. A frame with
+events lasts at least 64 beats, and when no events wait before the oldest waiting end,
+the Haar side takes it at most 14 cycles after the queue became full. If events of the
+waiting frames do wait before it, a frame with a sampled line can end while four ends
+still wait, and the rows of that frame are then not stored in step. This needs five
+frames with sampled lines ending during one replay.
 
 Deadline contract
 -----------------
@@ -404,7 +451,8 @@ Watermarks
      - Set at the start-of-frame token of frame tag ``f`` (visible two cycles later) and
        kept until reset
    * - ``closed[f]``, ``last_seq[f]``
-     - Set at end of frame as above, cleared by the next start of frame of tag ``f``
+     - Set at end of frame as above, or at once for a displaced end, cleared by the next
+       start of frame of tag ``f``
 
 Read ports
 ----------
