@@ -327,14 +327,14 @@ them, so the rings stay in step.
 
 For example, take ``MAX_WIDTH`` = 1280 at s0 = 2. A full-width frame is cut, and during
 its replay three frames of two beats end, then a 64-pixel frame at a 64-cycle line period
-that is cut at its line 5 (``Rf`` = 2), then another two-beat frame, 2 cycles after it.
+that is cut at its line 6 (``Rf`` = 3), then another two-beat frame, 2 cycles after it.
 The 64-pixel frame's end is the fourth to wait, so the replay stops 4 cycles after its
 token and the full-width frame loses its flushed row. The last end displaces the
 64-pixel frame, which is closed from cycle +4 of the last token with ``last_seq = fbase +
-1``. Its Haar row 0 is written when its events leave the queue, and its row 1 reads as
-lost. A point of that frame whose window reaches row 1 becomes ready for the scheduler
-once ``haar_newest`` reaches ``fbase + 1``, which happens when the last frame's end rows
-pass, and is then dropped as ``ROW_LOST``.
+2``. Its Haar rows 0 and 1 are written when its events leave the queue, and its row 2
+reads as lost. A point of that frame whose window reaches row 2 becomes ready for the
+scheduler once ``haar_newest`` reaches ``fbase + 2``, which happens when the last frame's
+end rows pass, and is then dropped as ``ROW_LOST``.
 
 A closure that comes after a later frame with the same frame tag has started leaves the
 frame table as it is, because the tag then names the later frame. The store tells the
