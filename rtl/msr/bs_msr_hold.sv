@@ -30,6 +30,10 @@ module bs_msr_hold #(
     output logic              end_valid,
     output logic [ END_W-1:0] end_data,
 
+    // Waiting end displaced by a later one, whose frame closes at once
+    output logic              displaced_valid,
+    output logic [ END_W-1:0] displaced_data,
+
     // Near full, so no replay may start or go on
     output logic full,
 
@@ -82,11 +86,14 @@ module bs_msr_hold #(
   assign out_data = inflight ? ram_data : in_data;
   assign end_valid = end_bypass || end_pop;
   assign end_data = end_waiting ? end_store[end_head] : in_end_data;
+  assign displaced_valid = end_merge;
+  assign displaced_data = end_store[end_last];
 
   // With every place for an end taken the Haar side stops its replays, so it takes the
   // next end within 14 cycles. An end that comes before that takes the place of the last
-  // end, whose frame is then never closed, and its end rows reach past that frame's rows.
-  // A frame with events lasts at least 64 beats, so no event lies between the two ends.
+  // end, and its end rows reach past that frame's rows. The displaced frame is closed at
+  // once by the scale logic. A frame with events lasts at least 64 beats, so no event lies
+  // between the two ends.
   assign full = (wr_ptr - rd_ptr) >= (ADDR_W + 1)'(DEPTH - SPARE) || end_busy[end_tail];
   assign overflow = push && (wr_ptr - rd_ptr) == (ADDR_W + 1)'(DEPTH);
   assign end_merge_late = end_merge && (end_pos[end_last] != wr_ptr + (ADDR_W + 1)'(push));

@@ -350,6 +350,11 @@ module bs_msr_scale
   logic   ev_valid;
   end_t   ev_end;
   logic   ev_end_valid;
+  logic   displaced_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A displaced end is closed at once, so only the fields of its closure are read
+  end_t   displaced;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   haar_busy;
   logic   hold_full;
   logic   hold_overflow;
@@ -386,20 +391,22 @@ module bs_msr_scale
       .ENDS  (MSR_HOLD_ENDS),
       .SPARE (MSR_HOLD_SPARE)
   ) u_hold (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (line_adv_q || flush_adv_q || smp_q),
-      .in_data       (in_event),
-      .in_end        (end_q),
-      .in_end_data   (in_end),
-      .busy          (haar_busy),
-      .out_valid     (ev_valid),
-      .out_data      (ev),
-      .end_valid     (ev_end_valid),
-      .end_data      (ev_end),
-      .full          (hold_full),
-      .overflow      (hold_overflow),
-      .end_merge_late(hold_merge_late)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (line_adv_q || flush_adv_q || smp_q),
+      .in_data        (in_event),
+      .in_end         (end_q),
+      .in_end_data    (in_end),
+      .busy           (haar_busy),
+      .out_valid      (ev_valid),
+      .out_data       (ev),
+      .end_valid      (ev_end_valid),
+      .end_data       (ev_end),
+      .displaced_valid(displaced_valid),
+      .displaced_data (displaced),
+      .full           (hold_full),
+      .overflow       (hold_overflow),
+      .end_merge_late (hold_merge_late)
   );
 
   // Haar slots. A row start takes the slot after the ring's top, and a flushed row start
@@ -550,6 +557,13 @@ module bs_msr_scale
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] sii_last;
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] haar_last;
   logic [NUM_FRAMES-1:0]                frame_whole;
+  logic [  ROWSEQ_W-1:0]                close_span;
+  logic                                 close_write;
+
+  // A frame whose tag a later frame has taken during a long replay closes without touching
+  // the table. Its lower margin row then lies before the later frame's fbase.
+  assign close_span  = close_end_seq - fbase[close_frame];
+  assign close_write = closing && !close_span[ROWSEQ_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -558,9 +572,13 @@ module bs_msr_scale
       closed <= '0;
       last_seq <= '0;
     end else begin
-      if (closing) begin
+      if (close_write) begin
         closed[close_frame]   <= 1'b1;
         last_seq[close_frame] <= close_end_seq - 1'b1;
+      end
+      if (displaced_valid) begin
+        closed[displaced.frame]   <= 1'b1;
+        last_seq[displaced.frame] <= displaced.end_seq - 1'b1;
       end
       if (in_sof) begin
         fbase_valid[in_frame] <= 1'b1;
@@ -571,10 +589,15 @@ module bs_msr_scale
   end
 
   always_ff @(posedge clk) begin
-    if (closing) begin
+    if (close_write) begin
       sii_last[close_frame] <= close_rows - 1'b1;
       haar_last[close_frame] <= close_rows - 1'b1;
       frame_whole[close_frame] <= close_whole;
+    end
+    if (displaced_valid) begin
+      sii_last[displaced.frame] <= displaced.rows - 1'b1;
+      haar_last[displaced.frame] <= displaced.rows - 1'b1;
+      frame_whole[displaced.frame] <= displaced.whole;
     end
     if (sof_d[1]) begin
       frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);

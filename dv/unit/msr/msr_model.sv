@@ -38,6 +38,7 @@ package msr_model_pkg;
     int rows[NUM_SCALES];
     bit whole;
     longint close_cycle[NUM_SCALES];
+    bit close_final[NUM_SCALES];
 
     function new(int num, int width, int height, int line_period, int cut_line, int cut_len,
                  int seed);
@@ -113,6 +114,198 @@ package msr_model_pkg;
     endfunction
   endclass
 
+  // One frame end at the Haar side of one scale
+  class msr_end;
+    msr_frame f;
+    longint arrival;
+    int pos;
+    msr_end displaced;
+  endclass
+
+  // Haar side of one scale, cycle by cycle: the queue in front of it with its waiting
+  // frame ends, replays, closures and the full rule. It lags the stream and runs on demand.
+  class msr_haar_side;
+    int s;
+    int depth;
+    int spare;
+    longint now = 0;
+    // Arrival cycles of events, and frame ends, not yet simulated
+    longint ev_in[$];
+    msr_end end_in[$];
+    // Queue
+    longint held[$];
+    bit inflight = 1'b0;
+    int pushed = 0;
+    int issued = 0;
+    msr_end waiting[$];
+    // End being taken care of
+    msr_end cur = null;
+    longint cur_take;
+    bit cur_replay;
+    bit cur_replayed;
+    longint cur_close = -1;
+    longint cur_free = -1;
+    int newest;
+    // Outcomes
+    int held_max = 0;
+    bit was_full = 1'b0;
+    int stops = 0;
+    int skips = 0;
+    int displacements = 0;
+    int stale_closures = 0;
+    msr_frame closed_frames[$];
+    longint closed_at[$];
+    msr_frame frames_seen[$];
+    // Take cycle of each event by its arrival cycle, the rows that pass without data at a
+    // closure (first, last, cycle of the first) and the flushed rows that a replay completes
+    longint take_of[longint];
+    int pass_first[$];
+    int pass_last[$];
+    longint pass_at[$];
+    msr_frame replay_frame[$];
+    longint replay_start[$];
+    longint replay_done[$];
+
+    function new(int s, int max_width);
+      int s0 = s + 2;
+      int cols = (max_width + s0 - 1) / s0;
+      this.s = s;
+      spare = 48;
+      depth = 1 << $clog2((cols + 24) / (s0 * s0) + spare);
+      newest = 1;
+    endfunction
+
+    function void add_event(longint t);
+      if (ev_in.size() != 0 && ev_in[$] >= t) return;
+      ev_in.push_back(t);
+    endfunction
+
+    function void add_end(msr_frame f, longint t);
+      msr_end e = new();
+      e.f = f;
+      e.arrival = t;
+      end_in.push_back(e);
+    endfunction
+
+    function bit busy(longint c);
+      return cur != null && c > cur_take && (cur_free < 0 || c < cur_free);
+    endfunction
+
+    // Newest Haar row once the rows of this frame that come from its events are complete
+    function void rows_done(msr_frame f, bit replayed);
+      if (f.whole) newest = f.fbase[s] + f.rows[s] - 1;
+      else if (f.rows[s] > 0) newest = f.fbase[s] + f.rows[s] - (replayed ? 1 : 2);
+    endfunction
+
+    function void take_end(msr_end e, longint c, bit full);
+      msr_frame f = e.f;
+      cur = e;
+      cur_take = c;
+      cur_replay = !f.whole && f.rows[s] > 0 && !full;
+      cur_replayed = 1'b0;
+      cur_free = -1;
+      if (!f.whole && f.rows[s] > 0 && full) skips++;
+      cur_close = cur_replay ? c + f.cols(s) + 11 : c + 8;
+    endfunction
+
+    function void close_current(longint c);
+      msr_frame f = cur.f;
+      bit stale = 1'b0;
+      if (cur.displaced != null) rows_done(cur.displaced.f, 1'b0);
+      rows_done(f, cur_replayed);
+      pass_first.push_back(newest + 1);
+      pass_last.push_back(f.fbase[s] + f.rows[s]);
+      pass_at.push_back(c + 1);
+      cur_free = c + (f.fbase[s] + f.rows[s] - newest) + 2;
+      newest = f.fbase[s] + f.rows[s];
+      foreach (frames_seen[k]) begin
+        if (frames_seen[k].tag == f.tag && frames_seen[k].num > f.num
+            && frames_seen[k].sof_cycle >= 0 && frames_seen[k].sof_cycle + 1 <= c) stale = 1'b1;
+      end
+      if (stale) stale_closures++;
+      closed_frames.push_back(f);
+      closed_at.push_back(stale ? -1 : c + 1);
+    endfunction
+
+    // Simulate every cycle before t
+    function void run_to(longint t);
+      while (now < t) begin
+        longint c = now;
+        bit full = held.size() >= depth - spare || waiting.size() == 4;
+        bit is_busy = busy(c);
+        bit stored = held.size() != 0;
+        bit was_inflight = inflight;
+        bit ev_arrive = ev_in.size() != 0 && ev_in[0] == c;
+        bit end_arrive = end_in.size() != 0 && end_in[0].arrival == c;
+        bit end_at_head = waiting.size() != 0 && waiting[0].pos == issued;
+        int ends_waiting = waiting.size();
+        if (ev_in.size() != 0 && ev_in[0] < c) begin
+          $display("TEST FAILED: Haar side model of scale %0d passed an event at %0d", s, ev_in[0]);
+          $fatal(1);
+        end
+        if (held.size() > held_max) held_max = held.size();
+        if (full) was_full = 1'b1;
+        inflight = 1'b0;
+
+        // Replay end, or its stop while the queue is full
+        if (cur != null && cur_replay && c > cur_take) begin
+          if (c == cur_take + cur.f.cols(s) + 1) begin
+            cur_replay   = 1'b0;
+            cur_replayed = 1'b1;
+            replay_frame.push_back(cur.f);
+            replay_start.push_back(cur_take + 1);
+            replay_done.push_back(c + 6);
+          end else if (full) begin
+            cur_replay = 1'b0;
+            cur_close  = c + 10;
+            stops++;
+          end
+        end
+        if (cur != null && c == cur_close) close_current(c);
+
+        // Take from the queue
+        if (!is_busy && end_at_head) begin
+          take_end(waiting.pop_front(), c, full);
+        end else if (!is_busy && stored && !end_at_head) begin
+          take_of[held.pop_front()] = c + 1;
+          issued++;
+          inflight = 1'b1;
+        end
+
+        // Arrivals
+        if (ev_arrive) begin
+          void'(ev_in.pop_front());
+          if (!is_busy && !stored && !was_inflight && ends_waiting == 0) begin
+            take_of[c] = c;
+            pushed++;
+            issued++;
+          end else begin
+            held.push_back(c);
+            pushed++;
+          end
+        end
+        if (end_arrive) begin
+          msr_end e = end_in.pop_front();
+          if (ends_waiting == 0 && !is_busy && !stored && !ev_arrive) begin
+            take_end(e, c, full);
+          end else if (ends_waiting == 4) begin
+            msr_end d = waiting[$];
+            e.pos = d.pos;
+            e.displaced = d;
+            waiting[$] = e;
+            displacements++;
+            closed_frames.push_back(d.f);
+            closed_at.push_back(c + 1);
+          end else begin
+            e.pos = pushed;
+            waiting.push_back(e);
+          end
+        end
+        now++;
+      end
+    endfunction
+  endclass
+
   class msr_model;
     msr_frame frames[$];
     int next_fbase[NUM_SCALES];
@@ -130,9 +323,27 @@ package msr_model_pkg;
     longint complete_cycle[longint];
     int complete_frame[longint];
     int guard;
+    // The Haar sides, and whether their closures and lost flushed rows are applied. The
+    // timing above is exact only while no queue fills.
+    msr_haar_side sides[NUM_SCALES];
+    bit exact_ends = 1'b0;
+    // Haar row starts and completions of events, by arrival cycle, for exact mode
+    longint note_arrival[NUM_SCALES][$];
+    int note_seq[NUM_SCALES][$];
+    int note_frame[NUM_SCALES][$];
+    int note_offset[NUM_SCALES][$];
 
-    function new(int guard);
+    function void add_note(int s, longint arrival, int seq, int frame_num, int offset);
+      if (!exact_ends) return;
+      note_arrival[s].push_back(arrival);
+      note_seq[s].push_back(seq);
+      note_frame[s].push_back(frame_num);
+      note_offset[s].push_back(offset);
+    endfunction
+
+    function new(int guard, int max_width = 320);
       this.guard = guard;
+      foreach (sides[s]) sides[s] = new(s, max_width);
       for (int s = 0; s < NUM_SCALES; s++) begin
         next_fbase[s] = 2;
         haar_free[s]  = 0;
@@ -154,6 +365,7 @@ package msr_model_pkg;
       for (int s = 0; s < NUM_SCALES; s++) begin
         f.fbase[s] = next_fbase[s];
         next_fbase[s] = next_fbase[s] + f.rows[s] + 2;
+        sides[s].frames_seen.push_back(f);
       end
       frames.push_back(f);
     endfunction
@@ -195,13 +407,20 @@ package msr_model_pkg;
         bit sampled_col = (x % s0 == s0 - 1) || x == f.width - 1;
         if (y % s0 == s0 - 1 || y == f.height - 1) begin
           if (x == 0) begin
+            sides[s].add_event(t + 2);
+            if (y == f.height - 1) sides[s].add_event(t + 3);
+            add_note(s, t + 2, f.fbase[s] + v - 1, -1, 0);
+            if (y == f.height - 1) add_note(s, t + 3, f.fbase[s] + v, -1, 0);
             note_start(s, RING_SII, f.fbase[s] + v, t + 2);
             note_start(s, RING_HAAR, f.fbase[s] + v - 1, haar_event(s, t + 2));
             if (y == f.height - 1) note_start(s, RING_HAAR, f.fbase[s] + v, haar_event(s, t + 3));
           end
           if (sampled_col) begin
             longint taken = haar_event(s, t + 2);
+            sides[s].add_event(t + 2);
             if (x == f.width - 1) begin
+              add_note(s, t + 2, f.fbase[s] + v - 1, f.num, 5);
+              if (y == f.height - 1) add_note(s, t + 2, f.fbase[s] + v, f.num, 6);
               note_complete(s, RING_SII, f.fbase[s] + v, f.num, t + 2);
               note_complete(s, RING_HAAR, f.fbase[s] + v - 1, f.num, taken + 5);
               if (y == f.height - 1) note_complete(s, RING_HAAR, f.fbase[s] + v, f.num, taken + 6);
@@ -230,6 +449,7 @@ package msr_model_pkg;
     // frame's events, and closes after it.
     function void end_frame(msr_frame f, longint t);
       f.eof_cycle = t;
+      for (int s = 0; s < NUM_SCALES; s++) sides[s].add_end(f, t + END_TAKEN);
       for (int s = 0; s < NUM_SCALES; s++) begin
         longint taken = t + END_TAKEN;
         if (haar_take[s] > taken) taken = haar_take[s];
@@ -245,6 +465,69 @@ package msr_model_pkg;
           end_rows(f, s, t + EOF_ROWS, replay_end + 11);
         end
       end
+    endfunction
+
+    // Runs the Haar sides up to cycle t and, in exact mode, applies their closures and the
+    // flushed rows that were never replayed
+    function void settle(longint t);
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        sides[s].run_to(t + 1);
+        if (!exact_ends) continue;
+        while (sides[s].closed_frames.size() != 0) begin
+          msr_frame f = sides[s].closed_frames.pop_front();
+          f.close_cycle[s] = sides[s].closed_at.pop_front();
+          f.close_final[s] = 1'b1;
+        end
+        while (note_arrival[s].size() != 0 && sides[s].take_of.exists(note_arrival[s][0])) begin
+          longint taken = sides[s].take_of[note_arrival[s].pop_front()];
+          longint k = key(s, RING_HAAR, note_seq[s].pop_front());
+          int frame_num = note_frame[s].pop_front();
+          int offset = note_offset[s].pop_front();
+          if (frame_num < 0) begin
+            start_cycle[k] = taken + offset;
+          end else begin
+            complete_cycle[k] = taken + offset;
+            complete_frame[k] = frame_num;
+          end
+        end
+        while (sides[s].replay_frame.size() != 0) begin
+          msr_frame f = sides[s].replay_frame.pop_front();
+          longint k = key(s, RING_HAAR, f.fbase[s] + f.rows[s] - 1);
+          longint started = sides[s].replay_start.pop_front();
+          if (!start_cycle.exists(k) || start_cycle[k] > started) start_cycle[k] = started;
+          complete_cycle[k] = sides[s].replay_done.pop_front();
+          complete_frame[k] = f.num;
+        end
+        while (sides[s].pass_first.size() != 0) begin
+          int first = sides[s].pass_first.pop_front();
+          int last = sides[s].pass_last.pop_front();
+          longint at = sides[s].pass_at.pop_front();
+          for (int seq = first; seq <= last; seq++) begin
+            longint k = key(s, RING_HAAR, seq);
+            if (!start_cycle.exists(k) || start_cycle[k] > at + seq - first)
+              start_cycle[k] = at + seq - first;
+            complete_cycle[k] = at + seq - first;
+            complete_frame[k] = -1;
+          end
+        end
+      end
+    endfunction
+
+    // Closures of the Haar sides that differ from the timing above, for a run in which no
+    // queue fills
+    function int closure_mismatches();
+      int count = 0;
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        foreach (sides[s].closed_frames[k]) begin
+          msr_frame f = sides[s].closed_frames[k];
+          if (f.close_cycle[s] != sides[s].closed_at[k]) begin
+            $display("frame %0d scale %0d closes at %0d, Haar side model %0d", f.num, s,
+                     f.close_cycle[s], sides[s].closed_at[k]);
+            count++;
+          end
+        end
+      end
+      return count;
     endfunction
 
     // The frame a tag names at cycle t, null when none

@@ -1,10 +1,11 @@
 // Unit testbench of bs_msr: drives generated frames as an integral stream, reads both
 // rings of every scale and compares with the reference model.
-module tb_msr;
+module tb_msr #(
+    parameter int MAX_W = 320
+);
   import bs_pkg::*;
   import msr_model_pkg::*;
 
-  localparam int MAX_W = 320;
   localparam int NUM_PORTS = 2 * NUM_SCALES;
   localparam int GUARD = 24;
   localparam int T_ORI = ENG_ORI_CYCLES_MAX + 2 * ENG_DESC_CYCLES_MAX + 16;
@@ -75,6 +76,7 @@ module tb_msr;
     int     col;
     bit     must_ok;
     bit     open_rule;
+    int     id;
   } read_t;
 
   read_t    pending          [NUM_PORTS][$];
@@ -98,6 +100,10 @@ module tb_msr;
     if (errors > 20) $fatal(1);
   endfunction
 
+  // Row flags of the reads that a point waits for, by read id
+  logic [1:0] read_ok[int];
+  int         next_read_id = 1;
+
   // Response check against the model
   function automatic void check(int port, read_t rq, logic [1:0] ok,
                                 logic [1:0][1:0][2*HAAR_W-1:0] data);
@@ -109,6 +115,8 @@ module tb_msr;
     int last;
     int cols;
     checked++;
+    if (rq.id != 0) read_ok[rq.id] = ok;
+    model.settle(cycle);
     if (model.tag_unsure(rq.tag, rq.t)) return;
     if (f == null) begin
       if (ok != 2'b00 || data != '0)
@@ -226,8 +234,9 @@ module tb_msr;
   end
 
   function automatic void plan(int port, longint t, int tag, int row, int col, bit must_ok,
-                               bit open_rule = 1'b0);
+                               bit open_rule = 1'b0, int id = 0);
     read_t rq;
+    rq.id = id;
     rq.t = t;
     rq.tag = tag;
     rq.row = row;
@@ -568,6 +577,206 @@ module tb_msr;
     end
   endtask
 
+  // Queue in front of each Haar side, seen from outside: its largest fill and whether it
+  // was ever full
+  int hold_peak[NUM_SCALES];
+  bit hold_was_full[NUM_SCALES];
+
+  for (genvar s = 0; s < NUM_SCALES; s++) begin : g_hold_probe
+    always @(negedge clk) begin
+      automatic int fill = int'(dut.g_scale[s].g_on.u_scale.u_hold.wr_ptr
+          - dut.g_scale[s].g_on.u_scale.u_hold.rd_ptr);
+      if (!rst_n) begin
+        hold_peak[s] = 0;
+        hold_was_full[s] = 1'b0;
+      end else begin
+        if (fill > hold_peak[s]) hold_peak[s] = fill;
+        if (dut.g_scale[s].g_on.u_scale.u_hold.full) hold_was_full[s] = 1'b1;
+      end
+    end
+  end
+
+  // Points that go out as soon as the scheduler's readiness rule lets them, read their whole
+  // Haar window and end as emitted or with a drop reason. A point whose frame is two frames
+  // old at a start of frame is stale.
+  typedef enum int {
+    PT_WAITING,
+    PT_EMITTED,
+    PT_ROW_LOST,
+    PT_DEADLINE,
+    PT_STALE
+  } point_e;
+
+  int     pt_frame    [$];
+  int     pt_scale    [$];
+  point_e pt_result   [$];
+  longint pt_resolved [$];
+
+  function automatic bit frame_stale(msr_frame f);
+    foreach (model.frames[k]) begin
+      if (model.frames[k].num >= f.num + 2 && model.frames[k].sof_cycle >= 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic run_point(msr_frame f, int s, int vq, int index);
+    int s0 = s + 2;
+    int nrows = (f.height + s0 - 1) / s0;
+    int top = (vq - DESC_RADIUS_Q) >>> 8;
+    int bot = ((vq + DESC_RADIUS_Q) >>> 8) + 1;
+    int top_seq;
+    int bot_seq;
+    int period;
+    int first_id;
+    bit all_ok;
+    if (top < -1) top = -1;
+    if (bot > nrows) bot = nrows;
+    while (cycle < f.sof_cycle + 4 || f.sof_cycle < 0) @(negedge clk);
+    top_seq = int'(wm.fbase[s][f.tag]) + top;
+    bot_seq = int'(wm.fbase[s][f.tag]) + bot;
+    period = s0 * ((cfg[0].line_period < cfg[1].line_period) ? int'(cfg[0].line_period)
+                                                               : int'(cfg[1].line_period));
+    forever begin
+      @(negedge clk);
+      if (frame_stale(f)) begin
+        pt_result[index] = PT_STALE;
+        break;
+      end
+      if (!window_ready(f, s, bot_seq)) begin
+        if (time_left(f, s, top_seq, period) < T_ORI) begin
+          pt_result[index] = PT_DEADLINE;
+          break;
+        end
+        continue;
+      end
+      first_id = next_read_id;
+      for (int r = top; r < bot; r++) begin
+        plan(NUM_SCALES + s, cycle + (r - top), f.tag, r, 0, 1'b0, 1'b0, next_read_id);
+        next_read_id++;
+      end
+      wait_reads();
+      all_ok = 1'b1;
+      for (int id = first_id; id < next_read_id; id++) begin
+        if (!read_ok.exists(id)) fail($sformatf("read %0d of a point has no response", id));
+        else if (read_ok[id] != 2'b11) all_ok = 1'b0;
+      end
+      pt_result[index] = all_ok ? PT_EMITTED : PT_ROW_LOST;
+      break;
+    end
+    pt_resolved[index] = cycle;
+  endtask
+
+  // Points of a frame at every scale, every few rows of the configured height
+  task automatic frame_points(msr_frame f, int step);
+    int base = pt_frame.size();
+    int count = 0;
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      for (int v = 0; v < (f.height + s + 1) / (s + 2); v += step) begin
+        pt_frame.push_back(f.num);
+        pt_scale.push_back(s);
+        pt_result.push_back(PT_WAITING);
+        pt_resolved.push_back(-1);
+        count++;
+      end
+    end
+    for (int k = 0; k < count; k++) begin
+      automatic int index = base + k;
+      automatic int s = pt_scale[index];
+      automatic int v = 0;
+      for (int j = base; j < index; j++) if (pt_scale[j] == s) v += step;
+      fork
+        run_point(f, s, v * 256 + 204, index);
+      join_none
+    end
+  endtask
+
+  // Every frame's closure as the model has it, for the newest frame of each tag: set, with
+  // its last row, two cycles after its time, and clear two cycles before it
+  task automatic check_model_closures(msr_frame list[$]);
+    foreach (list[k]) begin
+      msr_frame f = list[k];
+      bit newest = 1'b1;
+      foreach (list[j]) if (list[j].tag == f.tag && list[j].num > f.num) newest = 1'b0;
+      if (!newest) continue;
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        if (f.close_cycle[s] < 0) begin
+          fail($sformatf("model: frame %0d scale %0d never closes", f.num, s));
+          continue;
+        end
+        if (!wm.closed[s][f.tag] || int'(wm.last_seq[s][f.tag]) != f.fbase[s] + f.rows[s] - 1)
+          fail($sformatf("frame %0d scale %0d: closed %0d, last_seq %0d, expected %0d", f.num,
+                         s, wm.closed[s][f.tag], wm.last_seq[s][f.tag],
+                         f.fbase[s] + f.rows[s] - 1));
+      end
+    end
+  endtask
+
+  // Closure times of one frame against the model, watched from its end
+  task automatic watch_closure(msr_frame f);
+    bit seen[NUM_SCALES];
+    longint first[NUM_SCALES];
+    while (f.eof_cycle < 0) @(negedge clk);
+    foreach (seen[s]) seen[s] = 1'b0;
+    // The start of frame clears an earlier closure of the same tag two cycles after it
+    for (longint t = (f.eof_cycle > f.sof_cycle + 2) ? f.eof_cycle : f.sof_cycle + 3;
+         t <= f.eof_cycle + 6000; t++) begin
+      idle_until(t);
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        if (!seen[s] && wm.closed[s][f.tag] && !frame_stale_at(f, t)) begin
+          seen[s]  = 1'b1;
+          first[s] = t;
+        end
+      end
+    end
+    model.settle(cycle);
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      if (f.close_cycle[s] < 0) continue;
+      if (!seen[s] || first[s] < f.close_cycle[s] - 1 || first[s] > f.close_cycle[s] + 2)
+        fail($sformatf("frame %0d scale %0d closed at %0d, model %0d", f.num, s,
+                       seen[s] ? first[s] : -1, f.close_cycle[s]));
+    end
+  endtask
+
+  int end_rows_read[NUM_SCALES];
+
+
+  // The last rows of a frame, read once its closure is known and the rows have settled,
+  // while its tag still names it
+  task automatic read_end_rows(msr_frame f);
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      automatic int scale = s;
+      fork
+        begin
+          while (!f.close_final[scale]) begin
+            @(negedge clk);
+            model.settle(cycle);
+          end
+          if (f.close_cycle[scale] >= 0) begin
+            idle_until(f.close_cycle[scale] + GUARD + 1);
+            if (!frame_stale_at(f, cycle + 8)) begin
+              for (int r = f.rows[scale] - 3; r <= f.rows[scale] + 1; r++) begin
+                for (int c = -2; c <= f.cols(scale) + 1; c++) begin
+                  plan(NUM_SCALES + scale, cycle, f.tag, r, c, 1'b0);
+                  plan(scale, cycle, f.tag, r, c, 1'b0);
+                end
+              end
+              end_rows_read[scale]++;
+            end
+          end
+        end
+      join_none
+    end
+  endtask
+
+  // True once a later frame with the same tag has started
+  function automatic bit frame_stale_at(msr_frame f, longint t);
+    foreach (model.frames[k]) begin
+      if (model.frames[k].tag == f.tag && model.frames[k].num > f.num
+          && model.frames[k].sof_cycle >= 0 && model.frames[k].sof_cycle <= t) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   int frame_num = 0;
 
   // A cut frame closes at its time, at the latest C + 15 cycles after its end when nothing
@@ -618,7 +827,7 @@ module tb_msr;
   initial begin
     longint watchdog;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tag";
-    model = new(GUARD);
+    model = new(GUARD, MAX_W);
     cfg   = '0;
     set_period(80);
     reset_dut();
@@ -836,6 +1045,178 @@ module tb_msr;
         read_all(last);
         if (closures != NUM_SCALES) fail("the cut frame was not checked at its closure");
       end
+      "cut_displace": begin
+        msr_frame cut;
+        msr_frame tiny[3];
+        msr_frame mid;
+        msr_frame last;
+        msr_frame all[$];
+        longint bound;
+        int done_frames = 0;
+        // A full-width cut frame, then during its replay three frames of two beats, a
+        // 64-pixel frame cut at line 6 and one more frame of two beats. The 64-pixel frame's
+        // end is the fourth to wait at s0 = 2 and 3, so the replay stops there, and the last
+        // end displaces it. Then nothing is sent for four frame times of the 64-pixel frame.
+        // Every point must be emitted or dropped within 2,000 cycles of the last end.
+        model.exact_ends = 1'b1;
+        set_period(64);
+        cut = new_frame(MAX_W, 100, MAX_W, 51, 0);
+        foreach (tiny[k]) tiny[k] = new_frame(64, 40, 64, 0, 2);
+        mid  = new_frame(64, 40, 64, 6, 0);
+        last = new_frame(64, 40, 64, 0, 2);
+        all.push_back(cut);
+        foreach (tiny[k]) all.push_back(tiny[k]);
+        all.push_back(mid);
+        all.push_back(last);
+        frame_points(cut, 2);
+        frame_points(mid, 1);
+        fork
+          begin
+            drive_frame(cut, 0);
+            foreach (tiny[k]) drive_frame(tiny[k], 0);
+            drive_frame(mid, 0);
+            drive_frame(last, 0);
+          end
+          watch_closure(mid);
+          watch_closure(last);
+        join
+        bound = last.eof_cycle + 2000;
+        idle_until(last.eof_cycle + 4 * 40 * 64);
+        wait_reads();
+        model.settle(cycle);
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          $display("scale %0d: replays stopped %0d, skipped %0d, ends displaced %0d, stale closures %0d, events held at most %0d (store %0d)",
+                   s, model.sides[s].stops, model.sides[s].skips, model.sides[s].displacements,
+                   model.sides[s].stale_closures, model.sides[s].held_max, hold_peak[s]);
+        end
+        if (model.sides[0].displacements == 0) fail("no frame end was displaced at s0 = 2");
+        check_model_closures(all);
+
+        // Points and frame done
+        foreach (all[k]) begin
+          bit done = 1'b1;
+          foreach (pt_frame[i]) begin
+            if (pt_frame[i] != all[k].num) continue;
+            if (pt_result[i] == PT_WAITING || pt_resolved[i] > bound) done = 1'b0;
+          end
+          if (done) done_frames++;
+        end
+        foreach (pt_frame[i]) begin
+          if (pt_result[i] == PT_WAITING)
+            fail($sformatf("point %0d of frame %0d scale %0d never resolved", i, pt_frame[i],
+                           pt_scale[i]));
+          else if (pt_resolved[i] > bound)
+            fail($sformatf("point %0d of frame %0d scale %0d resolved at %0d, after %0d", i,
+                           pt_frame[i], pt_scale[i], pt_resolved[i], bound));
+          if (pt_frame[i] == mid.num && pt_result[i] != PT_ROW_LOST)
+            fail($sformatf("point %0d of the displaced frame ended as %0s", i,
+                           pt_result[i].name()));
+        end
+        begin
+          int counts[point_e];
+          foreach (pt_result[i]) counts[pt_result[i]]++;
+          $display("points %0d: emitted %0d, ROW_LOST %0d, DEADLINE %0d, STALE %0d; frames done %0d of %0d by cycle %0d",
+                   pt_result.size(), counts[PT_EMITTED], counts[PT_ROW_LOST],
+                   counts[PT_DEADLINE], counts[PT_STALE], done_frames, all.size(), bound);
+        end
+        if (done_frames != all.size()) fail("not every frame was done within the bound");
+        read_all(mid);
+        read_all(last);
+      end
+      "cut_fill": begin
+        msr_frame cut;
+        msr_frame next;
+        msr_frame last;
+        // A full-width cut frame followed at once by a 66-pixel frame at a 66-cycle line
+        // period, the legal next frame that fills the queue of s0 = 2 the most. Nothing may
+        // be lost: the replay runs, the cut frame and the next frame read as in the model,
+        // and the queue stays below its full level.
+        set_period(66);
+        cut  = new_frame(MAX_W, 100, MAX_W, 51, 0);
+        next = new_frame(66, 40, 66, -1, 0);
+        last = new_frame(66, 40, 66, -1, 0);
+        fork
+          begin
+            drive_frame(cut, 0);
+            drive_frame(next, 0);
+            drive_frame(last, 200);
+          end
+          check_closure(cut, 1'b1);
+          check_closure(next, 1'b0);
+        join
+        wait_reads();
+        model.settle(cycle);
+        read_all(next);
+        if (model.closure_mismatches() != 0) fail("the two timing models differ");
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          automatic msr_haar_side side = model.sides[s];
+          $display("scale %0d: queue depth %0d, events held at most %0d (store %0d), full level %0d",
+                   s, side.depth, side.held_max, hold_peak[s], side.depth - side.spare);
+          if (side.stops + side.skips + side.displacements != 0)
+            fail($sformatf("model: scale %0d queue full in legal traffic", s));
+          if (hold_was_full[s] || side.was_full)
+            fail($sformatf("scale %0d queue full: store %0d, model %0d", s, hold_was_full[s],
+                           side.was_full));
+          if (hold_peak[s] != side.held_max)
+            fail($sformatf("scale %0d held %0d events, model %0d", s, hold_peak[s],
+                           side.held_max));
+        end
+        if (model.sides[0].held_max <= model.sides[0].depth - 2 * model.sides[0].spare)
+          fail("the queue of s0 = 2 did not reach its spare margin's reach");
+        if (closures != NUM_SCALES) fail("the cut frame was not checked at its closure");
+      end
+      "cut_overfill": begin
+        msr_frame cut;
+        msr_frame short_frames[8];
+        msr_frame last;
+        // A full-width cut frame followed by eight frames of two 64-pixel lines, below the
+        // 32 lines of the ingress contract. Their last lines are sampled at every scale, so
+        // the queue of s0 = 5 passes its full level, and at s0 = 2 four of their ends wait.
+        // The replay stops there and the cut frame closes without its flushed row. Every
+        // frame reads as in the model, and a whole frame after a pause too.
+        model.exact_ends = 1'b1;
+        set_period(64);
+        cut = new_frame(MAX_W, 100, MAX_W, 51, 0);
+        foreach (short_frames[k]) short_frames[k] = new_frame(64, 2, 64, -1, 0);
+        fork
+          begin
+            drive_frame(cut, 0);
+            foreach (short_frames[k]) drive_frame(short_frames[k], 0);
+          end
+          watch_closure(cut);
+          read_end_rows(cut);
+          begin
+            // Each small frame is read once it is closed in every scale
+            foreach (short_frames[k]) begin
+              automatic msr_frame f = short_frames[k];
+              while (f.eof_cycle < 0) @(negedge clk);
+              idle_until(f.eof_cycle + 900);
+              read_all(f);
+            end
+          end
+        join
+        wait_reads();
+        model.settle(cycle);
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          $display("scale %0d: replays stopped %0d, skipped %0d, ends displaced %0d, events held at most %0d (store %0d) of %0d, full level %0d",
+                   s, model.sides[s].stops, model.sides[s].skips,
+                   model.sides[s].displacements, model.sides[s].held_max, hold_peak[s],
+                   model.sides[s].depth, model.sides[s].depth - model.sides[s].spare);
+          if (hold_was_full[s] != model.sides[s].was_full)
+            fail($sformatf("scale %0d: queue full %0d, model %0d", s, hold_was_full[s],
+                           model.sides[s].was_full));
+        end
+        if (model.sides[3].held_max < model.sides[3].depth - model.sides[3].spare)
+          fail("the queue of s0 = 5 never reached its full level");
+        if (model.sides[0].stops == 0 || model.sides[3].stops == 0)
+          fail("the replay was not stopped at s0 = 2 and 5");
+        $display("last rows of the cut frame read at closure: %0d %0d %0d %0d",
+                 end_rows_read[0], end_rows_read[1], end_rows_read[2], end_rows_read[3]);
+        if (end_rows_read[3] == 0) fail("the stopped replay of s0 = 5 was not read");
+        last = new_frame(64, 40, 64, -1, 0);
+        drive_frame(last, 40);
+        read_all(last);
+      end
       "reset": begin
         msr_frame f;
         // Reset in the middle of a frame with reads in flight, a read in the first cycle
@@ -854,7 +1235,7 @@ module tb_msr;
           pending[p].delete();
           req_valid[p] = 1'b0;
         end
-        model = new(GUARD);
+        model = new(GUARD, MAX_W);
         abort_cycle = -1;
         rst_n = 1'b1;
         for (int p = 0; p < NUM_PORTS; p++) plan(p, cycle, p % 4, 0, 0, 1'b0);

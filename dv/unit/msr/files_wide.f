@@ -1,0 +1,2 @@
+-GMAX_W=1280
+-f dv/unit/msr/files.f
