@@ -284,3 +284,18 @@ named here that does not pass yet is listed in the known issues.
      - Each tag counts its waiting ends, and each is reported once the shared count is
        0. The earlier frame can be reported late, and none is lost.
      - ``top_ledger_stall``
+   * - S15
+     - At ``MAX_WIDTH`` = 1280 and s0 = 2, a full-width frame is cut and replays its last
+       row for 640 cycles. During the replay three frames of two beats end, then a
+       64-pixel frame cut at its line 6, and 2 cycles later another frame of two beats.
+       The fourth waiting end stops the replay, and the last end took the place of the
+       64-pixel frame's end, so that frame was never closed. Its points waited for rows
+       that never came, and with no further input neither they nor its frame done were
+       ever resolved. The full-width frame's closure came after the 64-pixel frame, with
+       the same tag, had started, and was written into that frame's entry.
+     - Serious
+     - The displaced frame is closed at once with its own last row. It is not replayed,
+       so its flushed row reads as lost, and its points are dropped as ``ROW_LOST`` once
+       the displacing end's rows pass. A closure that comes after a later frame with the
+       same tag has started leaves the frame table as it is.
+     - ``msr_cut_displace``, ``msr_cut_fill``, ``msr_cut_overfill``

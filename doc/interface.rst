@@ -145,6 +145,20 @@ narrow next frame starts while the cut frame's last row is replayed, its first H
 are held and then written in a burst, and the bound is five row periods instead of
 three.
 
+Frames that end early can follow each other faster than the store finishes them. At each
+cell size the store replays the last kept row of a cut frame, which takes about
+``WIDTH`` / cell size cycles, and up to four frame ends can wait for it. When four wait,
+or the rows held for the replay fill the store's queue (frames of fewer than 32 lines can
+do that), the running replay stops and no replay starts while that lasts. The points of
+a frame that is not replayed are dropped as ``ROW_LOST`` where their window reaches its
+last kept row. A frame end that comes while four wait makes the newest waiting frame
+close at once in the same way. Every frame is still done once its points are emitted or
+dropped, and it raises ``FRAME_DONE`` and counts in ``STAT_FRAMES`` and the drop counters
+like any frame that ends early. For example, when three frames of a few pixels and a
+64-pixel frame cut at its line 6 all end while a 1280-pixel frame is replayed, and one
+more frame of a few pixels ends right after them, every frame is closed and the 64-pixel
+frame's points are dropped as ``ROW_LOST``.
+
 Configuration and epochs
 ------------------------
 

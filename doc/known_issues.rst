@@ -133,10 +133,17 @@ Store and dispatch:
 - The Haar side queue stops and skips replays when it comes within 48 entries of full,
   which no next frame of any width reaches at a line period equal to its width (the store
   specification gives the counts), or when four frame ends wait, which takes four frames
-  ending during one replay. A frame end that finds all four places taken replaces the
-  last one, whose frame is never closed. Only frames of a few beats can end that close
-  together. ``msr_cut_burst`` has three such frames end during a replay, and no test
-  fills the queue or the four places.
+  ending during one replay. Their flushed rows are then lost. A frame end that finds all
+  four places taken displaces the newest waiting end, whose frame is closed at once
+  without its flushed row. ``msr_cut_fill`` fills the queue of s0 = 2 to 167 of the 208
+  events at which it is full, ``msr_cut_overfill`` passes that level at s0 = 5 with
+  frames of two lines, and ``msr_cut_displace`` displaces an end.
+- The displacing end must come from a frame that has sent no Haar event. If a frame with
+  a sampled line ends while four ends still wait, which needs five such frames ending
+  during one replay with their events queued before the oldest waiting end, its end
+  still takes the newest place. Its rows then pass before they are written, the Haar
+  ring's rows are no longer in step with the sequence numbers, and the checker stops the
+  simulation (``a_end_merge_adjacent``). No test drives this case.
 - In ``top_cut_replay`` a 640-pixel frame cut at line 60 by a 64-pixel frame at the
   smallest legal line period keeps 31 of the 44 records that the same cut frame has when
   a whole frame of its own width follows. The other 13 are dropped as ``DEADLINE``,
