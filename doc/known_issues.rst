@@ -137,7 +137,8 @@ Store and dispatch:
   four places taken displaces the newest waiting end, whose frame is closed at once
   without its flushed row. ``msr_cut_fill`` fills the queue of s0 = 2 to 167 of the 208
   events at which it is full, ``msr_cut_overfill`` passes that level at s0 = 5 with
-  frames of two lines, and ``msr_cut_displace`` displaces an end.
+  frames of two lines, and ``msr_cut_displace`` and ``msr_cut_displace_drain`` displace
+  an end.
 - The displacing end must come from a frame that has sent no Haar event. If a frame with
   a sampled line ends while four ends still wait, which needs five such frames ending
   during one replay with their events queued before the oldest waiting end, its end

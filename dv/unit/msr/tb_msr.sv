@@ -777,6 +777,49 @@ module tb_msr #(
     return 1'b0;
   endfunction
 
+  // After a burst of frame ends and a long pause: the Haar sides as the model has them, every
+  // frame closed, every point resolved by the bound, and the displaced frame's points lost
+  task automatic check_displaced(msr_frame all[$], msr_frame displaced, longint bound);
+    int done_frames = 0;
+    int counts[point_e];
+    wait_reads();
+    model.settle(cycle);
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      $display("scale %0d: replays stopped %0d, skipped %0d, ends displaced %0d, stale closures %0d, events held at most %0d (store %0d)",
+               s, model.sides[s].stops, model.sides[s].skips, model.sides[s].displacements,
+               model.sides[s].stale_closures, model.sides[s].held_max, hold_peak[s]);
+    end
+    if (model.sides[0].displacements == 0) fail("no frame end was displaced at s0 = 2");
+    check_model_closures(all);
+
+    // Points and frame done
+    foreach (all[k]) begin
+      bit done = 1'b1;
+      foreach (pt_frame[i]) begin
+        if (pt_frame[i] != all[k].num) continue;
+        if (pt_result[i] == PT_WAITING || pt_resolved[i] > bound) done = 1'b0;
+      end
+      if (done) done_frames++;
+    end
+    foreach (pt_frame[i]) begin
+      if (pt_result[i] == PT_WAITING)
+        fail($sformatf("point %0d of frame %0d scale %0d never resolved", i, pt_frame[i],
+                       pt_scale[i]));
+      else if (pt_resolved[i] > bound)
+        fail($sformatf("point %0d of frame %0d scale %0d resolved at %0d, after %0d", i,
+                       pt_frame[i], pt_scale[i], pt_resolved[i], bound));
+      if (pt_frame[i] == displaced.num && pt_scale[i] == 0 && pt_result[i] != PT_ROW_LOST)
+        fail($sformatf("point %0d of the displaced frame ended as %0s", i,
+                       pt_result[i].name()));
+    end
+    foreach (pt_result[i]) counts[pt_result[i]]++;
+    $display("points %0d: emitted %0d, ROW_LOST %0d, DEADLINE %0d, STALE %0d; frames done %0d of %0d by cycle %0d",
+             pt_result.size(), counts[PT_EMITTED], counts[PT_ROW_LOST], counts[PT_DEADLINE],
+             counts[PT_STALE], done_frames, all.size(), bound);
+    if (done_frames != all.size()) fail("not every frame was done within the bound");
+    read_all(displaced);
+  endtask
+
   int frame_num = 0;
 
   // A cut frame closes at its time, at the latest C + 15 cycles after its end when nothing
@@ -1052,7 +1095,6 @@ module tb_msr #(
         msr_frame last;
         msr_frame all[$];
         longint bound;
-        int done_frames = 0;
         // A full-width cut frame, then during its replay three frames of two beats, a
         // 64-pixel frame cut at line 6 and one more frame of two beats. The 64-pixel frame's
         // end is the fourth to wait at s0 = 2 and 3, so the replay stops there, and the last
@@ -1082,46 +1124,54 @@ module tb_msr #(
         join
         bound = last.eof_cycle + 2000;
         idle_until(last.eof_cycle + 4 * 40 * 64);
-        wait_reads();
-        model.settle(cycle);
-        for (int s = 0; s < NUM_SCALES; s++) begin
-          $display("scale %0d: replays stopped %0d, skipped %0d, ends displaced %0d, stale closures %0d, events held at most %0d (store %0d)",
-                   s, model.sides[s].stops, model.sides[s].skips, model.sides[s].displacements,
-                   model.sides[s].stale_closures, model.sides[s].held_max, hold_peak[s]);
-        end
-        if (model.sides[0].displacements == 0) fail("no frame end was displaced at s0 = 2");
-        check_model_closures(all);
-
-        // Points and frame done
-        foreach (all[k]) begin
-          bit done = 1'b1;
-          foreach (pt_frame[i]) begin
-            if (pt_frame[i] != all[k].num) continue;
-            if (pt_result[i] == PT_WAITING || pt_resolved[i] > bound) done = 1'b0;
-          end
-          if (done) done_frames++;
-        end
-        foreach (pt_frame[i]) begin
-          if (pt_result[i] == PT_WAITING)
-            fail($sformatf("point %0d of frame %0d scale %0d never resolved", i, pt_frame[i],
-                           pt_scale[i]));
-          else if (pt_resolved[i] > bound)
-            fail($sformatf("point %0d of frame %0d scale %0d resolved at %0d, after %0d", i,
-                           pt_frame[i], pt_scale[i], pt_resolved[i], bound));
-          if (pt_frame[i] == mid.num && pt_result[i] != PT_ROW_LOST)
-            fail($sformatf("point %0d of the displaced frame ended as %0s", i,
-                           pt_result[i].name()));
-        end
-        begin
-          int counts[point_e];
-          foreach (pt_result[i]) counts[pt_result[i]]++;
-          $display("points %0d: emitted %0d, ROW_LOST %0d, DEADLINE %0d, STALE %0d; frames done %0d of %0d by cycle %0d",
-                   pt_result.size(), counts[PT_EMITTED], counts[PT_ROW_LOST],
-                   counts[PT_DEADLINE], counts[PT_STALE], done_frames, all.size(), bound);
-        end
-        if (done_frames != all.size()) fail("not every frame was done within the bound");
+        check_displaced(all, mid, bound);
         read_all(mid);
         read_all(last);
+      end
+      "cut_displace_drain": begin
+        msr_frame cut;
+        msr_frame wide;
+        msr_frame tiny[2];
+        msr_frame late;
+        msr_frame last;
+        msr_frame all[$];
+        longint bound;
+        // A full-width cut frame, then during its replay a 108-pixel frame cut at line 6,
+        // whose 165 events of s0 = 2 wait, and two frames of two beats. The cut frame closes
+        // before the next frame with its tag starts, a 64-pixel frame cut at line 2 (one row
+        // at s0 = 2). Its end is the fourth to wait while the 108-pixel frame's events
+        // drain, and a frame of two beats displaces it. Nothing is sent afterwards.
+        model.exact_ends = 1'b1;
+        set_period(64);
+        cut  = new_frame(MAX_W, 100, MAX_W, 51, 0);
+        wide = new_frame(108, 40, 108, 6, 0);
+        foreach (tiny[k]) tiny[k] = new_frame(64, 40, 64, 0, 2);
+        late = new_frame(64, 40, 64, 2, 0);
+        last = new_frame(64, 40, 64, 0, 2);
+        all.push_back(cut);
+        all.push_back(wide);
+        foreach (tiny[k]) all.push_back(tiny[k]);
+        all.push_back(late);
+        all.push_back(last);
+        frame_points(cut, 2);
+        frame_points(wide, 2);
+        frame_points(late, 1);
+        fork
+          begin
+            drive_frame(cut, 0);
+            drive_frame(wide, 0);
+            drive_frame(tiny[0], 0);
+            drive_frame(tiny[1], 10);
+            drive_frame(late, 0);
+            drive_frame(last, 0);
+          end
+          watch_closure(cut);
+          watch_closure(late);
+          watch_closure(last);
+        join
+        bound = last.eof_cycle + 2000;
+        idle_until(last.eof_cycle + 4 * 40 * 64);
+        check_displaced(all, late, bound);
       end
       "cut_fill": begin
         msr_frame cut;
