@@ -609,6 +609,7 @@ module tb_msr #(
 
   int     pt_frame    [$];
   int     pt_scale    [$];
+  int     pt_row      [$];
   point_e pt_result   [$];
   longint pt_resolved [$];
 
@@ -669,23 +670,19 @@ module tb_msr #(
   // Points of a frame at every scale, every few rows of the configured height
   task automatic frame_points(msr_frame f, int step);
     int base = pt_frame.size();
-    int count = 0;
     for (int s = 0; s < NUM_SCALES; s++) begin
       for (int v = 0; v < (f.height + s + 1) / (s + 2); v += step) begin
         pt_frame.push_back(f.num);
         pt_scale.push_back(s);
+        pt_row.push_back(v);
         pt_result.push_back(PT_WAITING);
         pt_resolved.push_back(-1);
-        count++;
       end
     end
-    for (int k = 0; k < count; k++) begin
-      automatic int index = base + k;
-      automatic int s = pt_scale[index];
-      automatic int v = 0;
-      for (int j = base; j < index; j++) if (pt_scale[j] == s) v += step;
+    for (int index = base; index < pt_frame.size(); index++) begin
+      automatic int k = index;
       fork
-        run_point(f, s, v * 256 + 204, index);
+        run_point(f, pt_scale[k], pt_row[k] * 256 + 204, k);
       join_none
     end
   endtask
