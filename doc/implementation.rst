@@ -241,17 +241,18 @@ in the layout build, for example one ``bs_msr_scale`` with ``S0`` of 2 and
 along, the sub-pixel solve (``bs_nms_solve``, 76,393 cells) and the descriptor's
 response datapath (``bs_desc_acc``, 56,160 cells). Each of them was split in the RTL
 into two modules along its pipeline, and is now a wrapper that only connects the two.
-The solve is split after its cofactors (stage 8), and the entry that travels with it
-is delayed in the first half, because the second half only needs its scale and
-position. The datapath is split between its products and its sums.
+The solve is split after its cofactors (stage 8), and each half carries the entry's
+position and the fields that ``bs_nms`` reads through its own stages. The datapath is
+split between its products and its sums.
 
 ``syn/unit.sh`` takes a sub-module's parameters from ``BS_PARAMS`` and names the run
 after ``BS_NAME``, so that one module can be run with several sets of values. Every
 sub-unit in the table below was synthesized on its own and taken through the first
-floorplan step with the RTL of commit ``9a88fe9``, and the four halves with that of
-commit ``d7e8fc7``, by the two commands below with the run name, module and
-parameters of its row. Each run took 1 to 5 minutes with two cores, and each run of a
-half 6 to 15 minutes on the loaded machine.
+floorplan step with the RTL of commit ``9a88fe9``, the halves of ``bs_desc_acc`` with
+that of commit ``d7e8fc7`` and the halves of the solve with that of commit ``9fd2dfe``,
+by the two commands below with the run name, module and parameters of its row. Each run
+took 1 to 5 minutes with two cores, and each run of a half 6 to 16 minutes on the
+loaded machine.
 
 ::
 
@@ -325,16 +326,16 @@ declare.
      - ``bs_nms_solve_cof``, ``bs_nms_solve_cof``
      - none
      - ``u_solve.u_cof``
-     - 40,759
+     - 31,506
      - 0
-     - +264.9
+     - +215.5
    * -
      - ``bs_nms_solve_quot``, ``bs_nms_solve_quot``
      - none
      - ``u_solve.u_quot``
-     - 38,077
+     - 39,022
      - 0
-     - +241.1
+     - +158.9
    * - ``bs_engine``
      - ``bs_norm``, ``bs_norm``
      - ``ENGINE_ID 0``
@@ -464,14 +465,20 @@ unbuffered bank address, with a fanout of 32, the problem listed for the full-si
 
 The worst paths of the two halves of ``bs_nms_solve`` start at their input ports, whose
 706 ps input delay stands in for the register that feeds them inside ``bs_nms``. In
-``bs_nms_solve_cof`` the path runs from the entry to stage 1 (``mag1[19]``, +264.9 ps),
+``bs_nms_solve_cof`` the path runs from the entry to stage 1 (``mag1[26]``, +215.5 ps),
 and in ``bs_nms_solve_quot`` from a cofactor through a product of stage 9
-(``np[0][31]``, +241.1 ps). Inside ``bs_nms`` both inputs come straight from
+(``np[0][63]``, +158.9 ps). Inside ``bs_nms`` both inputs come straight from
 registers. In the whole ``bs_nms``, measured before the split, the worst path of the
-solve ends in stage 1 (``u_solve/mag1[21]``) with +587.3 ps. The halves add up to
-2,443 cells more than the whole solve (78,836 against 76,393), partly because the
-quotient half delays the scale and position again (16 stages of 26 bits) and synthesis
-cannot trim logic across the ports between the halves.
+solve ends in stage 1 (``u_solve/mag1[21]``) with +587.3 ps.
+
+At ``d7e8fc7`` the halves came to 78,836 cells (40,759 and 38,077, with +264.9 and
++241.1 ps), 2,443 more than the whole solve before the split (76,393). The first half
+then delayed the whole queue entry through all 24 stages, derivative terms included,
+and the second half delayed the scale and position a second time. Since ``9fd2dfe``
+the derivative terms stop at stage 1, and each half carries only the position and the
+73 bits that ``bs_nms`` reads, through its own stages. The halves now come to 70,528
+cells, and ``bs_nms_solve_cof`` has 3,400 flops instead of 11,834. The logic of the two
+worst paths did not change, and their slack is 49 and 82 ps lower in these runs.
 
 The halves of ``bs_desc_acc`` add up to 59,344 cells against 56,160 for the whole. The
 twelve multipliers are in ``bs_desc_acc_prod`` (31,672 of its 36,095 cells). The worst
