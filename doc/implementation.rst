@@ -899,8 +899,9 @@ synthesized at ``a501a23`` (171,322 cells, 568 macros, 582.0 ps of slack, worst 
 the solve), at ``6bd00cc`` with the dense row RAMs (163,647 cells, 376 macros,
 -4,596.6 ps) and again at ``dcd9a08``, where the row RAM address is registered once per
 group of macro rows, all with ``make synth SYNTH_UNITS=bs_nms``. At ``e5a0c83`` it had
-171,631 cells. The run at ``6bd00cc`` wrote its floorplan and timing report and then
-failed to move its temporary floorplan log. A first run at the same commit had been
+171,631 cells. Its row in the table is from ``9fd2dfe`` (see below). The run at
+``6bd00cc`` wrote its floorplan and timing report and then failed to move
+its temporary floorplan log. A first run at the same commit had been
 stopped in the same folder, which is the likely cause, and it was not repeated. ``bs_engine`` has no size parameters, so its full-size figure is the one of the
 table above. The table gives one instance of each unit, and "Count" is the number
 of instances in ``bs_top``.
@@ -939,11 +940,11 @@ of instances in ``bs_top``.
      - ``1e8caf3``
    * - ``bs_nms``
      - 1
-     - 164,717
+     - 158,606
      - 376
-     - 591.1
-     - ``u_fifo/ptr_pipe[11]`` to ``u_solve.u_cof/mag1[26]``, 30 cells, fanout 10
-     - ``dcd9a08``
+     - 723.9
+     - ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells, fanout 10
+     - ``9fd2dfe``
    * - ``bs_msr``
      - 4
      - 140,652
@@ -997,10 +998,35 @@ forms the slot in a stage of its own, which made the store's read latency four c
 The engine rate is unchanged (``top_perf_engine``, 580.6 cycles per record). ``bs_nms``
 failed by 4,596.6 ps at ``6bd00cc`` for the same reason, with one address register
 driving 642 macro address pins of its row RAMs (see Problems found). Weighted by
-their instance counts, the units add up to 1,951,954 standard cells and 3,702 macros for
+their instance counts, the units add up to 1,945,843 standard cells and 3,702 macros for
 the full-size build, from runs at the commits in the table. Later changes to ``bs_iig``,
 ``bs_det`` (the epoch-only start token) and ``bs_sched`` (the per-stream credit bank and
 the deadline age at a frame end) are not in these figures.
+
+At ``9fd2dfe`` the sub-pixel solve stopped carrying the derivative terms past stage 1.
+``make synth SYNTH_UNITS=bs_nms`` gives these figures for ``bs_nms`` before and after
+that change. The run at ``9fd2dfe`` took 34 minutes with two cores on the loaded
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 8 10 60
+
+   * - Commit
+     - Std cells
+     - Macros
+     - WNS (ps)
+     - Worst path
+   * - ``dcd9a08``
+     - 164,717
+     - 376
+     - +591.1
+     - ``u_fifo/ptr_pipe[11]`` to ``u_solve.u_cof/mag1[26]``, 30 cells, fanout 10
+   * - ``9fd2dfe``
+     - 158,606
+     - 376
+     - +723.9
+     - ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells, fanout 10
 
 Gate-level simulation
 ---------------------
