@@ -252,7 +252,7 @@ floorplan step with the RTL of commit ``9a88fe9``, the halves of ``bs_desc_acc``
 that of commit ``d7e8fc7`` and the halves of the solve with that of commit ``9fd2dfe``,
 by the two commands below with the run name, module and parameters of its row. Each run
 took 1 to 5 minutes with two cores, and each run of a half 6 to 16 minutes on the
-loaded machine.
+loaded machine (the halves of the solve with one core each, ``NUM_CORES=1``).
 
 ::
 
