@@ -147,6 +147,10 @@ module bs_wr_sva
       end
     end
 
+    a_rec_stream :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rec_valid[e] |-> 32'(rec_meta[e].stream) < NUM_STREAMS);
+
     a_rec_order :
     assert property (@(posedge clk) disable iff (!rst_n) rec_valid[e] |-> rec_beat[e] == next_beat);
 
@@ -243,6 +247,34 @@ module bs_wr_sva
         rec_valid[e] && rec_beat[e] == '0 |-> !accepted[{ENGINE_W'(e), rec_slot[e]}])
     else $error("engine %0d slot reused before its release", e);
   end
+
+  // Responses come only for bursts whose last W beat has been accepted. The writer proof
+  // takes this as an assumption on the memory, so it is checked here in every simulation.
+  logic [LEN_DEPTH-1:0][AXI_ID_W-1:0] burst_id;
+  logic [  NUM_STREAMS-1:0][     4:0] answerable;
+
+  always_ff @(posedge clk) begin
+    if (aw_hs) begin
+      burst_id[len_wr[3:0]] <= awid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answerable <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        answerable[k] <= answerable[k]
+            + 5'(w_hs && wlast && 32'(burst_id[len_rd[3:0]]) == k)
+            - 5'(bvalid && bready && 32'(bid) == k);
+      end
+    end
+  end
+
+  a_b_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid |-> 32'(bid) < NUM_STREAMS && answerable[bid[STREAM_W-1:0]] != '0)
+  else $error("write response for ID %0d before the last W beat of its burst", bid);
 
   a_resolve_once :
   assert property (@(posedge clk) disable iff (!rst_n)
