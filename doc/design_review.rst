@@ -119,7 +119,7 @@ named here that does not pass yet is listed in the known issues.
      - Minor
      - An end-to-end ledger check in simulation: admitted equals emitted plus dropped
        by reason plus in flight.
-     - ``sched_basic``, ``top_accounting``
+     - ``sched_basic``, ``top_accounting``, ``wr prove`` (the writer's part)
    * - R16
      - At W = 64 and s0 = 2 the deadline slack is mostly used by the service time.
      - Minor

@@ -451,12 +451,28 @@ k-induction needs are assertions in the same harness, so they are proved too.
        the depth.
      - Bounded, 40 cycles from reset. 2 streams, 2 engines, 4-deep queues.
      - 160 s
+   * - ``wr prove``
+     - Every record that ``bs_wr`` accepts has its slot released once, only while the
+       slot holds it, and is resolved once, for its own stream, as ``EMITTED``,
+       ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``. An idle writer holds no record. One
+       record, picked freely and told apart by its frame tag, is followed to its
+       resolve, and every slot's record to its release.
+     - k-induction, depth 1. ``bs_wr``, 2 streams, 1 engine. Record data and epochs,
+       configuration, ring room, halt, ring address and window check free.
+     - 186 s
    * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
      - Reachability of the cases the proofs are about: a read of two live rows, a lost
        row, a read of the oldest live row, the watched point popped from a full queue and
        a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
      - Cover, 30, 30, 32 and 40 cycles.
      - 18 s, 9 s, 144 s, 269 s
+   * - ``wr cover``
+     - The watched record dropped as ``WINDOW``, ``RING_FULL`` and ``BUS_ERROR``, its
+       last burst waiting for its response, a record split at a 4 KB boundary, and an
+       idle writer after the watched record's resolve. The memory is kept ready and halt
+       low. An ``EMITTED`` resolve is not covered (Known issues, Formal depth).
+     - Cover, 24 cycles. All are reached by cycle 20.
+     - 244 s
 
 The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
 of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
@@ -482,7 +498,15 @@ assumptions are the guarantees of its neighbour:
   simulation only).
 - ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
   ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
-  reports idle (``bs_wr_sva``, simulation only).
+  reports idle (``wr prove`` at one engine, and ``bs_wr_sva`` in every simulation). The
+  proof assumes that each engine sends a record's beats in order into one slot of a
+  stream that exists, starting only in a slot released since its last record there
+  (``a_rec_order``, ``a_rec_slot``, ``a_rec_stream``, ``a_accept_released``), and that
+  the memory answers a burst only after its last W beat (``a_b_after_w``).
+
+The writer proof is not vacuous for these two faults, each applied to a copy of the
+tree: a response to the first burst of a split record that resolves the record, and a
+drop that leaves its slot held. ``wr prove`` fails on both.
 
 The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``
 asserts in every simulation of the store: a row completes only after its start, a live
@@ -519,7 +543,9 @@ tests that compile it:
 The times are wall clock from ``python3 dv/scripts/formal.py --jobs 1``, which also
 prints the processor time of each task (between 4 s and 150 s). The machine was shared
 with other builds at a load average of about 26 on 8 cores, so the figures are upper
-ones. The whole run took 445 s.
+ones. The whole run took 445 s. The ``wr`` rows come from a later run of
+``taskset -c 2-7 make formal JOBS=2`` at a load average of about 20, where the two tasks
+took 68 s and 111 s of processor time and all eleven tasks 556 s.
 
 Mutation table
 --------------
