@@ -177,6 +177,17 @@ module fv_wr
   logic [STREAM_W-1:0] w_stream;
   logic                w_resolve;
   logic                w_held;
+  logic [      NE-1:0] w_pick;
+
+  // Of records that end together, the lowest engine's may be the watched one
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      w_pick[e] = rec_end[e] && watch && !armed;
+      for (int j = 0; j < e; j++) begin
+        if (rec_end[j]) w_pick[e] = 1'b0;
+      end
+    end
+  end
 
   assign w_resolve = resolve.valid && (resolve.frame == MARK);
   assign w_held = armed && !resolved;
@@ -187,7 +198,7 @@ module fv_wr
       resolved <= 1'b0;
     end else begin
       for (int e = 0; e < NE; e++) begin
-        if (rec_end[e] && watch && !armed) begin
+        if (w_pick[e]) begin
           armed    <= 1'b1;
           w_stream <= rec_stream_in[e];
         end
@@ -248,7 +259,7 @@ module fv_wr
           end
         end
         if (rec_end[e]) begin
-          assume ((rec_frame_in[e] == MARK) == (watch && !armed));
+          assume ((rec_frame_in[e] == MARK) == w_pick[e]);
         end
       end
       if (bvalid) begin
