@@ -1,0 +1,28 @@
+# Exactly once through bs_norm, a record for every vector of sums, sums left out
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 190
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL --top fv_norm bs_pkg.sv bs_vec_if.sv bs_rec_if.sv bs_desc_tab_pkg.sv bs_desc_pkg.sv bs_norm_tab_pkg.sv bs_desc_mul.sv bs_norm.sv fv_norm.sv
+prep -top fv_norm
+
+[files]
+rtl/pkg/bs_pkg.sv
+rtl/if/bs_vec_if.sv
+rtl/if/bs_rec_if.sv
+rtl/desc/bs_desc_tab_pkg.sv
+rtl/desc/bs_desc_pkg.sv
+rtl/norm/bs_norm_tab_pkg.sv
+rtl/desc/bs_desc_mul.sv
+rtl/norm/bs_norm.sv
+dv/formal/fv_norm.sv
