@@ -77,16 +77,18 @@ Missed targets and missing features
        error that both share. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
    * - Formal depth
-     - Four proofs are unbounded, by k-induction. No sample is read from a retired row
+     - Five proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
        exclusive, every pop is accounted for, and the wait is bounded at the design's
        bank of 8 points. In ``bs_wr`` at two streams and one engine, every accepted
        record's slot is released once and the record is resolved once, with a writer's
-       reason. ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles.
-       The engine's part of the exactly-once chain, from dispatch to the record's last
-       beat or the abort, is not proved formally, because the engine is far too large,
-       and is asserted in every simulation by ``bs_engine_sva``. The writer proof runs
+       reason. ``bs_norm`` gives exactly one record for every vector of sums.
+       ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles. The engine's part of
+       the exactly-once chain from dispatch to the vector or the abort, through
+       ``bs_ori`` and ``bs_desc``, is not proved formally, because those units are far
+       too large and a point stays in them for hundreds of cycles. It is asserted in
+       every simulation by ``bs_engine_sva``. The writer proof runs
        with one engine, so records of two engines that complete in the same cycle, and
        the age order between them, are checked in simulation only. The ring room, halt,
        the ring address and the window check are free in it, which covers every drop
@@ -94,7 +96,7 @@ Missed targets and missing features
        a drop of the watched record for each reason and its last burst waiting for the
        response, but not an ``EMITTED`` resolve. That search took over a minute per
        step past step 25 and had not reached it at step 30 after 14 minutes. The
-       writer proof and the store proof take their neighbours' behaviour as
+       writer, normalization and store proofs take their neighbours' behaviour as
        assumptions, asserted in simulation only.
 
 Limits and weaknesses

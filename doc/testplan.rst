@@ -459,7 +459,13 @@ k-induction needs are assertions in the same harness, so they are proved too.
        resolve, and every slot's record to its release.
      - k-induction, depth 1. ``bs_wr``, 2 streams, 1 engine. Record data and epochs,
        configuration, ring room, halt, ring address and window check free.
-     - 186 s
+     - 276 s
+   * - ``norm prove``
+     - Every vector of 16 sums that ``bs_norm`` takes gives exactly one record of 9
+       beats in order, with the slot, stream and frame tag of the vector's first beat,
+       and no record leaves without a vector. A unit that is not busy owes no record.
+     - k-induction, depth 2. ``bs_norm``, with the sums and the rest of the point free.
+     - 4 s
    * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
      - Reachability of the cases the proofs are about: a read of two live rows, a lost
        row, a read of the oldest live row, the watched point popped from a full queue and
@@ -472,7 +478,11 @@ k-induction needs are assertions in the same harness, so they are proved too.
        idle writer after the watched record's resolve. The memory is kept ready and halt
        low. An ``EMITTED`` resolve is not covered (Known issues, Formal depth).
      - Cover, 24 cycles. All are reached by cycle 20.
-     - 244 s
+     - 347 s
+   * - ``norm cover``
+     - A record's last beat, and the first beat of the next vector in the same cycle.
+     - Cover, 190 cycles. Both are reached at cycle 179.
+     - 388 s
 
 The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
 of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
@@ -495,7 +505,12 @@ assumptions are the guarantees of its neighbour:
   with reason ``DEADLINE``, ``RING_FULL`` or ``STALE`` (``sched induction``).
 - ``bs_engine`` lets every dispatched point leave once, in dispatch order, as its
   record's last beat or as an abort with reason ``ROW_LOST`` (``bs_engine_sva``,
-  simulation only).
+  simulation only). Of its units, ``bs_norm`` turns every vector of sums into one record
+  with the vector's slot (``norm prove``), given that the descriptor unit sends the 16
+  beats of a vector in order on consecutive cycles, the first only while ``bs_norm`` is
+  idle (``a_vec_first``, ``a_vec_next`` and ``a_vec_end`` in ``bs_desc_sva``,
+  ``a_vec_when_idle`` in ``bs_norm_sva``). From dispatch to the vector or the abort,
+  through ``bs_ori`` and ``bs_desc``, the accounting is checked in simulation only.
 - ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
   ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
   reports idle (``wr prove`` at one engine, and ``bs_wr_sva`` in every simulation). The
@@ -504,9 +519,10 @@ assumptions are the guarantees of its neighbour:
   (``a_rec_order``, ``a_rec_slot``, ``a_rec_stream``, ``a_accept_released``), and that
   the memory answers a burst only after its last W beat (``a_b_after_w``).
 
-The writer proof is not vacuous for these two faults, each applied to a copy of the
-tree: a response to the first burst of a split record that resolves the record, and a
-drop that leaves its slot held. ``wr prove`` fails on both.
+Faults applied to copies of the tree make the new proofs fail. ``wr prove`` fails when a
+response to the first burst of a split record resolves the record, and when a drop
+leaves its slot held. ``norm prove`` fails on a record of ten beats, and when the unit
+starts its sequence at the fifteenth beat of a vector instead of the last.
 
 The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``
 asserts in every simulation of the store: a row completes only after its start, a live
@@ -536,6 +552,10 @@ tests that compile it:
    * - Engine leaves once
      - ``a_record_of_point``, ``a_abort_of_point``, ``a_leave_once`` in ``bs_engine_sva``
      - ``engine_*``, top-level tests
+   * - A record for every vector
+     - ``a_rec_first``, ``a_rec_next``, ``a_rec_end`` in ``bs_norm_sva``,
+       ``a_record_of_point`` and ``a_idle_empty`` in ``bs_engine_sva``
+     - ``desc_*``, ``engine_*``, top-level tests
    * - Writer releases once
      - ``a_release_once``, ``a_resolve_once``, ``a_idle_settled`` in ``bs_wr_sva``
      - ``wr_*``, top-level tests
@@ -543,9 +563,10 @@ tests that compile it:
 The times are wall clock from ``python3 dv/scripts/formal.py --jobs 1``, which also
 prints the processor time of each task (between 4 s and 150 s). The machine was shared
 with other builds at a load average of about 26 on 8 cores, so the figures are upper
-ones. The whole run took 445 s. The ``wr`` rows come from a later run of
-``taskset -c 2-7 make formal JOBS=2`` at a load average of about 20, where the two tasks
-took 68 s and 111 s of processor time and all eleven tasks 556 s.
+ones. The whole run took 445 s. The ``wr`` and ``norm`` rows come from a later
+run of ``taskset -c 2-7 make formal JOBS=2`` at a load average of about 20, where
+``wr prove``, ``wr cover``, ``norm prove`` and ``norm cover`` took 105 s, 144 s, 1 s and
+253 s of processor time, and all thirteen tasks 742 s.
 
 Mutation table
 --------------
