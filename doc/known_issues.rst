@@ -88,16 +88,17 @@ Missed targets and missing features
        the exactly-once chain from dispatch to the vector or the abort, through
        ``bs_ori`` and ``bs_desc``, is not proved formally, because those units are far
        too large and a point stays in them for hundreds of cycles. It is asserted in
-       every simulation by ``bs_engine_sva``. The writer proof runs
-       with one engine, so records of two engines that complete in the same cycle, and
-       the age order between them, are checked in simulation only. The ring room, halt,
-       the ring address and the window check are free in it, which covers every drop
-       decision but proves nothing about the address arithmetic. Its cover task reaches
-       a drop of the watched record for each reason and its last burst waiting for the
-       response, but not an ``EMITTED`` resolve. That search took over a minute per
-       step past step 25 and had not reached it at step 30 after 14 minutes. The
-       writer, normalization and store proofs take their neighbours' behaviour as
-       assumptions, asserted in simulation only.
+       every simulation by ``bs_engine_sva``. The writer proof runs with one engine in
+       ``make formal``. With ``-G NE=2`` added to its ``read_slang`` line it passed in one
+       run by hand, but took 601 s of processor time, too long for a formal task, so
+       records of two engines that complete in the same cycle are proved by that run only,
+       not in CI. The ring room, halt, the ring address and the window check are free in
+       the writer proof, which covers every drop decision but proves nothing about the
+       address arithmetic. Its cover task reaches a drop of the watched record for each
+       reason and its last burst waiting for the response, but not an ``EMITTED``
+       resolve. That search took over a minute per step past step 25 and had not reached
+       it at step 30 after 14 minutes. The writer, normalization and store proofs take
+       their neighbours' behaviour as assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------
