@@ -16,6 +16,12 @@
   int stream_max_pts[NUM_STREAMS];
   int cand_lines;
 
+  // Frame geometry of each configuration bank, and of the frame each stream is sending
+  int bank_height[NUM_STREAMS][2];
+  int bank_period[NUM_STREAMS][2];
+  int frame_height[NUM_STREAMS];
+  int frame_period[NUM_STREAMS];
+
   function automatic void choose_scenario();
     string name;
     int roll_cands;
@@ -186,6 +192,28 @@
       for (int k = 0; k < NUM_STREAMS; k++) stream_cands[k] = roll_cands;
     end
     void'($urandom(seed));
+    choose_banks();
+  endfunction
+
+  // Every bank gets its own height and line period, each a legal setting for the stream,
+  // so that the deadline check sees banks that differ both ways. The flood and share
+  // scenarios keep one geometry, because their offered load is worked out from it.
+  function automatic void choose_banks();
+    bit vary;
+    vary = scenario != SC_FLOOD && scenario != SC_SHARE;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        bank_height[k][bank] = height;
+        bank_period[k][bank] = line_period;
+        if (vary) begin
+          bank_height[k][bank] = $urandom_range(height + height / 4,
+                                                (height * 3 / 4 < 32) ? 32 : height * 3 / 4);
+          bank_period[k][bank] = $urandom_range(line_period + line_period / 2, line_period);
+        end
+      end
+      $display("stream %0d: bank 0 height %0d line period %0d, bank 1 height %0d line period %0d",
+               k, bank_height[k][0], bank_period[k][0], bank_height[k][1], bank_period[k][1]);
+    end
   endfunction
 
   function automatic bs_cfg_t make_cfg(int k, int bank);
@@ -194,8 +222,8 @@
     c.enable = 1'b1;
     c.upright = (scenario == SC_EPOCH) ? 1'(bank) : 1'b0;
     c.width = POS_W'(width);
-    c.height = POS_W'(height);
-    c.line_period = LINE_PERIOD_W'(line_period);
+    c.height = POS_W'(bank_height[k][bank]);
+    c.line_period = LINE_PERIOD_W'(bank_period[k][bank]);
     c.weight = (scenario == SC_EPOCH && bank == 1) ? WEIGHT_W'(k + 1) : WEIGHT_W'(stream_weight[k]);
     c.min_pts = PTS_W'(min_pts);
     c.max_pts = PTS_W'((stream_max_pts[k] >= 0) ? stream_max_pts[k] : max_pts);
@@ -259,16 +287,18 @@
     if (epoch_switch_frame >= 0 && frame_no[k] == epoch_switch_frame) begin
       frame_epoch[k] = 1;
     end
+    frame_height[k] = bank_height[k][frame_epoch[k] % 2];
+    frame_period[k] = bank_period[k][frame_epoch[k] % 2];
     for (int s = 0; s < NUM_SCALES; s++) begin
       wm_fbase_valid[k][s][tag] <= 1'b1;
       wm_fbase[k][s][tag] <= next_base[k][s];
       wm_closed[k][s][tag] <= always_ready;
-      wm_last[k][s][tag] <= next_base[k][s] + ROWSEQ_W'(scaled_rows(height, s));
+      wm_last[k][s][tag] <= next_base[k][s] + ROWSEQ_W'(scaled_rows(frame_height[k], s));
       if (always_ready) begin
         wm_sii_any[k][s] <= 1'b1;
         wm_haar_any[k][s] <= 1'b1;
-        wm_sii_newest[k][s] <= next_base[k][s] + ROWSEQ_W'(scaled_rows(height, s));
-        wm_haar_newest[k][s] <= next_base[k][s] + ROWSEQ_W'(scaled_rows(height, s));
+        wm_sii_newest[k][s] <= next_base[k][s] + ROWSEQ_W'(scaled_rows(frame_height[k], s));
+        wm_haar_newest[k][s] <= next_base[k][s] + ROWSEQ_W'(scaled_rows(frame_height[k], s));
       end
     end
     it.is_tok = 1'b1;
@@ -287,12 +317,12 @@
     item_t it;
     int tag;
     tag = frame_no[k] % NUM_TAGS;
-    for (int row = height - LAG_LINES; row < height; row++) begin
+    for (int row = frame_height[k] - LAG_LINES; row < frame_height[k]; row++) begin
       if (row >= 0) new_candidates(k, row);
     end
     for (int s = 0; s < NUM_SCALES; s++) begin
       logic [ROWSEQ_W-1:0] last;
-      last = next_base[k][s] + ROWSEQ_W'(scaled_rows(height, s));
+      last = next_base[k][s] + ROWSEQ_W'(scaled_rows(frame_height[k], s));
       if (!always_ready) begin
         wm_sii_newest[k][s] <= last;
         wm_haar_newest[k][s] <= last;
@@ -307,10 +337,12 @@
     it.tok.eof = 1'b1;
     it.tok.epoch = EPOCH_W'(frame_epoch[k]);
     it.tok.frame = FTAG_W'(tag);
-    it.tok.rows = POS_W'(height);
+    it.tok.rows = POS_W'(frame_height[k]);
     items[k].push_back(it);
     in_frame[k] = 1'b0;
-    blank_left[k] = blank_lines * line_period;
+    // Blank for the longer period of the two banks, whichever carries the next frame
+    blank_left[k] = blank_lines * ((bank_period[k][0] > bank_period[k][1]) ?
+                                   bank_period[k][0] : bank_period[k][1]);
     frame_no[k]++;
   endfunction
 
@@ -353,7 +385,7 @@
           end
         end else begin
           line_timer[k]++;
-          if (line_timer[k] == line_period) begin
+          if (line_timer[k] == frame_period[k]) begin
             line_timer[k] = 0;
             line[k]++;
             for (int s = 0; s < NUM_SCALES; s++) begin
@@ -367,13 +399,13 @@
                 wm_haar_age[k][s] <= '0;
               end
             end
-            if (line[k] >= LAG_LINES && line[k] - LAG_LINES < height - LAG_LINES) begin
+            if (line[k] >= LAG_LINES && line[k] < frame_height[k]) begin
               new_candidates(k, line[k] - LAG_LINES);
             end
-            if (line[k] == height) end_frame(k);
+            if (line[k] == frame_height[k]) end_frame(k);
           end
           if (always_ready && !stop_stimulus && line_timer[k] > 100 && items[k].size() < 4) begin
-            new_candidates(k, height - 20);
+            new_candidates(k, frame_height[k] - 20);
           end
         end
         // One item per cycle on the port
