@@ -1,6 +1,6 @@
-// Dispatch unit with two streams on three engines, several points in flight. Every
-// dispatch is checked against a reference of the fair-share rule, on the RTL and on
-// the netlist.
+// Dispatch unit with two streams on three engines, several points in flight. Every cycle's
+// dispatches, pops and drops are predicted from the dispatch rule and compared, on the RTL
+// and on the netlist.
 `timescale 1ns / 1ps
 module tb_sched_pool_gate;
   import bs_pkg::*;
@@ -12,15 +12,9 @@ module tb_sched_pool_gate;
   localparam int MAX_POINTS = 128;
   localparam int NEWEST_ROW = 60;
   localparam int LINE_PERIOD = 1000;
-  localparam int EVAL_LAT = 8;
   localparam int CREDIT_POINTS = 8;
   localparam int FLIGHT = 64;
-
-  // Decisions are judged on the eligibility of the cycles before the dispatch pulse,
-  // WINDOW of them. A stream or head that was eligible in all of them had to be
-  // considered, one that was eligible in none could not be chosen.
-  localparam int WINDOW = 5;
-  localparam int HISTORY = 8;
+  localparam int SLOTS = 4;
 
   typedef enum int {
     LIVE,
@@ -175,12 +169,15 @@ module tb_sched_pool_gate;
       .idle                    (idle)
   );
 
+
   int errors = 0;
   bit unknown_seen = 1'b0;
+  int now = 0;
   int cycle = 0;
+  int reset_end = -1;
 
   task automatic fail(input string what);
-    if (errors < 30) $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors < 30) $display("ERROR cycle %0d: %s", now, what);
     errors++;
   endtask
 
@@ -213,11 +210,12 @@ module tb_sched_pool_gate;
   bs_point_t queue_point  [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   kind_e     queue_kind   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   int        queue_rows   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
+  int        show_cycle   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
+  int        pop_cycle    [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   int        queue_length [NUM_STREAMS][NUM_SCALES];
   int        queue_head   [NUM_STREAMS][NUM_SCALES];
   bit        shown        [NUM_STREAMS][NUM_SCALES];
   bit        popped       [NUM_STREAMS][NUM_SCALES];
-  int        shown_age    [NUM_STREAMS][NUM_SCALES];
   int        refill_wait  [NUM_STREAMS][NUM_SCALES];
   int        serial = 0;
   int        added = 0;
@@ -245,9 +243,9 @@ module tb_sched_pool_gate;
     return point;
   endfunction
 
-  // Time left of a head: watermarks and configuration do not change, so it is fixed
-  function automatic int time_left(input int k, input int s);
-    return queue_rows[k][s][queue_head[k][s]] * (s + 2) * LINE_PERIOD;
+  // Time left of a queue entry: watermarks and configuration do not change, so it is fixed
+  function automatic int time_left(input int k, input int s, input int n);
+    return queue_rows[k][s][n] * (s + 2) * LINE_PERIOD;
   endfunction
 
   function automatic bs_point_t current_head(input int k, input int s);
@@ -257,54 +255,176 @@ module tb_sched_pool_gate;
   // Claims, slots and points in flight, kept from the dispatches and engine events
   int claim_count  [NUM_STREAMS][NUM_SCALES];
   int claim_engine [NUM_STREAMS][NUM_SCALES];
-  bit slot_busy    [NUM_ENGINES][4];
+  bit slot_busy    [NUM_ENGINES][SLOTS];
   int in_flight    [NUM_ENGINES];
-  int dispatch_age [NUM_ENGINES];
 
-  // Eligibility per cycle of the last HISTORY cycles: scales of each stream that engine e
-  // must take into account and scales it may, and whether the engine was open. A head's
-  // flags count from SCHED_EVAL_LAT cycles after it shows, give or take SETTLE.
-  localparam int SETTLE = 3;
-  logic [NUM_SCALES-1:0] certain_history  [HISTORY][NUM_ENGINES][NUM_STREAMS];
-  logic [NUM_SCALES-1:0] possible_history [HISTORY][NUM_ENGINES][NUM_STREAMS];
-  bit                    open_history     [HISTORY][NUM_ENGINES];
+  // What the unit could see in each of the last HISTORY cycles. The registered view of a
+  // cycle holds every dispatch up to that cycle's pulse and the engine events before it.
+  localparam int HISTORY = 16;
+  int shown_at        [HISTORY][NUM_STREAMS][NUM_SCALES];
+  bit ready_at        [HISTORY][NUM_ENGINES];
+  bit halt_at         [HISTORY];
+  bit done_at         [HISTORY][NUM_ENGINES];
+  int done_stream_at  [HISTORY][NUM_ENGINES];
+  int done_scale_at   [HISTORY][NUM_ENGINES];
+  bit release_at      [HISTORY][NUM_ENGINES];
+  int release_slot_at [HISTORY][NUM_ENGINES];
+  int pulse_at        [HISTORY];
+  int claims_at       [HISTORY][NUM_STREAMS][NUM_SCALES];
+  int owner_at        [HISTORY][NUM_STREAMS][NUM_SCALES];
+  int flight_at       [HISTORY][NUM_ENGINES];
+  bit busy_at         [HISTORY][NUM_ENGINES][SLOTS];
 
-  task automatic record_eligibility();
-    for (int h = HISTORY - 1; h > 0; h--) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        open_history[h][e] = open_history[h-1][e];
-        for (int k = 0; k < NUM_STREAMS; k++) begin
-          certain_history[h][e][k] = certain_history[h-1][e][k];
-          possible_history[h][e][k] = possible_history[h-1][e][k];
-        end
+  task automatic snapshot();
+    int i;
+    i = now % HISTORY;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        claims_at[i][k][s] = claim_count[k][s];
+        owner_at[i][k][s] = claim_engine[k][s];
       end
     end
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      bit free_slot;
-      free_slot = 1'b0;
-      for (int i = 0; i < 4; i++) if (!slot_busy[e][i]) free_slot = 1'b1;
-      open_history[0][e] = eng_ready[e] && in_flight[e] < 2 && free_slot && !halt;
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        for (int s = 0; s < NUM_SCALES; s++) begin
-          bit live;
-          live = shown[k][s] && !popped[k][s] && queue_kind[k][s][queue_head[k][s]] == LIVE
-              && (claim_count[k][s] == 0 || claim_engine[k][s] == e);
-          certain_history[0][e][k][s] = live && shown_age[k][s] >= EVAL_LAT + SETTLE;
-          possible_history[0][e][k][s] = live && shown_age[k][s] >= EVAL_LAT - SETTLE;
+      flight_at[i][e] = in_flight[e];
+      for (int j = 0; j < SLOTS; j++) busy_at[i][e][j] = slot_busy[e][j];
+    end
+  endtask
+
+  task automatic record_inputs();
+    int i;
+    i = now % HISTORY;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int s = 0; s < NUM_SCALES; s++) shown_at[i][k][s] = shown[k][s] ? queue_head[k][s] : -1;
+    end
+    halt_at[i] = halt;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      ready_at[i][e] = eng_ready[e];
+      done_at[i][e] = haar_done[e];
+      done_stream_at[i][e] = int'(haar_stream[e]);
+      done_scale_at[i][e] = int'(haar_scale[e]);
+      release_at[i][e] = release_valid[e];
+      release_slot_at[i][e] = int'(release_slot[e]);
+    end
+  endtask
+
+  // The specification does not fix every cycle the rule samples, so each reading below is
+  // predicted in full, and a reading leaves the set at its first wrong prediction. The run
+  // passes only if at least one reading predicts every cycle.
+  //   flags: cycles from the first cycle a head is shown to the first cycle its flags are
+  //          used (SCHED_EVAL_LAT is 8)
+  //   phase: engine under the pointer in the first cycle out of reset
+  //   bit 0: ready is seen one cycle before the second stage, not in it
+  //   bit 1: halt is seen one cycle before the second stage, not in it
+  //   bit 2: haar_done counts in its own cycle for claims and points in flight
+  //   bit 3: a slot release counts in its own cycle
+  //   bit 4: the engine must also be open in the first stage
+  localparam int FLAG_FIRST = 6;
+  localparam int FLAG_CHOICES = 5;
+  localparam int CHOICE_BITS = 5;
+  localparam int READINGS = FLAG_CHOICES * NUM_ENGINES * (1 << CHOICE_BITS);
+  bit alive [READINGS];
+  int alive_count = READINGS;
+  int predicted_cycles = 0;
+
+  function automatic int flags_delay(input int h);
+    return FLAG_FIRST + h % FLAG_CHOICES;
+  endfunction
+
+  function automatic int pointer_phase(input int h);
+    return (h / FLAG_CHOICES) % NUM_ENGINES;
+  endfunction
+
+  function automatic bit reading_bit(input int h, input int index);
+    return 1'(((h / (FLAG_CHOICES * NUM_ENGINES)) >> index) & 1);
+  endfunction
+
+  function automatic string describe(input int h);
+    string text;
+    text = $sformatf("flags after %0d cycles, engine %0d first", flags_delay(h), pointer_phase(h));
+    if (reading_bit(h, 0)) text = {text, ", ready of the cycle before"};
+    else text = {text, ", ready of the decision cycle"};
+    if (reading_bit(h, 1)) text = {text, ", halt of the cycle before"};
+    else text = {text, ", halt of the decision cycle"};
+    if (reading_bit(h, 2)) text = {text, ", haar_done in its own cycle"};
+    else text = {text, ", haar_done from the next cycle"};
+    if (reading_bit(h, 3)) text = {text, ", release in its own cycle"};
+    else text = {text, ", release from the next cycle"};
+    if (reading_bit(h, 4)) text = {text, ", open in both stages"};
+    else text = {text, ", open in the second stage"};
+    return text;
+  endfunction
+
+  function automatic bit flags_valid(input int k, input int s, input int c, input int h);
+    int n;
+    n = shown_at[c % HISTORY][k][s];
+    if (n < 0) return 1'b0;
+    if (c < show_cycle[k][s][n] + flags_delay(h)) return 1'b0;
+    return pop_cycle[k][s][n] < 0 || pop_cycle[k][s][n] > c;
+  endfunction
+
+  function automatic bit claim_open(input int k, input int s, input int e, input int c, input int h);
+    int i;
+    int count;
+    i = c % HISTORY;
+    count = claims_at[i][k][s];
+    if (reading_bit(h, 2)) begin
+      for (int o = 0; o < NUM_ENGINES; o++) begin
+        if (done_at[i][o] && done_stream_at[i][o] == k && done_scale_at[i][o] == s) count--;
+      end
+    end
+    return count == 0 || owner_at[i][k][s] == e;
+  endfunction
+
+  // Lowest free record slot of engine e in cycle c, or -1
+  function automatic int free_slot(input int e, input int c, input int h);
+    int i;
+    i = c % HISTORY;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (!busy_at[i][e][j]) return j;
+      if (reading_bit(h, 3) && release_at[i][e] && release_slot_at[i][e] == j) return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit engine_open(input int e, input int c, input int h);
+    int flight;
+    flight = flight_at[c % HISTORY][e];
+    if (reading_bit(h, 2) && done_at[c % HISTORY][e]) flight--;
+    return ready_at[(c - int'(reading_bit(h, 0))) % HISTORY][e]
+        && !halt_at[(c - int'(reading_bit(h, 1))) % HISTORY] && flight < 2
+        && free_slot(e, c, h) >= 0 && pulse_at[(c - 1) % HISTORY] != e;
+  endfunction
+
+  function automatic int engine_at(input int c, input int h);
+    return (c - reset_end + pointer_phase(h)) % NUM_ENGINES;
+  endfunction
+
+  // First stage: the eligible head of stream k with the least time left, lowest scale on a tie
+  function automatic int stage_one(input int k, input int e, input int c, input int h);
+    int best;
+    int best_time;
+    best = -1;
+    best_time = 0;
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      int n;
+      n = shown_at[c % HISTORY][k][s];
+      if (flags_valid(k, s, c, h) && queue_kind[k][s][n] == LIVE && claim_open(k, s, e, c, h)) begin
+        if (best < 0 || time_left(k, s, n) < best_time) begin
+          best = s;
+          best_time = time_left(k, s, n);
         end
       end
     end
-  endtask
+    return best;
+  endfunction
 
   // Fair share reference: virtual times, system time and service order
   logic [23:0] vtime       [NUM_STREAMS];
   logic [23:0] sys_time;
   int          last_served [NUM_STREAMS];
-  int          dispatches = 0;
-  int          exact_decisions = 0;
-  int          last_dispatch = -100;
-  int          drops = 0;
   int          weight      [NUM_STREAMS];
+  int          dispatches = 0;
+  int          drops = 0;
 
   function automatic int increment(input int k);
     return 65536 / (weight[k] == 0 ? 1 : weight[k]);
@@ -322,20 +442,120 @@ module tb_sched_pool_gate;
         || (vtime[a] == vtime[b] && last_served[a] < last_served[b]);
   endfunction
 
-  // True when head a of one stream is picked before head b
-  function automatic bit head_wins(input int k, input int a, input int b);
-    return time_left(k, a) < time_left(k, b) || (time_left(k, a) == time_left(k, b) && a < b);
-  endfunction
+  task automatic apply_floor();
+    for (int j = 0; j < NUM_STREAMS; j++) begin
+      logic [23:0] floor_time;
+      floor_time = sys_time - 24'(CREDIT_POINTS * increment(j));
+      if (vt_less(vtime[j], floor_time)) vtime[j] = floor_time;
+    end
+  endtask
 
-  task automatic check_dispatch(input int e);
+  // Outputs of cycle t under reading h: the dispatch decided in t - 1 from the first stage
+  // in t - 2, and the drop each stream decided in t - 1
+  task automatic predict(input int t, input int h, output int engine, output int stream,
+                         output int scale, output int slot,
+                         output logic [NUM_STREAMS*NUM_SCALES-1:0] drop_pops);
+    int pick [NUM_STREAMS];
+    engine = -1;
+    stream = -1;
+    scale = -1;
+    slot = -1;
+    drop_pops = '0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int s = 0; s < NUM_SCALES; s++) begin
+        if (t - 1 >= reset_end && drop_pops[k*NUM_SCALES+:NUM_SCALES] == '0
+            && flags_valid(k, s, t - 1, h)
+            && queue_kind[k][s][shown_at[(t - 1) % HISTORY][k][s]] == DEAD) begin
+          drop_pops[k*NUM_SCALES+s] = 1'b1;
+        end
+      end
+    end
+    if (t - 2 < reset_end) return;
+    if (pulse_at[(t - 1) % HISTORY] >= 0 || pulse_at[(t - 2) % HISTORY] >= 0) return;
+    begin
+      int e;
+      e = engine_at(t - 2, h);
+      if (!engine_open(e, t - 1, h)) return;
+      if (reading_bit(h, 4) && !engine_open(e, t - 2, h)) return;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        pick[k] = stage_one(k, e, t - 2, h);
+        if (pick[k] >= 0 && (stream < 0 || stream_wins(k, stream))) stream = k;
+      end
+      if (stream < 0) return;
+      engine = e;
+      scale = pick[stream];
+      slot = free_slot(e, t - 1, h);
+    end
+  endtask
+
+  // Compare this cycle's outputs with every reading still in the set
+  task automatic check_predictions();
+    int    count_before;
+    string seen;
+    string lost;
+    int    lost_count;
+    if (alive_count == 0) return;
+    count_before = alive_count;
+    lost = "";
+    lost_count = 0;
+    seen = $sformatf("disp.valid %b, pop %b, resolve valid %b%b", disp_valid, pop,
+                     resolve[1].valid, resolve[0].valid);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (disp_valid[e] === 1'b1) begin
+        bs_point_t point;
+        point = disp_point[e];
+        seen = {seen, $sformatf(", engine %0d gets stream %0d scale %0d slot %0d", e,
+                                point.stream, point.scale, disp_slot[e])};
+      end
+    end
+    for (int h = 0; h < READINGS; h++) begin
+      int engine;
+      int stream;
+      int scale;
+      int slot;
+      logic [NUM_STREAMS*NUM_SCALES-1:0] drop_pops;
+      logic [NUM_STREAMS*NUM_SCALES-1:0] pops;
+      bit match;
+      if (!alive[h]) continue;
+      predict(now, h, engine, stream, scale, slot, drop_pops);
+      pops = drop_pops;
+      match = 1'b1;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (disp_valid[e] !== (engine == e)) match = 1'b0;
+      end
+      if (engine >= 0) begin
+        pops[stream*NUM_SCALES+scale] = 1'b1;
+        if (disp_point[engine] !== queue_point[stream][scale][shown_at[(now - 2) % HISTORY][stream][scale]]
+            || disp_slot[engine] !== SLOT_W'(slot) || disp_upright[engine] !== cfg[stream][0].upright) begin
+          match = 1'b0;
+        end
+      end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (resolve[k].valid !== (drop_pops[k*NUM_SCALES+:NUM_SCALES] != '0)) match = 1'b0;
+      end
+      if (pop !== pops) match = 1'b0;
+      if (!match) begin
+        alive[h] = 1'b0;
+        alive_count--;
+        if (lost_count < 4) begin
+          lost = {lost, $sformatf("\n  reading (%s) expected engine %0d stream %0d scale %0d slot %0d, pop %b",
+                                  describe(h), engine, stream, scale, slot, pops)};
+        end
+        lost_count++;
+      end
+    end
+    if (alive_count == 0) begin
+      fail({"no reading of the dispatch rule predicts this cycle: ", seen, lost});
+    end else if (alive_count < count_before && alive_count <= 4) begin
+      $display("cycle %0d: %0d readings left", now, alive_count);
+    end
+    predicted_cycles++;
+  endtask
+
+  task automatic apply_dispatch(input int e);
     bs_point_t point;
     int        k;
     int        s;
-    logic [NUM_SCALES-1:0] certain [NUM_STREAMS];
-    logic [NUM_SCALES-1:0] possible [NUM_STREAMS];
-    bit        engine_open;
-    bit        exact;
-
     point = disp_point[e];
     k = int'(point.stream);
     s = int'(point.scale);
@@ -343,59 +563,11 @@ module tb_sched_pool_gate;
       fail($sformatf("engine %0d: dispatch of %h, which is no head", e, point));
       return;
     end
-
-    // Eligibility over the window before the pulse
-    engine_open = 1'b0;
-    for (int j = 0; j < NUM_STREAMS; j++) begin
-      certain[j] = '1;
-      possible[j] = '0;
-    end
-    for (int h = 1; h <= WINDOW; h++) begin
-      engine_open = engine_open || open_history[h][e];
-      for (int j = 0; j < NUM_STREAMS; j++) begin
-        certain[j] = certain[j] & certain_history[h][e][j];
-        possible[j] = possible[j] | possible_history[h][e][j];
-      end
-    end
-    exact = 1'b1;
-    for (int j = 0; j < NUM_STREAMS; j++) begin
-      if (certain[j] != possible[j]) exact = 1'b0;
-    end
-    if (exact) exact_decisions++;
-
-    if (!engine_open) fail($sformatf("dispatch to engine %0d, which was not open", e));
-    if (dispatch_age[e] < 2) fail($sformatf("engine %0d dispatched to in successive cycles", e));
-    if (!possible[k][s]) begin
-      fail($sformatf("engine %0d: stream %0d scale %0d was not eligible", e, k, s));
-    end
-
-    // Fair share over the streams, earliest deadline within the stream
-    for (int j = 0; j < NUM_STREAMS; j++) begin
-      logic [23:0] floor_time;
-      floor_time = sys_time - 24'(CREDIT_POINTS * increment(j));
-      if (vt_less(vtime[j], floor_time)) vtime[j] = floor_time;
-    end
-    for (int j = 0; j < NUM_STREAMS; j++) begin
-      if (j != k && certain[j] != '0 && !stream_wins(k, j)) begin
-        fail($sformatf("engine %0d: stream %0d (vt %0d) chosen over stream %0d (vt %0d)",
-                       e, k, vtime[k], j, vtime[j]));
-      end
-    end
-    for (int t = 0; t < NUM_SCALES; t++) begin
-      if (t != s && certain[k][t] && !head_wins(k, s, t)) begin
-        fail($sformatf("engine %0d: stream %0d scale %0d (T %0d) chosen over scale %0d (T %0d)",
-                       e, k, s, time_left(k, s), t, time_left(k, t)));
-      end
-    end
-
-    if (disp_upright[e] !== cfg[k][0].upright) fail($sformatf("engine %0d: upright flag", e));
     if (slot_busy[e][disp_slot[e]]) fail($sformatf("engine %0d: slot %0d is busy", e, disp_slot[e]));
     if (claim_count[k][s] != 0 && claim_engine[k][s] != e) begin
       fail($sformatf("engine %0d: stream %0d scale %0d is claimed by engine %0d", e, k, s,
                      claim_engine[k][s]));
     end
-
-    // Reference state after the dispatch
     if (vt_less(sys_time, vtime[k])) sys_time = vtime[k];
     vtime[k] = vtime[k] + 24'(increment(k));
     last_served[k] = dispatches;
@@ -415,7 +587,7 @@ module tb_sched_pool_gate;
   int        flight_out   [NUM_ENGINES];
   int        ready_wait   [NUM_ENGINES];
   int        ready_drop   [NUM_ENGINES];
-  int        release_at   [NUM_ENGINES][4];
+  int        release_due  [NUM_ENGINES][SLOTS];
   bs_point_t emit_point   [256];
   int        emit_in = 0;
   int        emit_out = 0;
@@ -441,18 +613,18 @@ module tb_sched_pool_gate;
         claim_count[k][s]--;
         emit_point[emit_in % 256] = point;
         emit_in++;
-        release_at[e][flight_slot[e][flight_out[e] % FLIGHT]] = cycle + 6 + random_below(10);
+        release_due[e][flight_slot[e][flight_out[e] % FLIGHT]] = cycle + 6 + random_below(10);
         flight_out[e]++;
       end
 
       // Slots back, one a cycle
-      for (int i = 0; i < 4; i++) begin
-        if (!release_valid[e] && slot_busy[e][i] && release_at[e][i] >= 0
-            && release_at[e][i] <= cycle) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (!release_valid[e] && slot_busy[e][i] && release_due[e][i] >= 0
+            && release_due[e][i] <= cycle) begin
           release_valid[e] = 1'b1;
           release_slot[e] = SLOT_W'(i);
           slot_busy[e][i] = 1'b0;
-          release_at[e][i] = -1;
+          release_due[e][i] = -1;
         end
       end
 
@@ -485,7 +657,7 @@ module tb_sched_pool_gate;
     head_valid[k*NUM_SCALES+s] = valid;
     heads[k][(NUM_SCALES-1-s)*POINT_W+:POINT_W] = valid ? current_head(k, s) : '0;
     shown[k][s] = valid;
-    shown_age[k][s] = 0;
+    if (valid) show_cycle[k][s][queue_head[k][s]] = now;
   endtask
 
   // Queue side: a popped head leaves one cycle after its pop, the next one shows 2 cycles
@@ -498,9 +670,7 @@ module tb_sched_pool_gate;
           queue_head[k][s]++;
           show_head(k, s, 1'b0);
           refill_wait[k][s] = 2;
-        end else if (shown[k][s]) begin
-          shown_age[k][s]++;
-        end else if (queue_head[k][s] < queue_length[k][s]) begin
+        end else if (!shown[k][s] && queue_head[k][s] < queue_length[k][s]) begin
           if (refill_wait[k][s] > 0) refill_wait[k][s]--;
           else show_head(k, s, 1'b1);
         end
@@ -532,21 +702,23 @@ module tb_sched_pool_gate;
   // Pops, dispatches and drops, sampled on the falling edge before new inputs are driven
   task automatic check_outputs();
     int dispatched;
-    dispatched = 0;
     if (!unknown_seen && unknown_outputs() != "") begin
       fail({"unknown in traffic:", unknown_outputs()});
       unknown_seen = 1'b1;
     end
+    apply_floor();
+    check_predictions();
+
+    dispatched = 0;
+    pulse_at[now%HISTORY] = -1;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      dispatch_age[e]++;
       if (disp_valid[e] === 1'b1) begin
         dispatched++;
-        if (halt) fail("dispatch while halted");
-        check_dispatch(e);
-        dispatch_age[e] = 0;
-        flight_point[e][flight_in[e] % FLIGHT] = disp_point[e];
-        flight_slot[e][flight_in[e] % FLIGHT] = int'(disp_slot[e]);
-        flight_done[e][flight_in[e] % FLIGHT] = cycle + 20 + random_below(100);
+        pulse_at[now%HISTORY] = e;
+        apply_dispatch(e);
+        flight_point[e][flight_in[e]%FLIGHT] = disp_point[e];
+        flight_slot[e][flight_in[e]%FLIGHT] = int'(disp_slot[e]);
+        flight_done[e][flight_in[e]%FLIGHT] = cycle + 20 + random_below(100);
         if (flight_in[e] > flight_out[e]
             && flight_done[e][(flight_in[e] - 1) % FLIGHT] >= flight_done[e][flight_in[e] % FLIGHT]) begin
           flight_done[e][flight_in[e] % FLIGHT] = flight_done[e][(flight_in[e] - 1) % FLIGHT] + 1;
@@ -557,10 +729,6 @@ module tb_sched_pool_gate;
       end
     end
     if (dispatched > 1) fail($sformatf("%0d dispatches in one cycle", dispatched));
-    if (dispatched > 0) begin
-      if (cycle - last_dispatch < 3) fail("dispatches less than 3 cycles apart");
-      last_dispatch = cycle;
-    end
 
     // Every pop is one dispatch or one drop with its reason
     for (int k = 0; k < NUM_STREAMS; k++) begin
@@ -576,14 +744,18 @@ module tb_sched_pool_gate;
           end
           if (!shown[k][s] || popped[k][s]) begin
             fail($sformatf("pop of stream %0d scale %0d without a head", k, s));
-          end else if (!by_dispatch) begin
-            if (queue_kind[k][s][queue_head[k][s]] != DEAD || resolve[k].valid !== 1'b1
-                || resolve[k].reason !== RSN_DEADLINE || resolve[k].stream !== STREAM_W'(k)) begin
-              fail($sformatf("drop of stream %0d scale %0d: resolve %h", k, s, resolve[k]));
+          end else begin
+            if (!by_dispatch) begin
+              if (queue_kind[k][s][queue_head[k][s]] != DEAD || resolve[k].valid !== 1'b1
+                  || resolve[k].reason !== RSN_DEADLINE || resolve[k].stream !== STREAM_W'(k)
+                  || resolve[k].frame !== FTAG_W'(1) || resolve[k].epoch !== EPOCH_W'(0)) begin
+                fail($sformatf("drop of stream %0d scale %0d: resolve %h", k, s, resolve[k]));
+              end
+              drops++;
             end
-            drops++;
+            pop_cycle[k][s][queue_head[k][s]] = now;
+            popped[k][s] = 1'b1;
           end
-          popped[k][s] = 1'b1;
         end
       end
       if (resolve[k].valid === 1'b1 && pops == 0) begin
@@ -629,12 +801,15 @@ module tb_sched_pool_gate;
   int frames_done [NUM_STREAMS];
 
   // Per-cycle stimulus: 120 points a stream, arriving in bursts, a few of them dead, and
-  // a halt of 100 cycles in the middle
+  // a halt of 100 cycles in the middle. Stream 0 starts one burst later than stream 1,
+  // because the order of service after reset is not specified and equal virtual times
+  // would leave the first contest open.
   always @(negedge clk) begin
+    now++;
     if (rst_n) begin
-      cycle <= cycle + 1;
       run_queues();
       check_outputs();
+      snapshot();
       admit = '0;
       sof = {NUM_STREAMS{cycle == 0}};
       sof_frame = {NUM_STREAMS{FTAG_W'(1)}};
@@ -644,18 +819,22 @@ module tb_sched_pool_gate;
         if (frame_done[k] === 1'b1) frames_done[k]++;
       end
       run_engines();
-      if (cycle >= TRAFFIC_START) begin
-        for (int k = 0; k < NUM_STREAMS; k++) begin
-          if (added < 240 && (cycle % 150 < 40) && random_below(3) == 0) begin
-            add_point(k, random_below(25) == 0);
-          end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (cycle >= TRAFFIC_START + 150 * (1 - k) && added < 240 && (cycle % 150 < 40)
+            && random_below(3) == 0) begin
+          add_point(k, random_below(25) == 0);
         end
       end
       halt = cycle >= 1500 && cycle < 1600;
-      record_eligibility();
+      cycle++;
+    end else begin
+      pulse_at[now%HISTORY] = -1;
+      snapshot();
     end
+    record_inputs();
     ticks++;
     rst_n = ticks >= RESET_CYCLES;
+    if (rst_n && reset_end < 0) reset_end = now;
   end
 
   initial begin
@@ -678,6 +857,7 @@ module tb_sched_pool_gate;
     wr_resolve = '0;
     cfg = '0;
     sys_time = '0;
+    for (int h = 0; h < READINGS; h++) alive[h] = 1'b1;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       heads[k] = '0;
       vtime[k] = '0;
@@ -687,31 +867,23 @@ module tb_sched_pool_gate;
         queue_head[k][s] = 0;
         shown[k][s] = 1'b0;
         popped[k][s] = 1'b0;
-        shown_age[k][s] = 0;
         refill_wait[k][s] = 0;
         claim_count[k][s] = 0;
         claim_engine[k][s] = 0;
+        for (int n = 0; n < MAX_POINTS; n++) pop_cycle[k][s][n] = -1;
       end
     end
     for (int e = 0; e < NUM_ENGINES; e++) begin
       haar_stream[e] = '0;
       haar_scale[e] = '0;
       in_flight[e] = 0;
-      dispatch_age[e] = 100;
       flight_in[e] = 0;
       flight_out[e] = 0;
       ready_wait[e] = 0;
       ready_drop[e] = 0;
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < SLOTS; i++) begin
         slot_busy[e][i] = 1'b0;
-        release_at[e][i] = -1;
-      end
-      for (int h = 0; h < HISTORY; h++) begin
-        open_history[h][e] = 1'b0;
-        for (int k = 0; k < NUM_STREAMS; k++) begin
-          certain_history[h][e][k] = '0;
-          possible_history[h][e][k] = '0;
-        end
+        release_due[e][i] = -1;
       end
     end
 
@@ -758,8 +930,12 @@ module tb_sched_pool_gate;
     end
     if (unknown_outputs() != "") fail({"unknown at the end:", unknown_outputs()});
 
-    $display("%0d dispatches (%0d with settled eligibility), %0d drops, %0d cycles", dispatches,
-             exact_decisions, drops, cycle);
+    $display("%0d dispatches, %0d drops, %0d cycles, every output predicted in %0d cycles",
+             dispatches, drops, cycle, predicted_cycles);
+    for (int h = 0; h < READINGS; h++) begin
+      if (alive[h]) $display("reading that predicts every cycle: %s", describe(h));
+    end
+    if (alive_count == 0) fail("no reading of the dispatch rule predicts the whole run");
     if (errors == 0) $display("PASS tb_sched_pool_gate");
     else $display("FAIL tb_sched_pool_gate: %0d errors", errors);
     $finish;
