@@ -1117,26 +1117,22 @@ prints ``PASS tb_<name>_gate`` only when every check holds.
    * - ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES
        3``, testbench ``tb_sched_pool_gate``)
      - The same watermarks, with 240 points in bursts (stream 0 oriented at weight 1,
-       seven in ten of its points at scale 2, stream 1 upright at weight 3, one point in
-       25 dead) and a halt of 100 cycles. Each engine model holds up to two points, each
-       for 20 to 120 cycles, lowers ``ready`` after the dispatch pulse and raises it 0
-       to 7 cycles later, returns each point's slot 6 to 15 cycles after its
-       ``haar_done``, and a shared writer model resolves one record a cycle. Every
-       dispatch is checked against a reference of the fair-share rule of the dispatch
-       specification: the engine must have been open and not dispatched to in the cycle
-       before, no two dispatches may be less than 3 cycles apart, the stream must win
-       over every other stream with an eligible head for that engine (virtual time with
-       the credit floor, then least recently served), the head must have the least time
-       left of its stream's eligible heads (lowest scale on a tie), the slot must be
-       free, and the upright flag and the claim must agree. Because the decision takes
-       two stages and a head's flags count from ``SCHED_EVAL_LAT`` cycles after it
-       shows, a head or claim that changed in the 5 cycles before the pulse may or may
-       not have been seen. The dispatched head must have been eligible in at least one
-       of those cycles, and it must beat every stream and head that was eligible in all
-       of them. The testbench counts the dispatches whose 5 cycles held no such change,
-       where the check is exact. The claim table is compared in every cycle, dead heads
-       must be dropped as ``DEADLINE``, and the run ends idle and unclaimed with both
-       frames done.
+       seven in ten of its points at scale 2, stream 1 upright at weight 3 and one burst
+       ahead of stream 0, one point in 25 dead) and a halt of 100 cycles. Each engine
+       model holds up to two points, each for 20 to 120 cycles, lowers ``ready`` after
+       the dispatch pulse and raises it 0 to 7 cycles later, returns each point's slot 6
+       to 15 cycles after its ``haar_done``, and a shared writer model resolves one
+       record a cycle. The testbench keeps the last 16 cycles of what the unit can see:
+       the heads shown and since when, ``ready``, ``halt``, ``haar_done`` and slot
+       releases, and the claims, slots and points in flight as registered after each
+       dispatch pulse. From these it predicts the outputs of every cycle with the
+       dispatch specification: whether a dispatch leaves and to which engine, with which
+       head (fair share with the credit floor, then least time left), slot and upright
+       flag, which heads are popped, and which are dropped as ``DEADLINE``. Where the
+       specification leaves the cycle of an input open (Test plan, Assumptions), every
+       reading is predicted, a reading leaves the set at its first wrong prediction, and
+       the run fails if none is left. The claim table is compared in every cycle, and
+       the run ends idle and unclaimed with both frames done.
    * - ``bs_sri``
      - Layout build only. Engine 0 holds six of the eight stores; one store is free
        and one belongs to another engine, and those two and the absent stores of stream
@@ -1248,6 +1244,8 @@ the whole units only the ledger of ``bs_sched`` has changed, so the ``bs_msr_sca
 ``bs_sched`` and ``bs_sched_e3`` netlists are older than that commit's RTL. A netlist
 named as a synthesis comes from ``syn/unit.sh <module> synth`` with the parameters of
 its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for ``bs_sched_e3``).
+The ``bs_sched_e3`` run was made again at ``02b41bd``, with its netlist synthesized there
+and the testbench that predicts every cycle.
 The time is the wall-clock time of ``make gate`` for that run on a machine shared with
 two layout runs and several syntheses and Verilator builds, and it includes the RTL run
 that makes the vectors where the vectors were out of date. Cycles run from the start of
@@ -1330,11 +1328,12 @@ reset.
        Either way the netlist does not keep its control outputs known after reset from
        X.
    * - ``bs_sched_e3``
-     - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``a501a23``
-     - 5,454
-     - 534 s
-     - Pass: 232 dispatches, 118 of them with settled eligibility, and 8 drops, the same
-       on the RTL
+     - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``02b41bd``
+     - 4,657
+     - 133 s
+     - Pass with the testbench that predicts every cycle: 233 dispatches and 7 drops,
+       all 4,657 cycles predicted by one reading of 480, the same on the RTL
+       (``make gate-rtl``, 67 s)
    * - ``bs_sched``
      - Synthesis of the layout run ``bs_sched`` in another checkout (``GATE_PNR_DIR``),
        ``a501a23``

@@ -172,10 +172,6 @@ Engines and writer:
 
 Testbench:
 
-- The random scheduler scenarios give both configuration banks of a stream the same
-  height and line period. Only ``sched_frame_end_armed`` gives the armed bank another
-  line period, and no test gives the banks different heights, which the deadline check
-  also takes the smaller of. Mutation row 37 showed the gap.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
   reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
   mutant runs (row 41).
@@ -205,11 +201,13 @@ Testbench:
 - ``tb_sri_gate`` sends reads that are not constant only to stores its engine holds,
   because the checker of ``bs_sri`` asserts that, so ``rsp_ok`` = 0 for a read that is
   not granted is not tested at gate level. ``tb_sched_gate`` runs one engine with one
-  point at a time. ``tb_sched_pool_gate`` runs three engines with several points in
-  flight, but a head or claim that changed in the 5 cycles before a dispatch may or may
-  not have been seen, so about half of its decisions are checked only for being
-  allowed, not for being the one required. It does not check which engine a decision
-  goes to beyond that the engine was open.
+  point at a time.
+- The dispatch specification does not give every cycle in which the rule reads its
+  inputs (Test plan, Assumptions), so ``tb_sched_pool_gate`` predicts each cycle under
+  480 readings and passes when one of them predicts the whole run. Its watermarks,
+  ring space and epoch stay fixed and no engine aborts a point, so the part of the rule
+  that follows the time left, a full ring, a stale head or a new epoch is checked at
+  gate level only by ``tb_sched_gate``, with one engine.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at

@@ -405,6 +405,18 @@ Where the specification leaves a point open, the testbench assumes the following
   samples the last line received, and the store's flushed Haar row of the cut frame is
   the last Haar row of that whole frame. ``top_cut_frames`` relies on this to use the
   model of whole frames.
+- The dispatch specification gives the two decision stages and ``SCHED_EVAL_LAT``, but
+  not every cycle in which the rule reads its inputs. It leaves open whether a head's
+  flags are first used 8 cycles after it shows or a cycle or two either side, which
+  engine the pointer starts at after reset, whether ``ready`` and ``halt`` are read in
+  the cycle of the second stage or the cycle before, whether a ``haar_done`` or a slot
+  release counts in its own cycle or from the next, and whether the engine must be open
+  in the first stage too ("still open"). ``tb_sched_pool_gate`` predicts every cycle
+  under each of these 480 readings and needs one that holds for the whole run. On the
+  RTL and the netlist exactly one holds: flags used 8 cycles after the head shows,
+  engine 0 under the pointer in the first cycle after reset, ``ready`` and ``halt`` of
+  the second stage's cycle, ``haar_done`` and releases counted from the next cycle, and
+  the engine open in both stages.
 
 Formal proofs
 -------------
@@ -584,8 +596,16 @@ which checks that no store read leaves in reset. Row 37 survived every scheduler
 because every testbench gave both configuration banks the same line period. The
 directed test ``sched_frame_end_armed`` was added for it. It gives the armed bank a
 longer line period than the active one and checks that the deadline still follows the
-shorter period. Rows 28 and 57 are waived as equivalent, with the reason in their note.
-Both assign a slice wider than the target, which keeps the same low bits. Row 23 survived
+shorter period. The random scheduler scenarios now give each bank of a stream its own
+height and line period, drawn from 3/4 to 5/4 of the scenario's height (at least 32
+lines) and from 1 to 1.5 times its line period, so that either bank is a legal setting
+for the stream's frames. The flood and share scenarios keep one geometry, because their
+offered load is worked out from it. With the fault of row 37, ``sched_deadline`` and
+``sched_frame_top_4`` fail on a point dispatched with too little time left, while
+``sched_basic`` and ``sched_epoch`` pass, because their points are never close to their
+deadline (``mutants.py run --filter '^37 '`` with each test in the row). A row names one
+test, so row 37 keeps ``sched_frame_end_armed``. Rows 28 and 57 are waived as
+equivalent, with the reason in their note. Both assign a slice wider than the target, which keeps the same low bits. Row 23 survived
 once the suppression queue began to wait for the next frame's threshold after an end
 token, because that wait always outlasted the queue's fixed gap of 12 cycles after the
 token, which the row shortened. The gap counter was then removed as redundant, and the
