@@ -205,9 +205,10 @@ Testbench:
 - The dispatch specification does not give every cycle in which the rule reads its
   inputs (Test plan, Assumptions), so ``tb_sched_pool_gate`` predicts each cycle under
   480 readings and passes when one of them predicts the whole run. Its watermarks,
-  ring space and epoch stay fixed and no engine aborts a point, so the part of the rule
-  that follows the time left, a full ring, a stale head or a new epoch is checked at
-  gate level only by ``tb_sched_gate``, with one engine.
+  ring space and epoch stay fixed and no engine aborts a point. ``tb_sched_gate`` has a
+  full ring, a stale head and a new epoch with one engine, and no gate-level run has
+  watermarks that move, so a time left that changes while a head waits is not checked
+  at gate level.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
