@@ -225,7 +225,8 @@ reach the block whole.
      - ``top_halt_reset``
      - ``IDLE`` only with no burst outstanding, normal run after reset
    * - Random settings, backpressure, B latency up to 300, ring sizes, re-arms at frame
-       boundaries, reset in mid-frame
+       boundaries (some changing only the height and the line period, with line periods
+       up to about twice those of the other draws), reset in mid-frame
      - ``top_random_1`` to ``top_random_4``, ``top_random_reset``,
        ``top_random_layout``
      - All of the above checks. The random settings keep ``TH_MIN`` between 0x4000 and

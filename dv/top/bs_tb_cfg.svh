@@ -55,6 +55,14 @@ class bs_tb_stream_cfg;
     ring_thresh inside {[1 : ring_size]};
   }
 
+  // Height and line period of a re-arm that keeps every other setting, so that the two
+  // banks of the stream differ only there. The line period reaches about twice that of a
+  // full draw.
+  function void draw_geometry();
+    height = $urandom_range(max_height, 32);
+    line_period = $urandom_range(2 * width * period_factor + 256, width * period_factor + 64);
+  endfunction
+
   function new(int stream = 0);
     enable = 1'b1;
     upright = 1'b0;

@@ -1036,7 +1036,8 @@ task automatic test_random(bs_tb_env env);
   void'($value$plusargs("frames=%d", frames));
   for (int f = 0; f < frames; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
-      if (f == 0 || $urandom_range(2) == 0) begin
+      int change = (f == 0) ? 0 : $urandom_range(5);
+      if (change <= 1) begin
         bs_tb_stream_cfg cfg = new(k);
         cfg.max_width = env.build.max_width < 256 ? env.build.max_width : 256;
         cfg.period_factor = 2 * env.build.num_streams / env.build.det_lanes + 1;
@@ -1049,6 +1050,14 @@ task automatic test_random(bs_tb_env env);
         cfg.place(k, $urandom_range(3));
         cfg.fit_window();
         bs_tb_log::info($sformatf("frame %0d stream %0d: %s", f, k, cfg.sprint()));
+        env.configure(k, cfg);
+      end else if (change == 2) begin
+        bs_tb_stream_cfg cfg = env.cfg[k].copy();
+        cfg.period_factor = 2 * env.build.num_streams / env.build.det_lanes + 1;
+        cfg.draw_geometry();
+        if (cfg.line_period < line_period_for(env, cfg.width, env.build.num_streams))
+          cfg.line_period = line_period_for(env, cfg.width, env.build.num_streams);
+        bs_tb_log::info($sformatf("frame %0d stream %0d, new geometry: %s", f, k, cfg.sprint()));
         env.configure(k, cfg);
       end
       send_generated(env, k, kinds[$urandom_range(3)], 2000 + 100 * f + k);
