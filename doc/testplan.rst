@@ -417,7 +417,9 @@ Where the specification leaves a point open, the testbench assumes the following
   RTL and the netlist exactly one holds: flags used 8 cycles after the head shows,
   engine 0 under the pointer in the first cycle after reset, ``ready`` and ``halt`` of
   the second stage's cycle, ``haar_done`` and releases counted from the next cycle, and
-  the engine open in both stages.
+  the engine open in both stages. Which stream counts as served least recently after
+  reset is not given either, so the testbench starts stream 0 one burst after stream 1,
+  and the first contest is no tie.
 
 Formal proofs
 -------------
