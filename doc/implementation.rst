@@ -1332,8 +1332,8 @@ reset.
      - 4,657
      - 133 s
      - Pass with the testbench that predicts every cycle: 233 dispatches and 7 drops,
-       all 4,657 cycles predicted by one reading of 480, the same on the RTL
-       (``make gate-rtl``, 67 s)
+       all 4,657 cycles predicted by one reading of 288, the same on the RTL
+       (``make gate-rtl``, 47 s)
    * - ``bs_sched``
      - Synthesis of the layout run ``bs_sched`` in another checkout (``GATE_PNR_DIR``),
        ``a501a23``

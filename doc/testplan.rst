@@ -408,12 +408,12 @@ Where the specification leaves a point open, the testbench assumes the following
   model of whole frames.
 - The dispatch specification gives the two decision stages and ``SCHED_EVAL_LAT``, but
   not every cycle in which the rule reads its inputs. It leaves open whether a head's
-  flags are first used 8 cycles after it shows or a cycle or two either side, which
+  flags are first used 8 cycles after it shows or a cycle either side, which
   engine the pointer starts at after reset, whether ``ready`` and ``halt`` are read in
   the cycle of the second stage or the cycle before, whether a ``haar_done`` or a slot
   release counts in its own cycle or from the next, and whether the engine must be open
   in the first stage too ("still open"). ``tb_sched_pool_gate`` predicts every cycle
-  under each of these 480 readings and needs one that holds for the whole run. On the
+  under each of these 288 readings and needs one that holds for the whole run. On the
   RTL and the netlist exactly one holds: flags used 8 cycles after the head shows,
   engine 0 under the pointer in the first cycle after reset, ``ready`` and ``halt`` of
   the second stage's cycle, ``haar_done`` and releases counted from the next cycle, and

@@ -318,8 +318,8 @@ module tb_sched_pool_gate;
   //   bit 2: haar_done counts in its own cycle for claims and points in flight
   //   bit 3: a slot release counts in its own cycle
   //   bit 4: the engine must also be open in the first stage
-  localparam int FLAG_FIRST = 6;
-  localparam int FLAG_CHOICES = 5;
+  localparam int FLAG_FIRST = 7;
+  localparam int FLAG_CHOICES = 3;
   localparam int CHOICE_BITS = 5;
   localparam int READINGS = FLAG_CHOICES * NUM_ENGINES * (1 << CHOICE_BITS);
   bit alive [READINGS];
