@@ -204,11 +204,15 @@ Testbench:
   point at a time.
 - The dispatch specification does not give every cycle in which the rule reads its
   inputs (Test plan, Assumptions), so ``tb_sched_pool_gate`` predicts each cycle under
-  480 readings and passes when one of them predicts the whole run. Its watermarks,
+  288 readings and passes when one of them predicts the whole run. Its watermarks,
   ring space and epoch stay fixed and no engine aborts a point. ``tb_sched_gate`` has a
   full ring, a stale head and a new epoch with one engine, and no gate-level run has
   watermarks that move, so a time left that changes while a head waits is not checked
   at gate level.
+  Run on the RTL against the six scheduler rows of the mutation table (each row's test
+  set to this testbench for the probe), it catches rows 7, 31, 54 and 55, as the
+  earlier version of the testbench did. Row 37 needs banks that differ and row 38 a tie
+  of virtual times, and it has neither.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
