@@ -1330,7 +1330,7 @@ reset.
    * - ``bs_sched_e3``
      - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``02b41bd``
      - 4,657
-     - 133 s
+     - 113 s
      - Pass with the testbench that predicts every cycle: 233 dispatches and 7 drops,
        all 4,657 cycles predicted by one reading of 288, the same on the RTL
        (``make gate-rtl``, 47 s)
