@@ -67,7 +67,8 @@ A head of stream ``k`` and scale ``s`` with frame tag ``f`` and epoch ``p`` is u
 ``ORIENT_EN`` is 0 or ``cfg[k][p[0]].upright`` is set. Its flags are computed in a
 eight-stage pipeline from the head, the stream's watermarks ``wm[k]`` and the
 configuration, and are used only once the head has been valid and unpopped for
-``SCHED_EVAL_LAT`` cycles.
+``SCHED_EVAL_LAT`` cycles: a head first shown in cycle t can take part in a decision from
+cycle t + 8.
 
 **Ready.** The Haar window is ready when ``haar_any[s]`` is set and
 ``haar_newest[s] >= desc_bot``, or when ``closed[s][f]`` is set and
@@ -214,7 +215,10 @@ heads the one with the smallest ``T`` (lowest scale on a tie). In the second sta
 that engine is still open, the stream chosen by the fair-share rule below wins. The
 point is sent to the engine with ``disp[e].valid`` in the next cycle, together with the
 lowest free record slot and the upright flag, and the head is popped in that same cycle.
-No decision is made in the two cycles after a dispatch.
+No decision is made in the two cycles after a dispatch. After reset the pointer is at
+engine 0. The second stage reads ``ready`` and ``halt`` in its own cycle, and the engine
+must be open in both stages. A ``haar_done``, a slot release or an abort counts for the
+claims, the points in flight and the free slots from the cycle after it.
 
 ``q.pop`` leaves from a flop. The queue therefore sees the pop one cycle after the
 decision, in the cycle of the dispatch or the drop, and the head's flags are cleared
@@ -261,7 +265,8 @@ would then each bank 320 points and keep a stream of weight 1 waiting for over a
 decisions, well past its deadline.
 
 The winner of a decision is the candidate with the smallest virtual time, compared
-modulo 2\ :sup:`24`. On equal virtual times the stream served least recently wins. All
+modulo 2\ :sup:`24`. On equal virtual times the stream served least recently wins, and
+after reset a lower stream number counts as served less recently. All
 pairs are compared at once. No decision is made in the two cycles after a dispatch, so
 every decision sees the claims, slots and virtual times of the previous one and the
 floor of its own ``V``.
