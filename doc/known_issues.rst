@@ -213,9 +213,10 @@ Testbench:
   because the checker of ``bs_sri`` asserts that, so ``rsp_ok`` = 0 for a read that is
   not granted is not tested at gate level. ``tb_sched_gate`` runs one engine with one
   point at a time.
-- The dispatch specification does not give every cycle in which the rule reads its
-  inputs (Test plan, Assumptions), so ``tb_sched_pool_gate`` predicts each cycle under
-  288 readings and passes when one of them predicts the whole run. Its watermarks,
+- ``tb_sched_pool_gate`` predicts each cycle under 288 readings of the cycles in which
+  the dispatch rule reads its inputs and passes when one of them predicts the whole run
+  (Test plan, Assumptions). It does not require the reading that the dispatch
+  specification gives, although that is the one that holds. Its watermarks,
   ring space and epoch stay fixed and no engine aborts a point. ``tb_sched_gate`` has a
   full ring, a stale head and a new epoch with one engine, and no gate-level run has
   watermarks that move, so a time left that changes while a head waits is not checked

@@ -406,20 +406,14 @@ Where the specification leaves a point open, the testbench assumes the following
   samples the last line received, and the store's flushed Haar row of the cut frame is
   the last Haar row of that whole frame. ``top_cut_frames`` relies on this to use the
   model of whole frames.
-- The dispatch specification gives the two decision stages and ``SCHED_EVAL_LAT``, but
-  not every cycle in which the rule reads its inputs. It leaves open whether a head's
-  flags are first used 8 cycles after it shows or a cycle either side, which
-  engine the pointer starts at after reset, whether ``ready`` and ``halt`` are read in
-  the cycle of the second stage or the cycle before, whether a ``haar_done`` or a slot
-  release counts in its own cycle or from the next, and whether the engine must be open
-  in the first stage too ("still open"). ``tb_sched_pool_gate`` predicts every cycle
-  under each of these 288 readings and needs one that holds for the whole run. On the
-  RTL and the netlist exactly one holds: flags used 8 cycles after the head shows,
-  engine 0 under the pointer in the first cycle after reset, ``ready`` and ``halt`` of
-  the second stage's cycle, ``haar_done`` and releases counted from the next cycle, and
-  the engine open in both stages. Which stream counts as served least recently after
-  reset is not given either, so the testbench starts stream 0 one burst after stream 1,
-  and the first contest is no tie.
+- ``tb_sched_pool_gate`` was written before the dispatch specification gave every cycle
+  in which the rule reads its inputs (the flag latency, the pointer after reset, the
+  cycle of ``ready`` and ``halt``, when a ``haar_done`` or a release counts, and an engine
+  open in both stages). It predicts every cycle under each of 288 readings of those
+  points and needs one that holds for the whole run. On the RTL and the netlist exactly
+  one holds, and it is the one the specification now gives. The testbench starts stream
+  0 one burst after stream 1, so its first contest is no tie and the service order after
+  reset is not exercised by it.
 
 Formal proofs
 -------------
