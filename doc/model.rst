@@ -162,6 +162,36 @@ the model's. Frames cut short, reset in mid-frame and disabled
 frames are outside the model, and the testbench stops tracking a stream after such a
 frame.
 
+Frame ends at the store
+-----------------------
+
+The model also follows one stream's store through its frame ends, with the rules of the
+store specification (Write side timing and Full queue). ``bs_tlm_store_ends`` takes the
+start and end tokens that reach the store, with their cycles and the frame's width and
+height, and works out per scale each frame's ``fbase``, ``Rf`` and ``last_seq``, how it
+closes (whole, replayed, replay stopped, not replayed or displaced) and from which cycle the
+closure shows in the frame table. It steps the Haar side cycle by cycle from the first end:
+an end arrives at cycle +3 of its token, waits while the Haar side replays or closes, and
+is taken once the side is free. Four waiting ends stop a running replay, and a fifth
+displaces the newest waiting end, whose frame closes at cycle +4 of the displacing token.
+A closure that comes after a later frame with the same tag has started is marked as not
+visible, because the tag then names the later frame.
+
+The model does not time the Haar events of the rows that wait in the queue. It runs the
+Haar side twice, once without them and once with every event that can have arrived while
+the side was busy queued just before its frame's end, and gives each closure as a range of
+cycles. A closure or visibility that differs between the two runs is flagged as uncertain,
+and the testbench does not judge it. The queue limit of ``DEPTH - 48`` events is not
+modelled, since no test comes near it.
+
+Every ``bs_tlm_point`` carries the highest grid row of its scale that its orientation
+reads need in the SII ring (``sii_row_max``) and that its descriptor reads need in the Haar
+ring (``haar_row_max``), by the read port rules of the store: rows above the frame and
+blocks whose columns are all constant do not count. A point of a cut frame reads a lost row
+when ``haar_row_max`` is past the frame's last live Haar row (``Rf - 1``, or ``Rf - 2`` when
+its flushed row was not written) or ``sii_row_max`` is ``Rf`` or more. Such a point can only
+end as ``ROW_LOST`` or be dropped earlier, never emitted.
+
 Self-tests
 ----------
 
@@ -187,6 +217,13 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
      - Six texture frames with a 4 x 3 grid and ``max_pts`` = 30, replayed in candidate
        order: cell numbers, cell and frame cap decisions, the threshold of every
        candidate, frame numbers and the threshold loop up to its upper clamp
+   * - ``tlm_store_ends``
+     - The example of the store specification, Full queue: a 1,280-pixel frame cut at
+       line 60, three frames of two beats and a 64-pixel frame cut at its line 5 ending
+       during its replay, then a two-beat frame 2 cycles later. At s0 = 2 the replay stops
+       at +4 of the fourth waiting end's token and closes 11 cycles later, not visible, and
+       the 64-pixel frame is displaced, closed at +4 of the last token with ``last_seq =
+       fbase + 1``. At s0 = 5 both replays complete.
    * - ``tlm_float_blobs``, ``tlm_float_texture``, ``tlm_float_upright``,
        ``tlm_float_wide``
      - ``compare.py`` on a generated pair, rotated or scaled, with the model's records,

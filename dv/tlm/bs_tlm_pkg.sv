@@ -59,6 +59,10 @@ package bs_tlm_pkg;
     int cos_a;
     int sin_a;
     longint sums[64];
+    // Highest grid row of its scale that a read needs, -2 when none. The orientation lane
+    // reads the SII ring, the descriptor lane the Haar ring.
+    int sii_row_max = -2;
+    int haar_row_max = -2;
 
     function string key();
       return $sformatf("s%0d f%0d sc%0d x%0d y%0d", stream, frame_num, scale, x, y);
@@ -259,6 +263,8 @@ package bs_tlm_pkg;
     protected bs_tlm_point found[longint];
     // Descriptor reads whose block leaves the rows admission works out for the point
     int window_misses;
+    // Candidates of the last frame run
+    bs_tlm_point last_points[$];
 
     function new(int stream);
       this.stream = stream;
@@ -535,9 +541,14 @@ package bs_tlm_pkg;
       longint lat[15][15];
       longint bx[36], by[36];
       longint best_m, sx_best, sy_best, cx, cy, z;
-      for (int b = -7; b <= 7; b++)
-      for (int a = -7; a <= 7; a++)
-      lat[b+7][a+7] = wrap(sii_lane(p.scale, u + SMP_ONE * a, v + SMP_ONE * b), ORI_L_W);
+      for (int b = -7; b <= 7; b++) begin
+        for (int a = -7; a <= 7; a++) begin
+          longint row = (v + SMP_ONE * b) >>> SMP_FRAC_W;
+          longint col = (u + SMP_ONE * a) >>> SMP_FRAC_W;
+          lat[b+7][a+7] = wrap(sii_lane(p.scale, u + SMP_ONE * a, v + SMP_ONE * b), ORI_L_W);
+          if (row > -2 && col > -2 && row + 1 > p.sii_row_max) p.sii_row_max = int'(row + 1);
+        end
+      end
       foreach (bx[k]) begin
         bx[k] = 0;
         by[k] = 0;
@@ -590,6 +601,17 @@ package bs_tlm_pkg;
       p.sin_a = int'((cy + 8) >>> 4);
     endfunction
 
+    // Rows of a Haar lane read that reach the store: not above row -1, and with one of
+    // the two columns inside -1 .. C-1
+    function void note_haar_rows(bs_tlm_point p, longint pu, longint pv);
+      int s0 = p.scale + 2;
+      int cols = (fw + s0 - 1) / s0;
+      longint row = pv >>> SMP_FRAC_W;
+      longint col = pu >>> SMP_FRAC_W;
+      if (row <= -3 || col <= -3 || col > cols - 1) return;
+      if (row + 1 > p.haar_row_max) p.haar_row_max = int'(row + 1);
+    endfunction
+
     function void describe(bs_tlm_point p);
       longint u0 = to_grid(p.x, p.scale);
       longint v0 = to_grid(p.y, p.scale);
@@ -609,6 +631,7 @@ package bs_tlm_pkg;
           req_v = wrap(av >>> shift, SMP_COORD_W);
           if ((req_v >>> SMP_FRAC_W) < top_row || (req_v >>> SMP_FRAC_W) + 1 > bottom_row)
             window_misses++;
+          note_haar_rows(p, wrap(au >>> shift, SMP_COORD_W), req_v);
           haar_lane(p.scale, wrap(au >>> shift, SMP_COORD_W), req_v, hx, hy);
           rotate_haar(hx, hy, cc, ss, rx, ry);
           for (int i = 0; i < 4; i++) begin
@@ -702,6 +725,7 @@ package bs_tlm_pkg;
     function void run_empty_frame();
       longint d;
       longint u;
+      last_points.delete();
       if (arm_pending) begin
         active = armed;
         arm_pending = 1'b0;
@@ -778,6 +802,7 @@ package bs_tlm_pkg;
       end
 
       // Admission caps in candidate order
+      last_points.delete();
       foreach (found[order]) begin
         bs_tlm_point p = found[order];
         int cell_number = cell_index(
@@ -808,6 +833,7 @@ package bs_tlm_pkg;
         normalize(p);
         pack(p);
         pts.push_back(p);
+        last_points.push_back(p);
       end
 
       // Threshold for the next frame
@@ -819,6 +845,252 @@ package bs_tlm_pkg;
         th = u;
       end
       frame_count++;
+    endfunction
+  endclass
+
+  // Frame ends at the Haar side of one stream's stores
+  localparam int END_PLACES = 4;
+  localparam int CLOSE_WHOLE = 0;
+  localparam int CLOSE_REPLAYED = 1;
+  localparam int CLOSE_STOPPED = 2;
+  localparam int CLOSE_UNREPLAYED = 3;
+  localparam int CLOSE_DISPLACED = 4;
+
+  // One frame as the store sees it, with its closure at every scale
+  class bs_tlm_store_frame;
+    int frame_num;
+    int tag;
+    int width;
+    int height;
+    int rows;
+    bit cut;
+    longint sof_cycle;
+    longint eof_cycle;
+    bit ended;
+    // Sequence numbers, modulo 2**16 like the store's
+    int fbase[4];
+    int rf[4];
+    int last_seq[4];
+    // Closure: how, the cycle from which it is visible (earliest and latest, because the
+    // model does not time the Haar events of queued rows), and whether the frame table
+    // still names this frame then
+    int kind[4];
+    longint close_first[4];
+    longint close_last[4];
+    bit visible[4];
+    // Clear where the untimed events could change the outcome
+    bit kind_certain[4];
+    bit visible_certain[4];
+
+    function int cols(int sc);
+      return (width + sc + 1) / (sc + 2);
+    endfunction
+
+    // Last Haar row that becomes live, -1 for none
+    function int last_haar_row(int sc);
+      if (kind[sc] == CLOSE_WHOLE || kind[sc] == CLOSE_REPLAYED) return rf[sc] - 1;
+      return rf[sc] - 2;
+    endfunction
+
+    function string kind_name(int sc);
+      case (kind[sc])
+        CLOSE_WHOLE: return "whole";
+        CLOSE_REPLAYED: return "replayed";
+        CLOSE_STOPPED: return "replay stopped";
+        CLOSE_UNREPLAYED: return "not replayed";
+        default: return "displaced";
+      endcase
+    endfunction
+  endclass
+
+  // The Haar side of one scale takes one frame end at a time. A cut frame's end starts a
+  // replay of its last row, and the ends that arrive meanwhile wait, four at most. The
+  // Haar events of the waiting frames are not timed: run without them they give the
+  // earliest closures, and run with every event of a frame queued just before its end
+  // they give the latest.
+  class bs_tlm_store_ends;
+    int stream;
+    bs_tlm_store_frame frames[$];
+
+    function new(int stream);
+      this.stream = stream;
+    endfunction
+
+    function void reset();
+      frames.delete();
+    endfunction
+
+    // Start and end tokens on the store's integral input
+    function void start(int frame_num, int tag, int width, int height, longint cycle);
+      bs_tlm_store_frame frame = new();
+      frame.frame_num = frame_num;
+      frame.tag = tag;
+      frame.width = width;
+      frame.height = height;
+      frame.sof_cycle = cycle;
+      frame.ended = 1'b0;
+      for (int sc = 0; sc < 4; sc++) begin
+        if (frames.size() == 0) frame.fbase[sc] = 2;
+        else begin
+          bs_tlm_store_frame previous = frames[$];
+          frame.fbase[sc] = (previous.fbase[sc] + previous.rf[sc] + 2) & 16'hffff;
+        end
+        frame.rf[sc] = 0;
+      end
+      frames.push_back(frame);
+    endfunction
+
+    // rows counts the complete lines. A cut frame keeps its complete sampled lines.
+    function void finish(int rows, longint cycle);
+      bs_tlm_store_frame frame;
+      if (frames.size() == 0) return;
+      frame = frames[$];
+      frame.rows = rows;
+      frame.cut = rows < frame.height;
+      frame.eof_cycle = cycle;
+      frame.ended = 1'b1;
+      for (int sc = 0; sc < 4; sc++) begin
+        int s0 = sc + 2;
+        int grid_rows = (frame.height + s0 - 1) / s0;
+        frame.rf[sc] = frame.cut ? rows / s0 : grid_rows;
+        if (frame.rf[sc] > grid_rows - 1 && frame.cut) frame.rf[sc] = grid_rows - 1;
+        frame.last_seq[sc] = (frame.fbase[sc] + frame.rf[sc] - 1) & 16'hffff;
+      end
+    endfunction
+
+    // Haar events a frame can send at one scale: a row start and at most C + 1 samples
+    // for every sampled line it began, and the flushed row's start
+    function int events_max(bs_tlm_store_frame frame, int sc);
+      int s0 = sc + 2;
+      int lines = frame.cut ? frame.rows + 1 : frame.height;
+      return (lines / s0 + 2) * (frame.cols(sc) + 3);
+    endfunction
+
+    function void run();
+      for (int sc = 0; sc < 4; sc++) begin
+        longint first[$];
+        longint last[$];
+        int kinds[$];
+        int kinds_late[$];
+        simulate(sc, 1'b0, first, kinds);
+        simulate(sc, 1'b1, last, kinds_late);
+        foreach (frames[i]) begin
+          bs_tlm_store_frame frame = frames[i];
+          frame.kind[sc] = kinds[i];
+          frame.kind_certain[sc] = kinds[i] == kinds_late[i];
+          frame.close_first[sc] = first[i] < last[i] ? first[i] : last[i];
+          frame.close_last[sc] = first[i] < last[i] ? last[i] : first[i];
+
+          // A later frame of the same tag that started before the closure keeps the table
+          frame.visible[sc] = 1'b1;
+          frame.visible_certain[sc] = 1'b1;
+          for (int j = i + 1; j < frames.size(); j++) begin
+            longint switch_cycle = frames[j].sof_cycle + 2;
+            if (frames[j].tag != frame.tag) continue;
+            if (switch_cycle < frame.close_first[sc] - 2) frame.visible[sc] = 1'b0;
+            else if (switch_cycle <= frame.close_last[sc] + 2) frame.visible_certain[sc] = 1'b0;
+          end
+        end
+      end
+    endfunction
+
+    // Cycle by cycle from the first end. An end arrives at the Haar side at +3 of its
+    // token and counts as waiting from the next cycle to the cycle in which it is taken.
+    protected function void simulate(int sc, bit with_events, ref longint close[$],
+                                     ref int kinds[$]);
+      int waiting[$];
+      longint arrival[int];
+      int events_left[int];
+      int next_end = 0;
+      int replaying = -1;
+      int taking = -1;
+      longint free_from = 0;
+      longint busy_since = 0;
+      longint cycle;
+      longint stop_after;
+      close.delete();
+      kinds.delete();
+      foreach (frames[i]) begin
+        close.push_back(-1);
+        kinds.push_back(CLOSE_WHOLE);
+      end
+      while (next_end < frames.size() && !frames[next_end].ended) next_end++;
+      if (next_end >= frames.size()) return;
+      cycle = frames[next_end].eof_cycle + 3;
+      stop_after = frames[$].eof_cycle + 100000;
+      while (cycle < stop_after) begin
+        int counted = 0;
+        bit full;
+
+        // Ends counted in this cycle, the one taken in it included
+        foreach (waiting[w]) if (arrival[waiting[w]] < cycle) counted++;
+        full = counted >= END_PLACES;
+
+        // A replay stops in the first full cycle and closes 11 cycles later
+        if (replaying >= 0 && full) begin
+          kinds[replaying] = CLOSE_STOPPED;
+          close[replaying] = cycle + 11;
+          free_from = cycle + 13;
+          replaying = -1;
+        end
+
+        // New ends, in token order. One that finds four waiting displaces the newest.
+        while (next_end < frames.size() && frames[next_end].ended &&
+               frames[next_end].eof_cycle + 3 == cycle) begin
+          events_left[next_end] = 0;
+          // The displaced frame's queued events stay ahead of the displacing end
+          if (counted >= END_PLACES) begin
+            int newest = waiting.pop_back();
+            kinds[newest] = CLOSE_DISPLACED;
+            close[newest] = cycle + 1;
+            events_left[next_end] += events_left[newest];
+          end
+          // Only events that came while the Haar side was busy can wait before the end
+          if (with_events && (waiting.size() > 0 || replaying >= 0 || cycle < free_from)) begin
+            bs_tlm_store_frame frame = frames[next_end];
+            longint since = frame.sof_cycle > busy_since ? frame.sof_cycle : busy_since;
+            longint span = frame.eof_cycle + 3 - since;
+            int most = events_max(frame, sc);
+            events_left[next_end] += span < 0 ? 0 : (span < most ? int'(span) : most);
+          end
+          waiting.push_back(next_end);
+          arrival[next_end] = cycle;
+          next_end++;
+        end
+
+        // The Haar side takes the oldest end once it is free and its events have left.
+        // The late run takes it one cycle later, which covers both readings of "from the
+        // cycle after the Haar side is free".
+        if (replaying < 0 && cycle >= free_from + longint'(with_events) && waiting.size() > 0) begin
+          int head = waiting[0];
+          if (events_left[head] > 0) begin
+            events_left[head]--;
+          end else begin
+            bs_tlm_store_frame frame = frames[head];
+            void'(waiting.pop_front());
+            busy_since = cycle;
+            if (frame.cut && frame.rf[sc] >= 1 && !full) begin
+              replaying   = head;
+              kinds[head] = CLOSE_REPLAYED;
+              close[head] = cycle + frame.cols(sc) + 12;
+              free_from   = cycle + frame.cols(sc) + 14;
+            end else begin
+              kinds[head] = frame.cut && frame.rf[sc] >= 1 ? CLOSE_UNREPLAYED : CLOSE_WHOLE;
+              close[head] = cycle + 9;
+              free_from   = cycle + 11;
+            end
+          end
+        end
+
+        // A replay that was not stopped ends with its closure
+        if (replaying >= 0 && cycle >= close[replaying]) replaying = -1;
+        if (replaying < 0 && waiting.size() == 0 && cycle >= free_from &&
+            (next_end >= frames.size() || !frames[next_end].ended))
+          break;
+        if (replaying < 0 && waiting.size() == 0 && cycle >= free_from)
+          cycle = frames[next_end].eof_cycle + 3;
+        else cycle++;
+      end
     endfunction
   endclass
 

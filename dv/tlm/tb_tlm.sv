@@ -507,6 +507,55 @@ module tb_tlm;
     check("frame cap rejections seen", by_reason[2] > 0, 1);
   endtask
 
+  // The example of the store specification, Full queue, at MAX_WIDTH = 1280: a full-width
+  // frame cut at line 60, three frames of two beats and a 64-pixel frame cut at its line 5
+  // ending during its replay, then a two-beat frame 2 cycles after that
+  task automatic run_store_ends();
+    bs_tlm_store_ends ends = new(0);
+    bs_tlm_store_frame f[$];
+    ends.start(0, 0, 1280, 96, 100);
+    ends.finish(60, 1000);
+    for (int i = 1; i <= 3; i++) begin
+      ends.start(i, i, 64, 32, 1000 + 3 * i);
+      ends.finish(0, 1001 + 3 * i);
+    end
+    ends.start(4, 0, 64, 32, 1020);
+    ends.finish(5, 1360);
+    ends.start(5, 1, 64, 32, 1361);
+    ends.finish(0, 1362);
+    ends.run();
+    f = ends.frames;
+    foreach (f[i])
+      for (int sc = 0; sc < 4; sc++)
+        $display("frame %0d scale %0d: fbase %0d rf %0d last_seq %0d %s, closed %0d..%0d, visible %0d",
+                 i, sc, f[i].fbase[sc], f[i].rf[sc], f[i].last_seq[sc], f[i].kind_name(sc),
+                 f[i].close_first[sc], f[i].close_last[sc], f[i].visible[sc]);
+
+    // s0 = 2: the fourth waiting end stops the replay at +4 of its token, and the last end
+    // displaces the 64-pixel frame, which closes at +4 of the displacing token
+    check("fbase of the 64-pixel frame", f[4].fbase[0], 2 + 30 + 2 + 2 + 2 + 2);
+    check("fbase of the last frame", f[5].fbase[0], f[4].fbase[0] + 2 + 2);
+    check("replay stopped", f[0].kind[0], CLOSE_STOPPED);
+    check("stopped replay closes at x + 11", f[0].close_first[0], 1364 + 11);
+    check("cut frame's last live Haar row", f[0].last_haar_row(0), 28);
+    check("closure after the same tag started is not visible", f[0].visible[0], 0);
+    check("64-pixel frame displaced", f[4].kind[0], CLOSE_DISPLACED);
+    check("displaced closure at +4 of the displacing token", f[4].close_first[0], 1366);
+    check("displaced closure time is exact", f[4].close_last[0], 1366);
+    check("displaced last_seq", f[4].last_seq[0], f[4].fbase[0] + 1);
+    check("displaced frame keeps row 0 only", f[4].last_haar_row(0), 0);
+    check("displaced closure visible", f[4].visible[0], 1);
+    check("first short frame shares its tag with the last", f[1].visible[0], 0);
+    check("last frame closes", f[5].kind[0], CLOSE_WHOLE);
+    check("last frame visible", f[5].visible[0], 1);
+    check("last frame after the other three", f[5].close_first[0] > f[3].close_first[0], 1);
+
+    // s0 = 5: the replay of 256 columns is over before the 64-pixel frame ends
+    check("replay at s0 = 5 completes", f[0].kind[3], CLOSE_REPLAYED);
+    check("replayed closure at +C+15", f[0].close_first[3], 1000 + 256 + 15);
+    check("64-pixel frame replayed at s0 = 5", f[4].kind[3], CLOSE_REPLAYED);
+  endtask
+
   initial begin
     static string test = "examples";
     static string name = "tlm";
@@ -517,6 +566,7 @@ module tb_tlm;
       "ori_example": run_ori_example();
       "caps": run_caps(name);
       "float": run_float(name);
+      "store_ends": run_store_ends();
       default: begin
         $display("TEST FAILED: unknown test %s", test);
         $fatal(1);
