@@ -219,11 +219,11 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
        candidate, frame numbers and the threshold loop up to its upper clamp
    * - ``tlm_store_ends``
      - The example of the store specification, Full queue: a 1,280-pixel frame cut at
-       line 60, three frames of two beats and a 64-pixel frame cut at its line 5 ending
+       line 60, three frames of two beats and a 64-pixel frame cut at its line 6 ending
        during its replay, then a two-beat frame 2 cycles later. At s0 = 2 the replay stops
        at +4 of the fourth waiting end's token and closes 11 cycles later, not visible, and
        the 64-pixel frame is displaced, closed at +4 of the last token with ``last_seq =
-       fbase + 1``. At s0 = 5 both replays complete.
+       fbase + 2``. At s0 = 5 both replays complete.
    * - ``tlm_float_blobs``, ``tlm_float_texture``, ``tlm_float_upright``,
        ``tlm_float_wide``
      - ``compare.py`` on a generated pair, rotated or scaled, with the model's records,

@@ -508,7 +508,7 @@ module tb_tlm;
   endtask
 
   // The example of the store specification, Full queue, at MAX_WIDTH = 1280: a full-width
-  // frame cut at line 60, three frames of two beats and a 64-pixel frame cut at its line 5
+  // frame cut at line 60, three frames of two beats and a 64-pixel frame cut at its line 6
   // ending during its replay, then a two-beat frame 2 cycles after that
   task automatic run_store_ends();
     bs_tlm_store_ends ends = new(0);
@@ -520,7 +520,7 @@ module tb_tlm;
       ends.finish(0, 1001 + 3 * i);
     end
     ends.start(4, 0, 64, 32, 1020);
-    ends.finish(5, 1360);
+    ends.finish(6, 1360);
     ends.start(5, 1, 64, 32, 1361);
     ends.finish(0, 1362);
     ends.run();
@@ -534,7 +534,7 @@ module tb_tlm;
     // s0 = 2: the fourth waiting end stops the replay at +4 of its token, and the last end
     // displaces the 64-pixel frame, which closes at +4 of the displacing token
     check("fbase of the 64-pixel frame", f[4].fbase[0], 2 + 30 + 2 + 2 + 2 + 2);
-    check("fbase of the last frame", f[5].fbase[0], f[4].fbase[0] + 2 + 2);
+    check("fbase of the last frame", f[5].fbase[0], f[4].fbase[0] + 3 + 2);
     check("replay stopped", f[0].kind[0], CLOSE_STOPPED);
     check("stopped replay closes at x + 11", f[0].close_first[0], 1364 + 11);
     check("cut frame's last live Haar row", f[0].last_haar_row(0), 28);
@@ -542,8 +542,8 @@ module tb_tlm;
     check("64-pixel frame displaced", f[4].kind[0], CLOSE_DISPLACED);
     check("displaced closure at +4 of the displacing token", f[4].close_first[0], 1366);
     check("displaced closure time is exact", f[4].close_last[0], 1366);
-    check("displaced last_seq", f[4].last_seq[0], f[4].fbase[0] + 1);
-    check("displaced frame keeps row 0 only", f[4].last_haar_row(0), 0);
+    check("displaced last_seq", f[4].last_seq[0], f[4].fbase[0] + 2);
+    check("displaced frame keeps rows 0 and 1", f[4].last_haar_row(0), 1);
     check("displaced closure visible", f[4].visible[0], 1);
     check("first short frame shares its tag with the last", f[1].visible[0], 0);
     check("last frame closes", f[5].kind[0], CLOSE_WHOLE);
