@@ -137,3 +137,457 @@ task automatic test_cut_frames(bs_tb_env env);
   end
   env.end_test();
 endtask
+
+// A frame end displaced in the store's hold queue
+
+typedef struct {
+  longint unsigned cycle;
+  bs_pkg::bs_tok_t tok;
+} bs_tb_store_token_t;
+
+// A new frame base or a closure in the frame table of one scale
+typedef struct {
+  longint unsigned cycle;
+  int scale;
+  int tag;
+  int value;
+} bs_tb_table_change_t;
+
+typedef struct {
+  bs_pkg::bs_point_t point;
+  longint unsigned dispatch_cycle;
+  longint unsigned abort_cycle;
+} bs_tb_abort_t;
+
+// What bs_tb_store_probe.sv sees, kept in class statics because the probes are modules
+class bs_tb_store_log;
+  static bit attached[string];
+  static bs_tb_store_token_t tokens[4][$];
+  static bs_tb_table_change_t bases[4][$];
+  static bs_tb_table_change_t closures[4][$];
+  static bs_pkg::bs_point_t slot_point[4][4];
+  static longint unsigned slot_cycle[4][4];
+  static bs_tb_abort_t aborts[$];
+
+  static function void attach(string name, int index);
+    attached[$sformatf("%s[%0d]", name, index)] = 1'b1;
+  endfunction
+
+  static function bit has(string name, int index);
+    return attached.exists($sformatf("%s[%0d]", name, index));
+  endfunction
+
+  static function void clear();
+    foreach (tokens[k]) begin
+      tokens[k].delete();
+      bases[k].delete();
+      closures[k].delete();
+    end
+    aborts.delete();
+  endfunction
+
+  static function void on_token(int stream, longint unsigned cycle, bs_pkg::bs_tok_t tok);
+    bs_tb_store_token_t item;
+    item.cycle = cycle;
+    item.tok = tok;
+    tokens[stream].push_back(item);
+  endfunction
+
+  static function void on_fbase(int stream, longint unsigned cycle, int scale, int tag, int value);
+    bs_tb_table_change_t item;
+    item.cycle = cycle;
+    item.scale = scale;
+    item.tag = tag;
+    item.value = value;
+    bases[stream].push_back(item);
+  endfunction
+
+  static function void on_close(int stream, longint unsigned cycle, int scale, int tag, int value);
+    bs_tb_table_change_t item;
+    item.cycle = cycle;
+    item.scale = scale;
+    item.tag = tag;
+    item.value = value;
+    closures[stream].push_back(item);
+  endfunction
+
+  static function void on_dispatch(int engine, longint unsigned cycle, int slot,
+                                   bs_pkg::bs_point_t point);
+    slot_point[engine][slot] = point;
+    slot_cycle[engine][slot] = cycle;
+  endfunction
+
+  static function void on_abort(int engine, longint unsigned cycle, int slot);
+    bs_tb_abort_t item;
+    item.point = slot_point[engine][slot];
+    item.dispatch_cycle = slot_cycle[engine][slot];
+    item.abort_cycle = cycle;
+    aborts.push_back(item);
+  endfunction
+endclass
+
+// Shared by the test and the cameras of the other streams
+class bs_tb_run_flag;
+  bit running = 1'b1;
+  int stopped = 0;
+endclass
+
+// A frame of a few beats: one line that ends short, with its line starts as close as the
+// camera allows
+function automatic bs_tb_camera_job short_job(bs_tb_env env, int width, int lines, int gap);
+  bs_tb_camera_job job = env.make_job(0, bs_tb_frame::flat(width, lines + 1), 2);
+  job.gap_before = gap;
+  job.short_line_row = lines;
+  job.last_row = lines;
+  if (lines > 0) job.line_period = width;
+  return job;
+endfunction
+
+`ifdef BS_TB_TLM
+// The frame table of stream 0's stores against the model of the Haar side's end places
+function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends);
+  bs_tb_store_token_t tokens[$] = bs_tb_store_log::tokens[0];
+  bit explained[int];
+  int scales = env.build.octave2_en ? 4 : 2;
+  foreach (tokens[i]) begin
+    bs_pkg::bs_tok_t tok = tokens[i].tok;
+    if (!tok.eof) begin
+      int width = 64;
+      int height = 32;
+      if (tok.frame_num == 0) begin
+        width = env.build.max_width < 1280 ? env.build.max_width : 1280;
+        height = 64;
+      end
+      ends.start(int'(tok.frame_num), int'(tok.frame), width, height, longint'(tokens[i].cycle));
+    end else begin
+      ends.finish(int'(tok.rows), longint'(tokens[i].cycle));
+    end
+  end
+  ends.run();
+
+  foreach (ends.frames[i]) begin
+    bs_tlm_pkg::bs_tlm_store_frame frame = ends.frames[i];
+    for (int sc = 0; sc < scales; sc++) begin
+      bit based = 1'b0;
+      int closed = -1;
+      bs_tb_log::info($sformatf(
+                      "ENDS frame %0d scale %0d tag %0d: fbase %0d, Rf %0d, %s, last_seq %0d, closed from %0d..%0d%s",
+                      frame.frame_num,
+                      sc,
+                      frame.tag,
+                      frame.fbase[sc],
+                      frame.rf[sc],
+                      frame.kind_name(sc),
+                      frame.last_seq[sc],
+                      frame.close_first[sc],
+                      frame.close_last[sc],
+                      frame.visible[sc] ? "" : ", not visible"
+                      ));
+
+      // The frame base shows two cycles after the start token
+      foreach (bs_tb_store_log::bases[0][j]) begin
+        bs_tb_table_change_t change = bs_tb_store_log::bases[0][j];
+        if (change.scale == sc && change.tag == frame.tag && change.value == frame.fbase[sc] &&
+            change.cycle >= frame.sof_cycle && change.cycle <= frame.sof_cycle + 4)
+          based = 1'b1;
+      end
+      if (!based)
+        bs_tb_log::error($sformatf("stream 0 frame %0d scale %0d: fbase %0d not published after its start token in cycle %0d",
+                                   frame.frame_num, sc, frame.fbase[sc], frame.sof_cycle));
+      if (!frame.ended || !frame.visible_certain[sc]) continue;
+
+      // A visible closure, or none where the tag names a later frame by then
+      foreach (bs_tb_store_log::closures[0][j]) begin
+        bs_tb_table_change_t change = bs_tb_store_log::closures[0][j];
+        if (change.scale != sc || change.tag != frame.tag) continue;
+        if (change.cycle + 1 < frame.close_first[sc] || change.cycle > frame.close_last[sc] + 1)
+          continue;
+        if (change.value != (frame.last_seq[sc] & 16'hffff)) continue;
+        closed = int'(change.cycle);
+        explained[j] = 1'b1;
+      end
+      if (frame.visible[sc] && closed < 0)
+        bs_tb_log::error($sformatf(
+                         "stream 0 frame %0d scale %0d (%s): no closure with last_seq %0d in cycles %0d to %0d",
+                         frame.frame_num,
+                         sc,
+                         frame.kind_name(sc),
+                         frame.last_seq[sc],
+                         frame.close_first[sc],
+                         frame.close_last[sc]
+                         ));
+      if (!frame.visible[sc] && closed >= 0)
+        bs_tb_log::error($sformatf(
+                         "stream 0 frame %0d scale %0d: closed in cycle %0d although tag %0d names a later frame",
+                         frame.frame_num,
+                         sc,
+                         closed,
+                         frame.tag
+                         ));
+    end
+  end
+
+  // Every closure seen belongs to a frame of the model
+  foreach (bs_tb_store_log::closures[0][j]) begin
+    bs_tb_table_change_t change = bs_tb_store_log::closures[0][j];
+    bit uncertain = 1'b0;
+    if (explained.exists(j) || change.scale >= scales) continue;
+    foreach (ends.frames[i])
+      if (ends.frames[i].tag == change.tag && !ends.frames[i].visible_certain[change.scale])
+        uncertain = 1'b1;
+    if (!uncertain)
+      bs_tb_log::error($sformatf(
+                       "stream 0 scale %0d: closure of tag %0d with last_seq %0d in cycle %0d that no frame explains",
+                       change.scale,
+                       change.tag,
+                       change.value,
+                       change.cycle
+                       ));
+  end
+endfunction
+`endif
+
+`ifdef BS_TB_TLM
+// Needed rows past the last live row of the frame's store at the point's scale
+function automatic bit reads_lost(bs_tlm_pkg::bs_tlm_store_frame frame,
+                                  bs_tlm_pkg::bs_tlm_point point);
+  return point.haar_row_max > frame.last_haar_row(point.scale) ||
+      point.sii_row_max > frame.rf[point.scale] - 1;
+endfunction
+
+// Records and ROW_LOST aborts of the cut frame against the rows each point reads. Once a
+// later frame with the same tag has started at the store, the tag names that frame, so an
+// abort after it proves nothing and is only counted.
+function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends,
+                                         bs_tlm_pkg::bs_tlm_point points[$]);
+  bs_tlm_pkg::bs_tlm_store_frame cut = null;
+  bs_tlm_pkg::bs_tlm_point by_key[string];
+  longint unsigned reuse = 0;
+  int emitted = 0;
+  int aborted = 0;
+  int aborted_early = 0;
+  int aborted_live = 0;
+  int predicted_lost = 0;
+  foreach (ends.frames[i]) begin
+    if (ends.frames[i].frame_num == 0) cut = ends.frames[i];
+    else if (ends.frames[i].tag == 0 && reuse == 0)
+      reuse = longint'(ends.frames[i].sof_cycle) + 2;
+  end
+  if (cut == null) begin
+    bs_tb_log::error("stream 0: no start token of the cut frame at the store");
+    return;
+  end
+  foreach (points[i]) begin
+    by_key[$sformatf("%0d/%0d/%0d", points[i].scale, points[i].x, points[i].y)] = points[i];
+    if (!points[i].capped && reads_lost(cut, points[i])) predicted_lost++;
+  end
+
+  foreach (env.scoreboard.records[i]) begin
+    bs_tb_record record = env.scoreboard.records[i];
+    string key = $sformatf("%0d/%0d/%0d", record.scale(), record.x(), record.y());
+    if (record.stream != 0 || record.frame_num() != 0) continue;
+    emitted++;
+    if (by_key.exists(key) && reads_lost(cut, by_key[key]))
+      bs_tb_log::error($sformatf(
+                       "record of a point that reads Haar row %0d and SII row %0d, past the live rows of the cut frame: %s",
+                       by_key[key].haar_row_max,
+                       by_key[key].sii_row_max,
+                       record.sprint()
+                       ));
+  end
+
+  foreach (bs_tb_store_log::aborts[i]) begin
+    bs_tb_abort_t item = bs_tb_store_log::aborts[i];
+    string key = $sformatf("%0d/%0d/%0d", item.point.scale, item.point.x, item.point.y);
+    string where = $sformatf("stream %0d frame %0d scale %0d x %0.4f y %0.4f, dispatched in cycle %0d and aborted in cycle %0d",
+                             item.point.stream, item.point.frame_num, item.point.scale,
+                             real'(item.point.x) / 16.0, real'(item.point.y) / 16.0,
+                             item.dispatch_cycle, item.abort_cycle);
+    if (item.point.stream != 0 || item.point.frame_num != 0) begin
+      bs_tb_log::error({"ROW_LOST outside the cut frame: ", where});
+      continue;
+    end
+    aborted++;
+    if (!by_key.exists(key)) begin
+      bs_tb_log::error({"ROW_LOST of a point the model does not know: ", where});
+      continue;
+    end
+    if (item.abort_cycle >= reuse) begin
+      if (!reads_lost(cut, by_key[key])) aborted_live++;
+      continue;
+    end
+    aborted_early++;
+    if (!reads_lost(cut, by_key[key]))
+      bs_tb_log::error($sformatf("ROW_LOST although every row it reads is live (Haar row %0d, SII row %0d): %s",
+                                 by_key[key].haar_row_max, by_key[key].sii_row_max, where));
+  end
+  bs_tb_log::info($sformatf(
+                  "CUT cut frame: %0d candidates, %0d admitted by the model read a lost row, %0d records, %0d ROW_LOST (%0d before its tag named frame 4 in cycle %0d, %0d after it with every row live)",
+                  points.size(),
+                  predicted_lost,
+                  emitted,
+                  aborted,
+                  aborted_early,
+                  reuse,
+                  aborted_live
+                  ));
+endfunction
+`endif
+
+// Stream 0 cuts a wide frame at line 60 with a short line, and then, during that frame's
+// Haar row replay, ends five frames of a few beats. Four of their ends wait, which stops
+// the replay, and the fifth displaces the fourth, a 64-pixel frame with two complete lines.
+// Nothing follows on stream 0 for several frame times, and the other three streams run
+// whole frames throughout.
+task automatic test_cut_displaced(bs_tb_env env);
+  int width = env.build.max_width < 1280 ? env.build.max_width : 1280;
+  int height = 64;
+  int cut = 60;
+  int quiet_frames = 3;
+  int short_frames = 5;
+  bs_tb_run_flag others = new();
+  bs_tb_stream_cfg wide;
+  bs_tb_stream_cfg narrow;
+  bs_tb_stats stats;
+  longint unsigned burst_end;
+  longint unsigned bound;
+  longint unsigned quiet_end;
+`ifdef BS_TB_TLM
+  bs_tlm_pkg::bs_tlm_point cut_points[$];
+  bs_tlm_pkg::bs_tlm_store_ends ends = new(0);
+`endif
+  void'($value$plusargs("quiet_frames=%d", quiet_frames));
+  env.reset_dut();
+  bs_tb_store_log::clear();
+  env.irq_monitor.check_on_frame_done = 1'b1;
+  env.allow_drop[0][DROP_DEADLINE] = 1'b1;
+  env.allow_drop[0][DROP_ROW_LOST] = 1'b1;
+  env.allow_drop[0][DROP_STALE] = 1'b1;
+  if (!env.model.enabled) bs_tb_log::fatal("top_cut_displaced needs +tlm");
+  if (!bs_tb_store_log::has("int_if", 0) || !bs_tb_store_log::has("wm_if", 0))
+    bs_tb_log::fatal("no probe on int_if[0] or wm_if[0] of bs_top");
+  for (int e = 0; e < env.build.num_engines; e++)
+    if (!bs_tb_store_log::has("disp_if", e))
+      bs_tb_log::fatal($sformatf("no probe on disp_if[%0d] of bs_top", e));
+
+  // Both settings of stream 0 share the ring and the line period, so that the narrow bank
+  // leaves the deadlines of the cut frame's points as they are
+  wide = std_cfg(env, 0, width, height, 4);
+  wide.max_pts = 150;
+  wide.ring_size = 256;
+  wide.fit_window();
+  narrow = std_cfg(env, 0, 64, 32, 4);
+  narrow.line_period = wide.line_period;
+  narrow.max_pts = 150;
+  narrow.ring_size = 256;
+  narrow.fit_window();
+  bound = 64'(30 * wide.line_period);
+
+  // The other streams at twice their usual line period, whole frames back to back
+  for (int k = 1; k < env.build.num_streams; k++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, k, stream_width(env, k), 96, 4);
+    cfg.line_period = 2 * cfg.line_period;
+    cfg.max_pts = max_pts_for(env, cfg, 4);
+    env.configure(k, cfg);
+  end
+  env.configure(0, wide);
+  for (int k = 1; k < env.build.num_streams; k++) begin
+    fork
+      automatic int stream = k;
+      automatic bs_tb_run_flag flag = others;
+      begin
+        while (flag.running) begin
+          int w = env.cfg[stream].width;
+          env.send_frame(stream, bs_tb_frame::blobs(w, 96, w * 96 / 200),
+                         frame_gap(env.cfg[stream]));
+          env.cameras[stream].wait_idle();
+        end
+        flag.stopped++;
+      end
+    join_none
+  end
+
+  // The cut frame, then the narrow settings for the frames that follow it
+  begin
+    bs_tb_frame frame = cut_frame(width, height, cut);
+    bs_tb_camera_job job = env.make_job(0, frame);
+    bs_tb_camera_job part = new(frame_top(frame, cut), job.line_period);
+    job.gap_before = 4000;
+    job.short_line_row = cut;
+    job.last_row = cut;
+    env.frames_expected[0]++;
+    env.model.run(0, part);
+`ifdef BS_TB_TLM
+    cut_points = env.model.models[0].last_points;
+`endif
+    env.cameras[0].send(job);
+  end
+  env.configure(0, narrow);
+
+  // Four ends of a few beats and one 64-pixel frame with two complete lines, the fourth
+  for (int i = 1; i <= short_frames; i++) begin
+    bs_tb_camera_job job = (i == 4) ? short_job(env, 64, 2, 0) : short_job(env, 4, 0, i == 1 ? 8 : 0);
+    env.frames_expected[0]++;
+    env.model.run_empty(0);
+    env.cameras[0].send(job);
+  end
+  env.cameras[0].wait_idle();
+  burst_end = env.sys.cycle;
+  bs_tb_log::info($sformatf("CUT five short frames ended by cycle %0d", burst_end));
+
+  // Every frame of stream 0 done and every point resolved within the bound, then quiet
+  forever begin
+    env.wait_cycles(500);
+    env.regs.bs_stream_stats(0, stats);
+    if (stats.frames >= 1 + short_frames && stats.in_flight() == 0) begin
+      bs_tb_log::info($sformatf("CUT stream 0 settled %0d cycles after the burst: %s",
+                                env.sys.cycle - burst_end, stats.sprint()));
+      break;
+    end
+    if (env.sys.cycle > burst_end + bound) begin
+      bs_tb_log::error($sformatf(
+                       "stream 0 not settled %0d cycles (30 line periods) after the burst: %s",
+                       bound,
+                       stats.sprint()
+                       ));
+      break;
+    end
+  end
+  quiet_end = burst_end + 64'(quiet_frames) * 64'(narrow.height * narrow.line_period +
+                                                   frame_gap(narrow));
+  while (env.sys.cycle < quiet_end) env.wait_cycles(1000);
+  env.regs.bs_stream_stats(0, stats);
+  if (stats.frames != 1 + short_frames)
+    bs_tb_log::error($sformatf("stream 0 reports %0d frames done after the quiet time, expected %0d",
+                               stats.frames, 1 + short_frames));
+
+  // A whole narrow frame, then the other streams stop
+  env.send_frame(0, bs_tb_frame::blobs(64, 32, 12), frame_gap(narrow));
+  env.cameras[0].wait_idle();
+  others.running = 1'b0;
+  while (others.stopped < env.build.num_streams - 1) env.wait_cycles(1000);
+  env.finish_checks();
+
+  // Statistics of the cuts: one ingress error per frame that ended short, and a line period
+  // violation for every line of the five short frames
+  stats = env.last_stats[0];
+  if (stats != null) begin
+    if (stats.ingress_err != 1 + short_frames)
+      bs_tb_log::error($sformatf("stream 0 counted %0d ingress errors, expected %0d",
+                                 stats.ingress_err, 1 + short_frames));
+    if (stats.timing_err != short_frames + 2)
+      bs_tb_log::error($sformatf("stream 0 counted %0d line period violations, expected %0d",
+                                 stats.timing_err, short_frames + 2));
+  end
+  for (int k = 1; k < env.build.num_streams; k++) begin
+    if (env.last_stats[k] != null && (env.last_stats[k].rej_queue != 0 ||
+                                      env.last_stats[k].dropped() != 0))
+      bs_tb_log::error($sformatf("stream %0d lost points: %s", k, env.last_stats[k].sprint()));
+  end
+
+`ifdef BS_TB_TLM
+  check_store_ends(env, ends);
+  check_cut_points(env, ends, cut_points);
+`endif
+  env.end_test();
+endtask

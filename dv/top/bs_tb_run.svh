@@ -41,6 +41,7 @@ task automatic bs_tb_run_test(bs_tb_env env);
     "top_cut_replay": test_cut_replay(env);
     "top_ingress_joined": test_ingress_joined(env);
     "top_ledger_stall": test_ledger_stall(env);
+    "top_cut_displaced": test_cut_displaced(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
