@@ -15,6 +15,14 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_cut_displaced``
+     - The five frames of a few beats reach the detector while it still works on the
+       tail rows of the 1,280-pixel frame cut before them, and the detector scheduler's
+       token queue of the stream overflows its four entries. The assertion on its count
+       in ``bs_det_sva`` fails in cycle 235,335 and the simulation stops, before any of
+       the store checks. By count, two frames of a few beats behind a cut frame already
+       bring five tokens (the cut frame's end token and two of each short frame), so the
+       end places of the store cannot be filled at the top level without this.
    * - ``tlm_float_texture``
      - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
