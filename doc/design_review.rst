@@ -298,4 +298,5 @@ named here that does not pass yet is listed in the known issues.
        so its flushed row reads as lost, and its points are dropped as ``ROW_LOST`` once
        the displacing end's rows pass. A closure that comes after a later frame with the
        same tag has started leaves the frame table as it is.
-     - ``msr_cut_displace``, ``msr_cut_fill``, ``msr_cut_overfill``
+     - ``msr_cut_displace``, ``msr_cut_fill``, ``msr_cut_overfill``,
+       ``top_cut_displaced``

@@ -16,13 +16,16 @@ Failing tests
    * - Test
      - Reason
    * - ``top_cut_displaced``
-     - The five frames of a few beats reach the detector while it still works on the
-       tail rows of the 1,280-pixel frame cut before them, and the detector scheduler's
-       token queue of the stream overflows its four entries. The assertion on its count
-       in ``bs_det_sva`` fails in cycle 235,335 and the simulation stops, before any of
-       the store checks. By count, two frames of a few beats behind a cut frame already
-       bring five tokens (the cut frame's end token and two of each short frame), so the
-       end places of the store cannot be filled at the top level without this.
+     - The detector scheduler's token queue of the stream goes past its four entries in
+       cycle 235,335, right after the five frames of a few beats, and the assertion on
+       its count in ``bs_det_sva`` stops the simulation before any of the store checks.
+       It fails the same way with the store RTL of ``02b41bd`` and of ``bc72521``, before
+       and after the store closes a displaced frame. We take it that the cut frame's end
+       token waits in that queue until the detector has finished the frame's last rows,
+       which takes far longer than the replay, while the short frames bring two tokens
+       each. Fewer short frames were not run, but by that count two of them already
+       bring five tokens, so the end places of the store cannot be filled at the top
+       level, although the interface (Pixel ingress) has every such frame done.
    * - ``tlm_float_texture``
      - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
