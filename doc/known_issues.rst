@@ -25,7 +25,12 @@ Failing tests
        which takes far longer than the replay, while the short frames bring two tokens
        each. Fewer short frames were not run, but by that count two of them already
        bring five tokens, so the end places of the store cannot be filled at the top
-       level, although the interface (Pixel ingress) has every such frame done.
+       level, although the interface (Pixel ingress) has every such frame done. In a
+       copy of the testbench that switches every assertion off, the run went on: 112 of
+       the cut frame's candidates never reached admission and ``STAT_FRAMES`` of the
+       stream stayed at 3 of 7 to the end, while the other streams lost nothing. The
+       store checks of that run found no frame base at all, which points at the test's
+       reading of its probe log. That reading has been changed since and has not run.
    * - ``tlm_float_texture``
      - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components

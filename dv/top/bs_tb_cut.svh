@@ -247,6 +247,8 @@ endfunction
 // The frame table of stream 0's stores against the model of the Haar side's end places
 function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends);
   bs_tb_store_token_t tokens[$] = bs_tb_store_log::tokens[0];
+  bs_tb_table_change_t bases[$] = bs_tb_store_log::bases[0];
+  bs_tb_table_change_t closures[$] = bs_tb_store_log::closures[0];
   bit explained[int];
   int scales = env.build.octave2_en ? 4 : 2;
   foreach (tokens[i]) begin
@@ -264,6 +266,8 @@ function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
     end
   end
   ends.run();
+  bs_tb_log::info($sformatf("ENDS %0d tokens, %0d frame bases and %0d closures seen at the store",
+                            tokens.size(), bases.size(), closures.size()));
 
   foreach (ends.frames[i]) begin
     bs_tlm_pkg::bs_tlm_store_frame frame = ends.frames[i];
@@ -285,8 +289,8 @@ function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
                       ));
 
       // The frame base shows two cycles after the start token
-      foreach (bs_tb_store_log::bases[0][j]) begin
-        bs_tb_table_change_t change = bs_tb_store_log::bases[0][j];
+      foreach (bases[j]) begin
+        bs_tb_table_change_t change = bases[j];
         if (change.scale == sc && change.tag == frame.tag && change.value == frame.fbase[sc] &&
             change.cycle >= frame.sof_cycle && change.cycle <= frame.sof_cycle + 4)
           based = 1'b1;
@@ -297,8 +301,8 @@ function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
       if (!frame.ended || !frame.visible_certain[sc]) continue;
 
       // A visible closure, or none where the tag names a later frame by then
-      foreach (bs_tb_store_log::closures[0][j]) begin
-        bs_tb_table_change_t change = bs_tb_store_log::closures[0][j];
+      foreach (closures[j]) begin
+        bs_tb_table_change_t change = closures[j];
         if (change.scale != sc || change.tag != frame.tag) continue;
         if (change.cycle + 1 < frame.close_first[sc] || change.cycle > frame.close_last[sc] + 1)
           continue;
@@ -328,8 +332,8 @@ function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
   end
 
   // Every closure seen belongs to a frame of the model
-  foreach (bs_tb_store_log::closures[0][j]) begin
-    bs_tb_table_change_t change = bs_tb_store_log::closures[0][j];
+  foreach (closures[j]) begin
+    bs_tb_table_change_t change = closures[j];
     bit uncertain = 1'b0;
     if (explained.exists(j) || change.scale >= scales) continue;
     foreach (ends.frames[i])
@@ -362,6 +366,7 @@ function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
                                          bs_tlm_pkg::bs_tlm_point points[$]);
   bs_tlm_pkg::bs_tlm_store_frame cut = null;
   bs_tlm_pkg::bs_tlm_point by_key[string];
+  bs_tb_abort_t aborts[$] = bs_tb_store_log::aborts;
   longint unsigned reuse = 0;
   int emitted = 0;
   int aborted = 0;
@@ -396,8 +401,8 @@ function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
                        ));
   end
 
-  foreach (bs_tb_store_log::aborts[i]) begin
-    bs_tb_abort_t item = bs_tb_store_log::aborts[i];
+  foreach (aborts[i]) begin
+    bs_tb_abort_t item = aborts[i];
     string key = $sformatf("%0d/%0d/%0d", item.point.scale, item.point.x, item.point.y);
     string where = $sformatf("stream %0d frame %0d scale %0d x %0.4f y %0.4f, dispatched in cycle %0d and aborted in cycle %0d",
                              item.point.stream, item.point.frame_num, item.point.scale,
