@@ -299,4 +299,4 @@ named here that does not pass yet is listed in the known issues.
        the displacing end's rows pass. A closure that comes after a later frame with the
        same tag has started leaves the frame table as it is.
      - ``msr_cut_displace``, ``msr_cut_displace_drain``, ``msr_cut_fill``,
-       ``msr_cut_overfill``
+       ``msr_cut_overfill``, ``top_cut_displaced``
