@@ -159,6 +159,12 @@ like any frame that ends early. For example, when three frames of a few pixels a
 more frame of a few pixels ends right after them, every frame is closed and the 64-pixel
 frame's points are dropped as ``ROW_LOST``.
 
+The detector, however, holds at most four frame tokens per stream (a start and an end
+token per frame) while it finishes the last rows of an earlier frame. Two or more frames
+of fewer than 32 lines that end during those rows overrun it, and the block's behaviour
+is then not defined, so a burst that fills the store's four end places cannot happen in
+the whole block without that overrun (Known issues).
+
 Configuration and epochs
 ------------------------
 

@@ -121,6 +121,16 @@ Limits and weaknesses
 
 Front end:
 
+- The detector keeps four frame tokens per stream while it finishes an earlier frame's
+  last rows. Frames of fewer than 32 lines, outside the ingress contract, that end during
+  those rows bring two tokens each and overrun that queue. ``top_cut_displaced`` shows
+  it after a cut 1280-pixel frame: the checker stops the run, and with the checkers off
+  the cut frame's remaining candidates never reach admission and the stream's frames
+  stop being done, while the other streams go on. A camera that glitches this way must
+  be followed by a reset of the block. The fix is not made: the ingress would refuse a
+  frame (discarded with an ingress error, like a frame of a single ``tuser`` beat) while
+  the detector has no room for its two tokens, which changes ``bs_iig`` and
+  ``bs_det_sched`` and the model.
 - A stream that breaks its own line period can have rows overwritten while the
   detector reads them. Only that stream's responses are affected, and it shows as
   timing errors rather than detector overruns.
