@@ -188,11 +188,6 @@ Testbench:
   queue-full rejections and a threshold that moves, its later thresholds differ from
   the block's, and the replay reports candidates the model does not predict, a limit of
   the model rather than of the block.
-- The admission replay and the frame ledger have been run with 27 tests of the default
-  build only. The tests of the one-engine, upright, one-octave and layout builds, among
-  them ``top_caps_queue``, whose queues fill often, have not been run with them. The
-  only queue-full rejection replayed so far is one of ``top_cover`` (stream 3, which
-  also drops 22 points).
 - The probes of the admission replay and the frame ledger read ``bs_cand_if``,
   ``bs_q_if``, ``bs_disp_if`` and ``bs_credit_if`` by their instance names in
   ``bs_top``, and every test fails if they are not found.

@@ -123,6 +123,47 @@ set the parameters of ``tb_top``, which passes them on.
    * - ``tb_layout.f``
      - Two streams, one engine, 320 pixels, one detector lane
 
+The admission replay and the frame ledger are part of every build. ``tb_files.f`` binds
+the probes into every instance of the four interfaces, and a test fails unless it finds
+two per stream, one per engine and one for the record slots, which is twelve probes in
+the default, upright and one-octave builds, ten in the one-engine build and six in the
+layout build. The ledger runs in every test. The replay needs the model's candidates, so
+it runs in the tests with ``+tlm``, on each stream until the model stops following it.
+
+All 56 top-level tests of ``dv/top/tests.txt`` were run with both checks on plain
+builds (no coverage) of ``02b41bd``. Every test passed and found all its probes, and in
+the 48 tests with ``+tlm`` the replay held on every stream to the end. Every queue-full
+rejection was replayed exactly, most of them in ``top_random_2`` (251),
+``top_random_ring_1`` (223) and ``top_caps_queue`` (174).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - With ``+tlm``
+     - Queue-full rejections replayed
+   * - default
+     - 46
+     - 40
+     - 475
+   * - one engine
+     - 3
+     - 2
+     - 174
+   * - upright
+     - 2
+     - 2
+     - 12
+   * - one octave
+     - 2
+     - 2
+     - 0
+   * - layout
+     - 3
+     - 2
+     - 0
+
 Frames come from ``dv/model/gen_frames.py``, run at test time into the build folder, or
 are drawn by the testbench where a test needs features at known places (blobs near
 every border, oriented blobs, blobs in the last rows, dense texture).
