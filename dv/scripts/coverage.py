@@ -13,6 +13,9 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "scripts"))
+from run_tests import instrumented, read_tests  # noqa: E402
+
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
 COVDIR = BUILD / "coverage"
 RUN = BUILD / "run.txt"
@@ -232,11 +235,14 @@ def main():
     if not status:
         errors.append("no test results found")
 
-    # Coverage files to merge
+    # Coverage files to merge. Tests of the builds compiled without coverage write none.
+    plain = {t["name"] for t in read_tests(ROOT / TEST_LIST) if not instrumented(t["flist"], True)}
     dats = []
     for name, result in sorted(status.items()):
         dat = COVDIR / (name + ".dat")
         wanted = result == "PASS" or args.include_failing
+        if name in plain:
+            continue
         if wanted and dat.exists():
             dats.append(dat)
         elif result == "PASS":
@@ -318,6 +324,9 @@ def main():
 
     print(f"Coverage of {len(dats)} tests" + (" (failing tests included)" if args.include_failing else "")
           + (f", not merged: {' '.join(failing)}" if failing and not args.include_failing else ""))
+    skipped = sorted(name for name in status if name in plain)
+    if skipped:
+        print(f"not instrumented ({len(skipped)} tests of builds without coverage): {' '.join(skipped)}")
     print(f"{'unit':8} {'lines':>16} {'branches':>16}")
     total_lines, total_branches = [0, 0], [0, 0]
     for name in sorted(units):

@@ -20,16 +20,29 @@ VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint",
     "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "--Mdir",
 ]
-# The model's evaluation code and Verilator's runtime get plain -O2. The run-once
-# construction and initial code (Verilator's "slow" files) keeps Verilator's default of no
-# optimization: at -O2 it takes about four processor minutes per top-level build and the
-# test runs no faster.
-MAKE_FLAGS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O2", "OPT_SLOW="]
+# The model's evaluation code gets -O1 and Verilator's runtime -O2. The default top-level
+# build with coverage took 1,455 processor seconds to compile at -O2 and 847 at -O1, and its
+# tests ran about 15 % faster at -O2, which its tests do not earn back. The run-once
+# construction code (Verilator's "slow" files) keeps Verilator's default of no optimization.
+MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O2", "OPT_SLOW="]
 COVERAGE_FLAGS = [
     "--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL", "dv/coverage/coverage.vlt",
     "dv/coverage/cov_fatal.cpp", "-f", "dv/coverage/cover_points.f",
 ]
-BUILD_JOBS = 2
+# Top-level builds left without coverage. They run the RTL of the default build under other
+# parameters, and the merged figure and the test plan cover points are reached without them.
+PLAIN_BUILDS = {"dv/top/tb_layout.f", "dv/top/tb_one_engine.f", "dv/top/tb_upright.f", "dv/top/tb_octave1.f"}
+# Verilator's -j also sets its default of two grouped C++ files per build
+VERILATE_JOBS = 2
+# Small C++ files, none of them grouped, for the file lists that mutant rows build, so that
+# a mutant build compiles only the files that its fault changes and reuses the rest of the
+# test build. The other builds keep the grouped files, which compile faster.
+SMALL_FILES = ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
+MUTANT_TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+MUTANT_TESTS = ROOT / "dv" / "mutants" / "tests.txt"
+# Each compile takes one slot and one make job, so that two builds share two cores and
+# neither core waits on a build's single-threaded steps
+BUILD_JOBS = 1
 CPU = {}
 
 
@@ -81,8 +94,33 @@ def read_known_failures(path):
     return known
 
 
+def instrumented(flist, coverage):
+    """True when a build of flist gets coverage in a run with coverage on."""
+    return coverage and flist not in PLAIN_BUILDS
+
+
+def mutant_lists():
+    """File lists built by the rows of the mutation table."""
+    if not MUTANT_TABLE.exists():
+        return set()
+    tests = {t["name"]: t["flist"] for t in read_tests(ROOT / "dv" / "tests.txt")}
+    if MUTANT_TESTS.exists():
+        tests.update({t["name"]: t["flist"] for t in read_tests(MUTANT_TESTS)})
+    rows = MUTANT_TABLE.read_text().splitlines()[1:]
+    return {tests[row.split("\t")[7]] for row in rows if len(row.split("\t")) > 7 and row.split("\t")[7] in tests}
+
+
 def build_dir(flist, coverage):
-    return BUILD / (Path(flist).stem + "_" + Path(flist).parent.name + ("_cov" if coverage else ""))
+    return BUILD / (Path(flist).stem + "_" + Path(flist).parent.name
+                    + ("_cov" if instrumented(flist, coverage) else ""))
+
+
+def verilator_command(flist, top, mdir, coverage, small_files):
+    """The Verilator command of a test build, which mutant builds repeat so that their
+    objects match."""
+    cmd = ["verilator"] + (SMALL_FILES if small_files else []) + VERILATOR_FLAGS + [str(mdir), "--top-module", top]
+    cmd += (COVERAGE_FLAGS if instrumented(flist, coverage) else [])
+    return cmd + ["-f", flist, "-j", str(VERILATE_JOBS), "-o", "sim"]
 
 
 def runtime_objects(mdir, prefix):
@@ -106,13 +144,12 @@ def runtime_objects(mdir, prefix):
     return [name for name in names if name], hashlib.sha1("\n".join(settings).encode()).hexdigest()[:16]
 
 
-def build(flist, top, jobs, coverage):
+def build(flist, top, jobs, coverage, small_files):
     """Verilate, then compile with make. Verilator's own runtime objects depend only on the
     compile flags, so they are compiled once per set of flags and copied into later builds."""
     mdir = build_dir(flist, coverage)
     prefix = "V" + top
-    cmd = ["verilator"] + VERILATOR_FLAGS + [str(mdir), "--top-module", top]
-    cmd += (COVERAGE_FLAGS if coverage else []) + ["-f", flist, "-j", str(jobs), "-o", "sim"]
+    cmd = verilator_command(flist, top, mdir, coverage, small_files)
     log = mdir.parent / (mdir.name + ".build.log")
     log.parent.mkdir(parents=True, exist_ok=True)
     returncode, output, _, cpu = measured(cmd, cwd=ROOT)
@@ -264,6 +301,7 @@ def main():
     times = {}
     done = {key: threading.Event() for key in keys}
     built = {}
+    small = mutant_lists()
     start = time.time()
 
     def do_build(key):
@@ -271,7 +309,7 @@ def main():
         began = time.time()
         cpu = 0.0
         try:
-            binary, log, cpu = build(key[0], key[1], BUILD_JOBS, args.coverage)
+            binary, log, cpu = build(key[0], key[1], BUILD_JOBS, args.coverage, key[0] in small)
             built[key] = (binary, log)
         finally:
             scheduler.release(slots)
@@ -288,7 +326,7 @@ def main():
         cpu = 0.0
         try:
             binary, log = built.get(key, (None, None))
-            ok, reason, cpu = run_one(test, binary, log, args.timeout, args.coverage)
+            ok, reason, cpu = run_one(test, binary, log, args.timeout, instrumented(test["flist"], args.coverage))
             results[test["name"]] = (ok, reason)
         finally:
             scheduler.release(slots, run=True)
