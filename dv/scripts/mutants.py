@@ -5,9 +5,9 @@ draw: shuffles the candidate lines of the units' RTL with shuf from a fixed seed
 rows half in control logic, and gives each line the first operator of the fixed list that
 applies. Rows are only ever added. run: finds each row's old text in its file (the
 occurrence nearest the recorded line), applies the fault to a copy of the tree, builds the
-test's file list without coverage and runs the row's test there. The fault is killed when
-that test fails on a check, an assertion or the testbench's cycle watchdog; a build error
-or a wall-clock time-out is no kill."""
+test's file list as the test run does and runs the row's test there. The fault is killed
+when that test fails on a check, an assertion or the testbench's cycle watchdog; a build
+error or a wall-clock time-out is no kill."""
 import argparse
 import csv
 import hashlib
@@ -44,8 +44,9 @@ UNIT_TESTS = {
 }
 # Folders a test build reads
 TREE = ["rtl", "dv", "syn/models"]
-# Small C++ files, none of them grouped, so that a fault recompiles little
-MUTANT_FLAGS = ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
+# Mutant builds take the flags of the CI test run, coverage included, so that the objects
+# of its builds can be reused
+COVERAGE = True
 # A reversed part select is illegal, and slang stops on it, but Verilator only warns and
 # simulates something. A fault that makes one does not build. An index out of range is
 # legal and stays a fault.
@@ -229,6 +230,14 @@ class ObjectCache:
                 reused += 1
         return reused
 
+    def seed_from(self, mdir, prefix, key):
+        """Take the objects of a finished test build of the same file list."""
+        if not (mdir / "sim").exists():
+            return False
+        self.store(mdir, self.keys(mdir, prefix))
+        self.seeded.add(key)
+        return True
+
     def store(self, mdir, keys):
         for name, key in keys.items():
             if (mdir / name).exists() and not (self.folder / key).exists():
@@ -241,10 +250,12 @@ def build(work, test, cache, make_flags):
     """Verilate the test's file list in the mutated copy and compile it, reusing the objects
     of earlier builds of this run. Returns the binary or None, the log text and the seconds
     spent in Verilator and in the C++ compile."""
-    mdir = work / "build" / (Path(test["flist"]).stem + "_" + Path(test["flist"]).parent.name)
+    # The same folder depth as the test build, because Verilator's makefile names the source
+    # folders relative to it and the objects are matched by content
+    test_dir = run_tests.build_dir(test["flist"], COVERAGE)
+    mdir = work / (test_dir.relative_to(ROOT) if test_dir.is_relative_to(ROOT) else Path("build") / test_dir.name)
     prefix = "V" + test["top"]
-    cmd = (["verilator"] + MUTANT_FLAGS + run_tests.VERILATOR_FLAGS + [str(mdir), "--top-module", test["top"],
-           "-f", test["flist"], "-j", str(run_tests.BUILD_JOBS), "-o", "sim"])
+    cmd = run_tests.verilator_command(test["flist"], test["top"], mdir, COVERAGE, True)
     mdir.mkdir(parents=True, exist_ok=True)
     began = time.time()
     result = subprocess.run(cmd, cwd=work, capture_output=True, text=True, stdin=subprocess.DEVNULL)
@@ -397,9 +408,18 @@ def run(args):
         earlier = run_tests.read_times()
     rows = [r for r in table if r["unit"] in units and re.search(args.filter, r["id"] + " " + r["unit"])]
     BUILD.mkdir(parents=True, exist_ok=True)
-    args.make_flags = [f"OPT_FAST={args.opt}", "OPT_GLOBAL=-O2", "OPT_SLOW="]
+    args.make_flags = [f"OPT_FAST={args.opt}" if flag.startswith("OPT_FAST=") and args.opt else flag
+                       for flag in run_tests.MAKE_FLAGS]
     cache = ObjectCache(BUILD / "objects", args.make_flags, args.keep_objects)
     started = time.time()
+
+    # Objects of the test run's builds, so that no file list is compiled whole again
+    lists = {(tests[r["test"]]["flist"], tests[r["test"]]["top"]) for r in rows if r["test"] in tests}
+    reused = [key for key in sorted(lists) if key[0] != "cmd"
+              and cache.seed_from(run_tests.build_dir(key[0], COVERAGE), "V" + key[1], key)]
+    print(f"objects of {len(reused)} of {len(lists)} file lists taken from the test builds in "
+          f"{run_tests.BUILD.relative_to(ROOT) if run_tests.BUILD.is_relative_to(ROOT) else run_tests.BUILD}",
+          flush=True)
 
     order = interleaved(rows, tests)
     print_lock = threading.Lock()
@@ -415,7 +435,7 @@ def run(args):
                   f"{spent['verilate']:.0f}, compile {spent['compile']:.0f}, run {spent['run']:.0f})", flush=True)
         return result
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs // run_tests.BUILD_JOBS)) as pool:
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = dict(zip([r["id"] for r in order], pool.map(one, order)))
 
     counts = dict.fromkeys(["killed", "survived", "waived", "gone", "unbuilt", "timeout", "untrusted"], 0)
@@ -492,11 +512,11 @@ def main():
     p_run.add_argument("--times", help="folder of an earlier test run whose times.tsv orders --discover, "
                                        "cheapest test first")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
-                       help="processor slots; each row takes two")
+                       help="rows run at once, each with one make job")
     p_run.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
-    # The seed build of each file list is most of a row's cost and the tests run for
-    # seconds, so the evaluation code gets -O1 rather than the test runner's -O2
-    p_run.add_argument("--opt", default="-O1", help="C++ optimization of the model's evaluation code")
+    p_run.add_argument("--opt", default="",
+                       help="C++ optimization of the model's evaluation code instead of the test runner's, "
+                            "which leaves no test build objects to reuse")
     p_run.add_argument("--filter", default="", help="regular expression on 'id unit'")
     p_run.add_argument("--keep-objects", action="store_true",
                        help="start from the objects of the last run instead of none")
