@@ -18,7 +18,7 @@ COUNT = re.compile(r"^(\d+) passed, (\d+) failed$")
 ECHO = {
     "test": re.compile(r"^(FAIL|KNOWN|ERROR|\d+ builds|\d+ known)"),
     "formal": re.compile(r"^(PASS|FAIL|ERROR|formal:)"),
-    "coverage": re.compile(r"^(Coverage of|unit |[a-z]+ +\d+/|total |not measured|user cover|test plan|"
+    "coverage": re.compile(r"^(Coverage of|not instrumented|unit |[a-z]+ +\d+/|total |not measured|user cover|test plan|"
                            r"  (reached|MISSED)|ERROR|WARNING|coverage:)"),
     "mutants": re.compile(r"^(mutant|survivors|ERROR)"),
 }
@@ -90,8 +90,9 @@ def main():
 
     # lint, elab and formal are single-threaded runs (one solver process per proof task) and
     # go alongside the tests, which take every slot: on two cores the tests lose a share of
-    # one core while the proofs run, and no slot idles when the proofs are done. coverage
-    # reports on the test run's own coverage files, and mutants take every slot at the end.
+    # one core while the proofs run, and no slot idles when the proofs are done. Once the
+    # tests are done, coverage reports on their coverage files on one core while mutants
+    # take every slot and reuse the objects of their builds.
     wanted = [t for t in TARGETS if t in args.targets]
     side = [t for t in ("lint", "elab", "formal") if t in wanted]
     threads = []
@@ -106,9 +107,13 @@ def main():
         thread.start()
     for thread in threads:
         thread.join()
-    for target in ("coverage", "mutants"):
-        if target in wanted:
-            run_target(target, args.jobs, deadline, results)
+    threads = [threading.Thread(target=run_target, args=(target, 1 if target == "coverage" else args.jobs,
+                                                         deadline, results))
+               for target in ("coverage", "mutants") if target in wanted]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     say("")
     say(f"{'target':10} {'passed':>7} {'failed':>7} {'minutes':>8}  result")
