@@ -123,6 +123,15 @@ set the parameters of ``tb_top``, which passes them on.
    * - ``tb_layout.f``
      - Two streams, one engine, 320 pixels, one detector lane
 
+Only the default build is compiled with coverage in ``make test``. The other four run
+the same RTL under other parameters. Code that only their parameters elaborate is in the
+merged figure where a unit testbench builds it, all of which have coverage: one detector
+lane (``fe_l1.f``), one octave (``fe_oct1.f``), the engine without orientation
+(``engine.f``) and one engine with two streams (``sched_small.f``, ``tb_wr_small.f``).
+Coverage slows a top-level test by about 30 % and adds a quarter to the C++ of a build
+(56 MB against 45 MB for the default build), and the merged figure and every cover point
+of the plan are reached without these four builds (``make coverage``). A line that only their tests execute is counted as missed.
+
 Frames come from ``dv/model/gen_frames.py``, run at test time into the build folder, or
 are drawn by the testbench where a test needs features at known places (blobs near
 every border, oriented blobs, blobs in the last rows, dense texture).
@@ -592,12 +601,15 @@ token, which the row shortened. The gap counter was then removed as redundant, a
 row left the table with its line. No row was drawn in its place, because the
 suppression unit keeps seven.
 
-``make mutants`` builds each row's file list without coverage, with Verilator's C++ in
-small files that are not grouped (``--output-groups 0``, ``--output-split 3000``). The
-objects are kept for the run by the content they were compiled from, so a row whose
-file list was built before compiles only the files that its fault changes, typically
-two. A fault that changes a header (a register that disappears, for example) compiles
-everything again. The evaluation code is compiled with ``-O1``. The orientation build,
-the largest, compiled in 300 to 330 seconds at ``-O1`` against 415 at ``-O2`` on the same
-loaded machine, and no test named in the table runs longer than a few seconds at either
-level, so the lighter level is faster overall.
+``make mutants`` builds each row's file list exactly as ``make test`` builds it, with
+coverage and ``-O1``, so that the objects of the test build can be reused. The test runner
+gives every file list that a row builds its C++ in small files that are not grouped
+(``--output-groups 0``, ``--output-split 3000``), and the mutant run takes the objects of
+those test builds by the content they were compiled from. A row then compiles only the
+files that its fault changes, typically two, and a fault that changes a header (a
+register that disappears, for example) compiles most of the build again. The list of
+``sri_gate_rtl``, which no test of ``make test`` builds, is compiled whole by its first
+row. The test tree and the mutant copy keep their build folders at the same depth,
+because Verilator's makefile names the source folders relative to the build folder. Run
+alone, without the objects of a test run, ``make mutants`` compiles each file list once
+and shares it between its rows in the same way.
