@@ -48,15 +48,6 @@ Missed targets and missing features
        memory for CI runs, in detailed routing and clock tree synthesis. The remaining units and sub-units, and the glue runs of ``bs_msr``,
        ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
        RTL. The figures are in Implementation, Layout.
-   * - CI time on two cores
-     - ``taskset -c 0,1 bash .ci/run`` at ``4b8ecfb`` was stopped after 97 minutes, with
-       lint, elab, formal, all 28 test builds and 21 of 160 tests done, on a machine
-       that other runs shared. The test stage alone took 121 processor minutes of
-       compiles and 72 of test runs in the six-core run of ``8099803``, so on two cores
-       the whole run needs about 135 minutes, over the 90-minute budget and over the
-       110 minutes that ``dv/scripts/ci.py`` allows, where a target that cannot finish
-       counts as failed. The builds and runs have not yet been shared or shortened to
-       bring it back.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
@@ -172,6 +163,11 @@ Engines and writer:
 
 Testbench:
 
+- ``taskset -c 0,1 bash .ci/run`` took 84.4 minutes at ``9516caa``, which leaves about
+  six minutes of the 90-minute budget for later tests. On two cores a new test of the
+  default top-level build adds about half of its processor time to the run
+  (``top_smoke`` took 15 processor seconds in that run, ``top_random_1`` 106). The aim
+  of 80 minutes is not met.
 - The random scheduler scenarios give both configuration banks of a stream the same
   height and line period. Only ``sched_frame_end_armed`` gives the armed bank another
   line period, and no test gives the banks different heights, which the deadline check

@@ -70,33 +70,44 @@ the failing tests of `doc/known_issues.rst` is reported and not counted.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the four builds | one per build |
 | `make elab` | Yosys reads every build and checks for latches, loops, undriven and multiply driven nets | one per build |
-| `make test` | The tests of `dv/tests.txt`, each Verilator build compiled once with line and user coverage | one per test |
+| `make test` | The tests of `dv/tests.txt`, each Verilator build compiled once, all but four top-level builds with line and user coverage | one per test |
 | `make coverage` | Merges the coverage files of the tests that passed in `make test`: 90% of lines and branches, and every cover point of the test plan | one per figure and cover point |
 | `make formal` | The SymbiYosys files of `dv/formal/proofs.txt`, each task with its mode and depth | one per task |
-| `make mutants` | The 54 rows of `dv/mutants/table.tsv` (at least four drawn for every unit, and one for each of the three properties), each applied to a copy, built without coverage and run against its catching test | one per row |
+| `make mutants` | The 54 rows of `dv/mutants/table.tsv` (at least four drawn for every unit, and one for each of the three properties), each applied to a copy, built as in `make test` with the objects of that build reused, and run against its catching test | one per row |
 
-Verilator compiles the simulation code with plain `-O2`. Its run-once construction
-code is compiled without optimization, because at `-O2` the largest such file of the
-default top-level build takes over four minutes of compile time for no gain in run time.
-Mutant builds use `-O1`, and keep Verilator's C++ in small files that are not grouped,
-so that a row whose file list was built before in the same run compiles only the files
-that its fault changes (Test plan, Mutation table).
+Verilator's C++ of the model is compiled with `-O1` and its runtime with `-O2`. At `-O2`
+a top-level build takes about 1.7 times as long to compile and its tests run only about 15 %
+faster. The run-once construction code is compiled without optimization. The unit builds
+and the default top-level build have coverage. The other four top-level builds run the
+same RTL under other parameters and are compiled without it, because coverage slows a
+top-level test by about 30 % (Test plan, Builds). Each compile takes one slot, so two
+builds share two cores. The file lists of the mutation table keep their C++ in small
+files that are not grouped, and `make mutants` builds each row as `make test` did and
+takes the objects of that build, so a row compiles only the files that its fault changes
+(Test plan, Mutation table).
 
 | Run | Command | Time | Result |
 |---|---|---|---|
-| Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803` | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
-| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2), at `4b8ecfb` | stopped after 97 minutes, with lint, elab, formal, all 28 builds and 21 of 160 tests done | over the 90-minute budget, a known issue |
+| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) in a clean clone at `9516caa` | 84.4 minutes (test 72.8, then coverage and mutants 11.5) | 244 passed, 0 failed |
+| Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803`, with the earlier build settings | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
 
-Both runs shared the machine, the six-core run with the two-core run and the two-core
-run with layout runs and other builds until the six-core run took their place. The
-commits after `8099803` change only documents and the layout scripts. The test stage
-took 121 processor minutes of compiles and 72 of test runs, so on two cores it alone
-needs about 97 minutes, and the whole run about 135. Compiling the five top-level
-builds with coverage is the largest part of the time.
+During the two-core run the machine's other six cores were busy with other builds and
+layout runs. lint, elab and formal ran alongside the tests and were done after 1.9, 7.0
+and 6.5 minutes. The test stage took 65.5 processor minutes of compiles and 65.4 of test
+runs, and the mutant rows 21.5. The commits after `9516caa` change only documents.
 
-In the six-core run the 54 mutant rows took 1,526 processor seconds. A row takes about
-15 seconds, and the first row of each file list, which compiles a whole build, 45 to 320
-seconds.
+| Build | Coverage | Compile, processor seconds |
+|---|---|---|
+| `dv/top/tb_default.f` | yes | 628 |
+| `dv/top/tb_one_engine.f` | no | 481 |
+| `dv/top/tb_upright.f` | no | 482 |
+| `dv/top/tb_octave1.f` | no | 364 |
+| `dv/top/tb_layout.f` | no | 413 |
+| 23 unit and model builds | yes | 1,559 |
+
+A mutant row whose fault leaves Verilator's headers alone compiles one to four files and
+takes 4 to 24 seconds. The nine rows that change a header, or build `dv/mutants/sri_gate.f`
+for the first time, compile most of their build and take 31 to 182 seconds.
 
 Outside CI:
 
@@ -154,7 +165,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `tlm_recall_*` (`make test`) |
 | Records bit-exact against the transaction-level model | all | all compared | top-level tests with `+tlm` (`make test`) |
 | Faults of the mutation table caught | 30, at most 2 waived | 54 rows, at least four drawn for every unit and one for each property: 52 caught, 2 waived as equivalent | `make mutants`, `mutants.py run --discover` for the new rows |
-| RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 149 passing tests, every cover point reached | `make coverage` |
+| RTL lines and branches covered, test plan cover points | 90%, every point | 98.8% of lines and 98.7% of branches over the 149 passing tests of the builds with coverage, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
 | Units through layout with every sign-off check | every unit | seven runs pass: `bs_det_filter9` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (fifth attempt) and `bs_sched` stopped in detailed routing on memory, `bs_nms_fifo` and `bs_msr_scale2` at clock tree synthesis; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
