@@ -127,10 +127,32 @@ Only the default build is compiled with coverage in ``make test``. The other fou
 the same RTL under other parameters. Code that only their parameters elaborate is in the
 merged figure where a unit testbench builds it, all of which have coverage: one detector
 lane (``fe_l1.f``), one octave (``fe_oct1.f``), the engine without orientation
-(``engine.f``) and one engine with two streams (``sched_small.f``, ``tb_wr_small.f``).
-Coverage slows a top-level test by about 30 % and adds a quarter to the C++ of a build
-(56 MB against 45 MB for the default build), and the merged figure and every cover point
-of the plan are reached without these four builds (``make coverage``). A line that only their tests execute is counted as missed.
+(``engine.f``) and one engine with two streams (``sched_small.f``, ``tb_wr_small.f``). We
+checked at ``9516caa`` that the four add nothing to the figure, by building them with
+coverage and merging their ten tests with the coverage files of the two-core CI run. The
+processor times of the four builds come from two runs on the same shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Four builds
+     - Lines
+     - Branches
+     - Compile of the four
+     - Their ten tests
+   * - Without coverage (``make coverage`` of the CI run)
+     - 3,909 of 3,956
+     - 1,244 of 1,260
+     - 1,740 s
+     - 417 s
+   * - With coverage
+     - 3,909 of 3,956
+     - 1,244 of 1,260
+     - 1,932 s
+     - 558 s
+
+A line that only their tests execute would be counted as missed, so a build that gains
+such a test must leave ``PLAIN_BUILDS`` in ``dv/scripts/run_tests.py``.
 
 Frames come from ``dv/model/gen_frames.py``, run at test time into the build folder, or
 are drawn by the testbench where a test needs features at known places (blobs near

@@ -76,15 +76,15 @@ the failing tests of `doc/known_issues.rst` is reported and not counted.
 | `make mutants` | The 54 rows of `dv/mutants/table.tsv` (at least four drawn for every unit, and one for each of the three properties), each applied to a copy, built as in `make test` with the objects of that build reused, and run against its catching test | one per row |
 
 Verilator's C++ of the model is compiled with `-O1` and its runtime with `-O2`. At `-O2`
-a top-level build takes about 1.7 times as long to compile and its tests run only about 15 %
-faster. The run-once construction code is compiled without optimization. The unit builds
-and the default top-level build have coverage. The other four top-level builds run the
-same RTL under other parameters and are compiled without it, because coverage slows a
-top-level test by about 30 % (Test plan, Builds). Each compile takes one slot, so two
-builds share two cores. The file lists of the mutation table keep their C++ in small
-files that are not grouped, and `make mutants` builds each row as `make test` did and
-takes the objects of that build, so a row compiles only the files that its fault changes
-(Test plan, Mutation table).
+a top-level build takes about 1.7 times as long to compile and its tests run only about
+15 % faster. The run-once construction code is compiled without optimization. The unit
+builds and the default top-level build have coverage. The other four top-level builds
+run the same RTL under other parameters and add nothing to the merged figure, so they are
+compiled without coverage, which would make their tests about a third slower (Test plan,
+Builds). Each compile takes one slot, so two builds share two cores. The file lists of
+the mutation table keep their C++ in small files that are not grouped, and `make mutants`
+builds each row as `make test` did and takes the objects of that build, so a row compiles
+only the files that its fault changes (Test plan, Mutation table).
 
 | Run | Command | Time | Result |
 |---|---|---|---|
