@@ -92,9 +92,10 @@ only the files that its fault changes (Test plan, Mutation table).
 | Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803`, with the earlier build settings | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
 
 During the two-core run the machine's other six cores were busy with other builds and
-layout runs. lint, elab and formal ran alongside the tests and were done after 1.9, 7.0
-and 6.5 minutes. The test stage took 65.5 processor minutes of compiles and 65.4 of test
-runs, and the mutant rows 21.5. The commits after `9516caa` change only documents.
+layout runs. lint, elab and formal ran one after another alongside the tests and took
+1.9, 7.0 and 6.5 minutes. The test stage took 65.5 processor minutes of compiles and 65.4
+of test runs, and the mutant rows took 21.5. The commits after `9516caa` change only
+documents.
 
 | Build | Coverage | Compile, processor seconds |
 |---|---|---|
