@@ -1,7 +1,16 @@
-// Store of scale 2 (s0 = 2, 320-pixel rows), netlist against RTL
+// Store of one scale at 320-pixel rows, netlist against RTL. The scale is s0 = 2 by
+// default, and BS_GATE_S<s0> selects another.
 `timescale 1ns / 1ps
 module tb_msr_scale_gate;
+`ifdef BS_GATE_S5
+  localparam int S0 = 5;
+`elsif BS_GATE_S4
+  localparam int S0 = 4;
+`elsif BS_GATE_S3
+  localparam int S0 = 3;
+`else
   localparam int S0 = 2;
+`endif
   localparam int MAX_WIDTH = 320;
   localparam int POS_W = 12;
   localparam int SII_W = 28;
