@@ -1197,17 +1197,19 @@ netlist must give the same outputs for the replayed inputs to pass.
        two cycles running: tokens and rows, near the top of the frame and further down,
        widths of 1 to 48 and 320 pixels. The line-buffer words are random in every
        cycle. 4,000 cycles, reset at cycle 2,000.
-   * - ``bs_det_filter9``
-     - Filter size 9 (``BS_GATE_L15`` to ``BS_GATE_L51`` select the others). Rows of
-       20 to 59 columns with and without gaps, ``first`` on each row's first beat, and
-       window columns that are integrals of flat black, flat white, a bright blob, a
-       checkerboard or random pixels. 3,000 cycles, compared from cycle 150.
-   * - ``bs_msr_scale2``
-     - Integral stream of frames of 40 to 100 x 30 to 50 pixels, lines with gaps, the
-       start token with pixel (0, 0) and the end token with the last pixel, or alone
-       after a frame cut short at row 12 to 21. Both read ports ask in half of the
-       cycles for rows and columns around those written, of the current frame or
-       another tag. 9,000 cycles, reset at cycle 5,200.
+   * - ``bs_det_filter9`` to ``bs_det_filter51``
+     - ``tb_det_filter_gate`` at each filter size (``BS_GATE_L9`` to ``BS_GATE_L51``,
+       9 when none is given). Rows of 20 to 59 columns with and without gaps,
+       ``first`` on each row's first beat, and window columns that are integrals of
+       flat black, flat white, a bright blob, a checkerboard or random pixels. 3,000
+       cycles, compared from cycle 150.
+   * - ``bs_msr_scale2`` to ``bs_msr_scale5``
+     - ``tb_msr_scale_gate`` at each scale (``BS_GATE_S3`` to ``BS_GATE_S5``, scale 2
+       when none is given). Integral stream of frames of 40 to 100 x 30 to 50 pixels,
+       lines with gaps, the start token with pixel (0, 0) and the end token with the
+       last pixel, or alone after a frame cut short at row 12 to 21. Both read ports
+       ask in half of the cycles for rows and columns around those written, of the
+       current frame or another tag. 9,000 cycles, reset at cycle 5,200.
    * - ``bs_norm``
      - Descriptors of 16 beats whenever the unit is not busy, back to back or with
        gaps, with sums that are all zero, at the extremes of their width, of 4, 20 or
@@ -1234,9 +1236,25 @@ netlist must give the same outputs for the replayed inputs to pass.
        random positions near the origin and elsewhere, every scale, and angles on the
        axes, the diagonals and at random. 4,200 cycles, reset at cycle 1,500 in the
        middle of a walk.
+   * - ``bs_desc_acc_prod``
+     - Points of 576 samples in raster order, each with its own angle (on the axes,
+       the diagonals or random), in every cycle or with a gap in a quarter of the
+       cycles, and one point in four cut short as an aborted one would be. The Haar
+       values are zero, at the extremes that saturate the rotation, or random at 8, 16
+       and 24 bits. Between samples the data and position inputs carry random values.
+       4,000 cycles, reset at cycle 1,700.
+   * - ``bs_desc_acc_sum``
+     - Points of 576 contributions with the slot flags that the product half forms
+       at each position, paced and cut short as for ``bs_desc_acc_prod``, and in one
+       point of four a tenth of the samples with random flags. The contributions
+       take the same kinds of values at 12, 20 and 26 bits. The readout address is
+       random while a point runs and walks the 16 subregions between points. The sums
+       have no reset, so a subregion's sums are compared only once the first sample
+       of that subregion has loaded them. 4,000 cycles, with the testbench's reset at
+       cycle 1,900, which only stops the traffic.
 
-``bs_desc_acc`` and its two halves for layout (``bs_desc_acc_prod`` and
-``bs_desc_acc_sum``) have no gate-level testbench yet.
+``bs_desc_acc`` itself has no gate-level run, because its two halves are laid out in
+its place.
 
 Results
 ~~~~~~~
