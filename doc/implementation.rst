@@ -454,6 +454,34 @@ declare.
      - 14,264
      - 0
      - +678.2
+   * - ``bs_sched``
+     - ``bs_sched_eval0``, ``bs_sched_eval``
+     - ``SCALE 0 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[0].u_eval``
+     - 3,578
+     - 0
+     - +798.8
+   * -
+     - ``bs_sched_eval1``, ``bs_sched_eval``
+     - ``SCALE 1 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[1].u_eval``
+     - 4,815
+     - 0
+     - +574.4
+   * -
+     - ``bs_sched_eval2``, ``bs_sched_eval``
+     - ``SCALE 2 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[2].u_eval``
+     - 3,475
+     - 0
+     - +764.5
+   * -
+     - ``bs_sched_eval3``, ``bs_sched_eval``
+     - ``SCALE 3 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[3].u_eval``
+     - 5,033
+     - 0
+     - +587.7
 
 Standard cells are counted after synthesis and the slack is the worst setup slack at
 WC after the floorplan step, as in Results per unit. No sub-unit has a RAM array over
@@ -478,16 +506,30 @@ twelve multipliers are in ``bs_desc_acc_prod`` (31,672 of its 36,095 cells). The
 path of ``bs_desc_acc_sum`` runs from port to port, from ``read_region`` through the
 readout multiplexer to ``read_sums`` (+540.7 ps).
 
-Four sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
-``bs_desc_addr``, ``bs_ori_weight`` and ``bs_det_sched``). None of them can share a run
-with a neighbour, because no module of the RTL holds the two together below the size
-limit, so each is a short run of its own.
+``bs_sched`` is laid out as sub-units too, although it has only 40,693 cells after
+synthesis (``syn/unit.sh bs_sched synth`` at ``02b41bd``), because its run of
+``a501a23`` had 50,741 cells after global routing and held 14.2 GB in detailed
+routing. Its only sub-modules are the head evaluators (``bs_sched_eval``), one per
+stream and scale, 32,985 cells together, and the ledger (``bs_sched_ledger``, 2,066
+cells). The two evaluators of a scale are one module with the same parameters, so
+there is one run per scale (the ``k`` of the table stands for both streams). The
+ledger stays in the glue run of ``bs_sched``, which then holds the decision stages,
+claims, record slots and virtual times as well, 7,725 cells after synthesis. The rows
+above were made at ``02b41bd`` by the two commands above. The worst path of
+``bs_sched_eval1`` and ``bs_sched_eval3`` runs from the configuration port through the
+row count product of stage 1 (``a1_nrows``).
+
+Eight sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
+``bs_desc_addr``, ``bs_ori_weight``, ``bs_det_sched`` and the four evaluator runs). None
+of them can share a run with a neighbour, because no module of the RTL holds the two
+together below the size limit, so each is a short run of its own.
 
 Two sub-units have interface ports, which are elaborated with the interface's default
 parameters as described under Running the flow: the Haar read port of
 ``bs_msr_scale`` is 28 bits wide instead of 32, and the response port of
-``bs_nms_rows`` has 2 lanes instead of 1. The other sub-units have flat ports of
-exactly the widths they have in ``bs_top``.
+``bs_nms_rows`` has 2 lanes instead of 1. The watermark port of ``bs_sched_eval`` is
+an interface without parameters, so its widths are those of ``bs_top``, as are the
+flat ports of the other sub-units.
 
 The whole units were synthesized again on the same commit, by the same two commands
 with the unit as run and module and the parameters of its row in the table of
@@ -621,15 +663,19 @@ outside the sub-units (the glue, sized under Sub-units for layout) is laid out b
 of the whole unit with ``PNR_GLUE`` set to the sub-unit modules. ``syn/glue.tcl``
 then flattens the rest of the unit, removes each sub-unit instance and turns its pins
 into ports of the run, which ``syn/bs.sdc`` times like any other port (30 % of the
-period each way). The sub-unit clock pins are dropped. A glue run has few cells and
-thousands of ports, so its die is given on the command line, large enough for the pins,
-for example for ``bs_msr`` (199 cells, 5,150 port bits)::
+period each way). The sub-unit clock pins are dropped, and so is the port of every
+sub-unit input that is wired straight to an input of the unit, because it would only
+repeat that input and holds no cell. In the glue of ``bs_sched`` this leaves 5,236 of
+19,196 port bits. A glue run still has few cells and thousands of ports, so its die is
+given on the command line, large enough for the pins, for example for ``bs_msr`` (199
+cells, 5,150 port bits before the repeated inputs were dropped)::
 
    make pnr PNR_TOP=bs_msr PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_msr_glue PNR_GLUE=bs_msr_scale \
        DIE_AREA="0 0 140.4 140.4" CORE_AREA="2.16 2.16 138.24 138.24"
 
 ``bs_engine`` has one glue run for itself, ``bs_ori`` and ``bs_desc`` together, with
-every leaf sub-unit of the three in ``PNR_GLUE``.
+every leaf sub-unit of the three in ``PNR_GLUE``. The glue run of ``bs_sched`` has ``PNR_GLUE=bs_sched_eval``
+and keeps the ledger.
 
 Runs
 ~~~~
