@@ -684,13 +684,16 @@ The table has every layout run, with the figures that ``syn/pnr_check.py`` print
 the end of ``make pnr``. Standard cells are counted after layout, with buffers, tie and
 tap cells, and without fill cells. The run time is the sum of the flow's steps and the
 peak memory that of the largest step. Every run shared the machine with one other
-layout run and several simulation and synthesis jobs, so the run times are long.
+layout run and several simulation and synthesis jobs, so the run times are long. The
+runs of ``02b41bd`` and later shared it with two other layout runs and with other
+work, and the load average of the eight cores stayed near 20.
 
 The first six rows passed every check at the commits given, before the flow recorded
 the core area, run time and peak memory. Their slack per corner was read from the final
 database with ``make pnr-corners`` where the flow had not printed it. Their results
 were not kept, so they must be run again before their netlists can be used (by
-``make gate``, for example).
+``make gate``, for example). ``bs_det_sched`` has been run again at ``02b41bd``, in the
+rows after them.
 
 .. list-table::
    :header-rows: 1
@@ -848,6 +851,18 @@ were not kept, so they must be run again before their netlists can be used (by
      - Stopped in detailed routing at 80 % of the first pass (5,487 violations), first
        attempt, to keep memory for a CI run. The ``bs_sched`` RTL of ``a501a23`` is
        before the ledger fix of the current main.
+   * - ``bs_det_sched``
+     - ``bs_det_sched``
+     - ``02b41bd``
+     - 8,779
+     - 0
+     - 3,040
+     - +591.5 / +1,142.7
+     - +42.0 / +14.6
+     - 0
+     - 2:15 h
+     - 2.3 GB
+     - Passes every check, with its results kept
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of

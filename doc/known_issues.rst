@@ -31,11 +31,11 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Seven runs pass every sign-off check: ``bs_det_filter`` (L 9) at the current
-       RTL, and from earlier commits whose RTL of those units is current ``bs_regs``,
-       ``bs_wr``, ``bs_det_sched``, ``bs_ori_weight``, ``bs_desc_addr`` and ``bs_adm``
-       (on its RTL before the holding queue). The results of the six earlier runs were
-       not kept, so they must be run again for their netlists.
+     - Seven runs pass every sign-off check: ``bs_det_filter`` (L 9) and
+       ``bs_det_sched`` at the current RTL, and from earlier commits whose RTL of those
+       units is current ``bs_regs``, ``bs_wr``, ``bs_ori_weight``, ``bs_desc_addr`` and
+       ``bs_adm`` (on its RTL before the holding queue). The results of those five
+       earlier runs were not kept, so they must be run again for their netlists.
        ``bs_iig`` has no finished layout after five attempts: with its macros in
        columns it passes clock tree synthesis and global routing, and the memory of
        its detailed routing grows by about 0.6 GB a minute, so the last run was
