@@ -1320,8 +1320,9 @@ its place.
 Results
 ~~~~~~~
 
-The runs below were made with the testbenches and RTL of ``fd30933``. The netlists are
-of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. Up to
+The runs below were made with the testbenches and RTL of ``fd30933``, except those of
+a finished layout, which were made with the RTL of the layout's own commit. The other
+netlists are of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. Up to
 ``791221d`` the RTL of every sub-unit below is unchanged except ``bs_msr_scale``, and of
 the whole units only the ledger of ``bs_sched`` has changed, so the ``bs_msr_scale2``,
 ``bs_sched`` and ``bs_sched_e3`` netlists are older than that commit's RTL. A netlist
@@ -1430,6 +1431,12 @@ reset.
      - Full size, ``make synth`` in another checkout (``GATE_SYNTH_DIR``), ``a501a23``
      - not printed
      - 26 s
+     - Pass
+   * - ``bs_det_sched``
+     - Finished layout (``6_final.v``) of run ``bs_det_sched`` in another checkout
+       (``GATE_PNR_DIR``), ``02b41bd``
+     - 8,000
+     - 108 s
      - Pass
 
 Every netlist that passed left reset with every control output known, and the
