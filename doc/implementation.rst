@@ -517,7 +517,14 @@ ledger stays in the glue run of ``bs_sched``, which then holds the decision stag
 claims, record slots and virtual times as well, 7,725 cells after synthesis. The rows
 above were made at ``02b41bd`` by the two commands above. The worst path of
 ``bs_sched_eval1`` and ``bs_sched_eval3`` runs from the configuration port through the
-row count product of stage 1 (``a1_nrows``).
+row count product of stage 1 (``a1_nrows``). The glue, taken through floorplan the same
+way with the die of the ``bs_msr`` glue run (see Glue runs), has +219.2 ps of slack on a
+path from one evaluator's ``stale`` to another's ``pop``, from port to port, where both
+port budgets of 706 ps apply.
+
+An evaluator has 1,786 port bits, more than the edge of a die at 35 % utilization
+holds, so its runs are given a die of 51.84 um square (core from 2.16 um to 49.68 um) on
+the command line, as glue runs are.
 
 Eight sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
 ``bs_desc_addr``, ``bs_ori_weight``, ``bs_det_sched`` and the four evaluator runs). None
