@@ -870,6 +870,18 @@ rows after them.
      - 2:15 h
      - 2.3 GB
      - Passes every check, with its results kept
+   * - ``bs_sched_eval0``
+     - ``bs_sched_eval``
+     - ``415b7e2``
+     - 4,501
+     - 0
+     - 2,258
+     - +682.2 / +792.8
+     - +30.6 / +11.2
+     - 0
+     - 0:20 h
+     - 1.7 GB
+     - Passes every check
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
