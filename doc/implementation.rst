@@ -1237,8 +1237,9 @@ because ``bs_top`` gives the port its 32-bit words.
 Comparison with the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The sub-units of ``bs_det``, ``bs_msr`` and ``bs_engine`` are checked against the RTL
-instead. Their testbenches include ``dv/gate/bs_gate_vec.svh``. On the RTL
+The sub-units of ``bs_det``, ``bs_msr`` and ``bs_engine``, the queue of ``bs_nms`` and
+the evaluators of ``bs_sched`` are checked against the RTL instead. Their testbenches
+include ``dv/gate/bs_gate_vec.svh``. On the RTL
 (``make gate-rtl``) the testbench drives repeatable random traffic with the directed
 phases of its row below, and writes one line per cycle to ``build/gate-rtl/<run>.vec``:
 every output, a mask of the output bits that must match in that cycle, and the inputs
@@ -1332,6 +1333,20 @@ netlist must give the same outputs for the replayed inputs to pass.
        have no reset, so a subregion's sums are compared only once the first sample
        of that subregion has loaded them. 4,000 cycles, with the testbench's reset at
        cycle 1,900, which only stops the traffic.
+   * - ``bs_nms_fifo``
+     - Maxima and, one in twelve, start or end tokens, arriving one or two a cycle at a
+       rate that changes every 250 cycles, and none while ``hold`` is high. After each
+       end token read out, ``pause`` is held for 0 to 40 cycles as the threshold wait
+       does, and twice for 600 cycles, so that the queue fills to ``hold`` (788 cycles
+       of ``hold``, 2,305 heads). 6,000 cycles, reset at cycle 3,000.
+   * - ``bs_sched_eval0`` to ``bs_sched_eval3``
+     - ``tb_sched_eval_gate`` at each scale (``BS_GATE_SCALE1`` to ``BS_GATE_SCALE3``,
+       scale 0 when none is given). Heads at random base rows (one in five near the
+       wrap of the row numbers) stay for 10 to 60 cycles and are popped for two cycles.
+       The watermarks of the head's scale are set around its rows, complete a row now
+       and then, and close a frame now and then, and both configuration banks change
+       every 400 cycles (heights, line periods, upright, a bank of zeros). All outputs
+       are compared in every cycle. 5,000 cycles, reset at cycle 2,600.
 
 ``bs_desc_acc`` itself has no gate-level run, because its two halves are laid out in
 its place.
@@ -1456,6 +1471,11 @@ reset.
        (``GATE_PNR_DIR``), ``02b41bd``
      - 8,000
      - 108 s
+     - Pass
+   * - ``bs_sched_eval0``
+     - Finished layout of run ``bs_sched_eval0`` in another checkout, ``415b7e2``
+     - 5,000
+     - 5 s
      - Pass
 
 Every netlist that passed left reset with every control output known, and the
