@@ -1239,9 +1239,9 @@ Comparison with the RTL
 
 The sub-units of ``bs_det``, ``bs_msr`` and ``bs_engine``, the queue of ``bs_nms`` and
 the evaluators of ``bs_sched`` are checked against the RTL instead. Their testbenches
-include ``dv/gate/bs_gate_vec.svh``. On the RTL
-(``make gate-rtl``) the testbench drives repeatable random traffic with the directed
-phases of its row below, and writes one line per cycle to ``build/gate-rtl/<run>.vec``:
+include ``dv/gate/bs_gate_vec.svh``. On the RTL (``make gate-rtl``) the testbench
+drives repeatable random traffic with the directed phases of its row below, and writes
+one line per cycle to ``build/gate-rtl/<run>.vec``:
 every output, a mask of the output bits that must match in that cycle, and the inputs
 it applies next. On the netlist the testbench reads the same file, applies the same
 inputs and compares the outputs wherever the mask is set, and prints each mismatch with
