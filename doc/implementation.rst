@@ -882,6 +882,20 @@ rows after them.
      - 0:20 h
      - 1.7 GB
      - Passes every check
+   * - ``bs_sched_eval1``
+     - ``bs_sched_eval``
+     - ``415b7e2``
+     - 5,636
+     - 0
+     - 2,258
+     - +187.0 (route guides)
+     - +15.1 (route guides)
+     - none
+     - 0:26 h
+     - 1.9 GB
+     - Stopped in detailed routing (third pass, one violation left) when the machine had
+       2.7 GB of memory available, to keep 3 GB free for the ``bs_iig`` and ``bs_adm``
+       runs. First attempt.
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
