@@ -896,6 +896,21 @@ rows after them.
      - Stopped in detailed routing (third pass, one violation left) when the machine had
        2.7 GB of memory available, to keep 3 GB free for the ``bs_iig`` and ``bs_adm``
        runs. First attempt.
+   * - ``bs_iig``
+     - ``bs_iig``
+     - ``02b41bd``
+     - 34,610
+     - 79
+     - 55,813
+     - +403.0 (route guides)
+     - +15.0 (route guides)
+     - none
+     - 3:44 h
+     - 9.0 GB
+     - Stopped in detailed routing at 80 % of the first pass (1,718 violations), sixth
+       attempt, after the machine's available memory had stayed under 3 GB for a
+       minute. Of the two large runs it had the least progress (``bs_adm`` was at 90 %).
+       Clock tree synthesis and global routing pass, with the sparse rail vias.
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -920,9 +935,14 @@ cuts, one every 36 nm of rail), the route reached 10 % at 3.4 GB. Those vias are
 explained, and it is about what a 35,000-cell run needs here. The growth is not
 particular to ``bs_iig``: the detailed route of ``bs_sched`` (50,741 cells after global
 routing, 16,483 um\ :sup:`2`) held 14.2 GB at 80 % of its first pass, so two runs of that
-size do not fit on this machine together. The next step is a run
-with the sparse rail vias and the die cut to the macros' channels, whose read data
-buffers set the cell count.
+size do not fit on this machine together.
+
+The sixth run (``02b41bd``) is the first with the sparse rail vias. Its detailed route
+held 3.6 GB at 10 % of the first pass, against 5.8 GB before, but it still grew by
+about 0.7 GB for every further 10 %, to 9.0 GB at 80 %, and it was stopped there for
+the machine's memory. At that rate the first pass needs about 10.5 GB, so ``bs_iig``
+should be run with no other large layout beside it. The die cut to the macros'
+channels has not been tried.
 
 Not laid out
 ~~~~~~~~~~~~
