@@ -947,7 +947,8 @@ channels has not been tried.
 Not laid out
 ~~~~~~~~~~~~
 
-These units and sub-units of the layout build have no layout run at the current RTL:
+These units and sub-units of the layout build have no finished layout run at the current
+RTL:
 
 .. list-table::
    :header-rows: 1
@@ -955,11 +956,15 @@ These units and sub-units of the layout build have no layout run at the current 
 
    * - Unit
      - Runs not made at the current RTL
+   * - ``bs_iig``
+     - ``bs_iig`` (six attempts, the last stopped for memory in detailed routing)
    * - ``bs_adm``
-     - ``bs_adm`` (the run above is of the RTL before the holding queue)
-   * - ``bs_sched``, ``bs_sri``
-     - ``bs_sched`` (the run of ``a501a23`` is of the RTL before the ledger fix),
-       ``bs_sri``
+     - ``bs_adm`` (the run that passes is of the RTL before the holding queue)
+   * - ``bs_sched``
+     - ``bs_sched_eval1`` (stopped for memory in detailed routing), ``bs_sched_eval2``,
+       ``bs_sched_eval3`` and the glue run ``bs_sched_glue``
+   * - ``bs_sri``
+     - ``bs_sri``
    * - ``bs_msr``
      - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
    * - ``bs_nms``
@@ -971,9 +976,19 @@ These units and sub-units of the layout build have no layout run at the current 
      - ``bs_norm``, ``bs_ori_haar``, ``bs_ori_bin_cordic``, ``bs_ori_sector``,
        ``bs_ori_final_cordic``, ``bs_desc_acc_prod``, ``bs_desc_acc_sum``
 
-The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det`` and ``bs_engine`` (which covers
-``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
-``bs_msr`` through placement only (199 cells, 5,150 ports).
+The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``, ``bs_sched`` and ``bs_engine`` (which
+covers ``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
+``bs_msr`` through placement only (199 cells, 5,150 ports), and on ``bs_sched`` through
+floorplan. ``bs_regs``, ``bs_wr``, ``bs_ori_weight`` and ``bs_desc_addr`` passed at
+earlier commits whose RTL of those units is current, but their results were not kept,
+so their layout netlists cannot be simulated until they are run again.
+
+The store scales and the halves of the solve waited for the RTL of ``415b7e2`` and
+``6ac53b5``. They were not started at those commits, because each is over 20,000 cells
+and the ``bs_iig`` and ``bs_adm`` runs held the memory for large runs. On a machine this
+busy a run of that size takes about four hours (``bs_iig`` reached 80 % of its first
+detailed routing pass after 3:44 h), so only runs of a few thousand cells were started
+beside them.
 
 Full-size synthesis
 -------------------

@@ -31,23 +31,26 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Seven runs pass every sign-off check: ``bs_det_filter`` (L 9) and
-       ``bs_det_sched`` at the current RTL, and from earlier commits whose RTL of those
-       units is current ``bs_regs``, ``bs_wr``, ``bs_ori_weight``, ``bs_desc_addr`` and
-       ``bs_adm`` (on its RTL before the holding queue). The results of those five
+     - Eight runs pass every sign-off check: ``bs_det_filter`` (L 9), ``bs_det_sched``
+       and ``bs_sched_eval0`` at the current RTL, and from earlier commits whose RTL of
+       those units is current ``bs_regs``, ``bs_wr``, ``bs_ori_weight``, ``bs_desc_addr``
+       and ``bs_adm`` (on its RTL before the holding queue). The results of those five
        earlier runs were not kept, so they must be run again for their netlists.
-       ``bs_iig`` has no finished layout after five attempts: with its macros in
-       columns it passes clock tree synthesis and global routing, and the memory of
-       its detailed routing grows by about 0.6 GB a minute, so the last run was
-       stopped at 7.6 GB, 10 % through the first pass. The detailed router's memory
-       grows with its progress on every run (``bs_sched``, 50,741 cells: 14 GB at
-       80 % of the first pass), so two runs of that size do not fit on the machine
-       together. ``bs_nms_fifo`` stopped at
-       clock tree synthesis on the resizer's buffer limit at the former 30 ps hold
-       margin. ``bs_sched`` (older RTL) and ``bs_msr_scale2`` were stopped to keep
-       memory for CI runs, in detailed routing and clock tree synthesis. The remaining units and sub-units, and the glue runs of ``bs_msr``,
-       ``bs_nms``, ``bs_det`` and ``bs_engine``, have not been laid out at the current
-       RTL. The figures are in Implementation, Layout.
+       ``bs_iig`` has no finished layout after six attempts: with its macros in columns
+       and the sparse rail vias it passes clock tree synthesis and global routing, and
+       its detailed routing grows by about 0.7 GB for every 10 % of the first pass. The
+       sixth run was stopped at 80 % and 9.0 GB to keep 3 GB of the machine free, and
+       ``bs_sched_eval1`` (third pass, one violation left) for the same reason. The
+       detailed router's memory grows with its progress on every run (``bs_sched``,
+       50,741 cells: 14 GB at 80 % of the first pass), so two runs of that size do not
+       fit on the machine together, and ``bs_sched`` is now laid out as four evaluator
+       runs and a glue run. ``bs_nms_fifo`` stopped at clock tree synthesis on the
+       resizer's buffer limit at the former 30 ps hold margin, and ``bs_msr_scale2``
+       was stopped in clock tree synthesis to keep memory for a CI run. The remaining
+       units and sub-units, among them the store scales and the halves of the solve
+       at their new RTL, and the glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``,
+       ``bs_sched`` and ``bs_engine``, have not been laid out at the current RTL. The
+       figures are in Implementation, Layout.
    * - CI time on two cores
      - ``taskset -c 0,1 bash .ci/run`` at ``4b8ecfb`` was stopped after 97 minutes, with
        lint, elab, formal, all 28 test builds and 21 of 160 tests done, on a machine
