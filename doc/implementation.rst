@@ -455,6 +455,34 @@ declare.
      - 14,264
      - 0
      - +678.2
+   * - ``bs_sched``
+     - ``bs_sched_eval0``, ``bs_sched_eval``
+     - ``SCALE 0 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[0].u_eval``
+     - 3,578
+     - 0
+     - +798.8
+   * -
+     - ``bs_sched_eval1``, ``bs_sched_eval``
+     - ``SCALE 1 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[1].u_eval``
+     - 4,815
+     - 0
+     - +574.4
+   * -
+     - ``bs_sched_eval2``, ``bs_sched_eval``
+     - ``SCALE 2 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[2].u_eval``
+     - 3,475
+     - 0
+     - +764.5
+   * -
+     - ``bs_sched_eval3``, ``bs_sched_eval``
+     - ``SCALE 3 ORIENT_EN 1``
+     - ``g_stream[k].g_scale[3].u_eval``
+     - 5,033
+     - 0
+     - +587.7
 
 Standard cells are counted after synthesis and the slack is the worst setup slack at
 WC after the floorplan step, as in Results per unit. No sub-unit has a RAM array over
@@ -485,16 +513,37 @@ twelve multipliers are in ``bs_desc_acc_prod`` (31,672 of its 36,095 cells). The
 path of ``bs_desc_acc_sum`` runs from port to port, from ``read_region`` through the
 readout multiplexer to ``read_sums`` (+540.7 ps).
 
-Four sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
-``bs_desc_addr``, ``bs_ori_weight`` and ``bs_det_sched``). None of them can share a run
-with a neighbour, because no module of the RTL holds the two together below the size
-limit, so each is a short run of its own.
+``bs_sched`` is laid out as sub-units too, although it has only 40,693 cells after
+synthesis (``syn/unit.sh bs_sched synth`` at ``02b41bd``), because its run of
+``a501a23`` had 50,741 cells after global routing and held 14.2 GB in detailed
+routing. Its only sub-modules are the head evaluators (``bs_sched_eval``), one per
+stream and scale, 32,985 cells together, and the ledger (``bs_sched_ledger``, 2,066
+cells). The two evaluators of a scale are one module with the same parameters, so
+there is one run per scale (the ``k`` of the table stands for both streams). The
+ledger stays in the glue run of ``bs_sched``, which then holds the decision stages,
+claims, record slots and virtual times as well, 7,725 cells after synthesis. The rows
+above were made at ``02b41bd`` by the two commands above. The worst path of
+``bs_sched_eval1`` and ``bs_sched_eval3`` runs from the configuration port through the
+row count product of stage 1 (``a1_nrows``). The glue, taken through floorplan the same
+way with the die of the ``bs_msr`` glue run (see Glue runs), has +219.2 ps of slack on a
+path from one evaluator's ``stale`` to another's ``pop``, from port to port, where both
+port budgets of 706 ps apply.
+
+An evaluator has 1,786 port bits, more than the edge of a die at 35 % utilization
+holds, so its runs are given a die of 51.84 um square (core from 2.16 um to 49.68 um) on
+the command line, as glue runs are.
+
+Eight sub-units are under the 10,000 cells we aimed for (``bs_nms_fifo``,
+``bs_desc_addr``, ``bs_ori_weight``, ``bs_det_sched`` and the four evaluator runs). None
+of them can share a run with a neighbour, because no module of the RTL holds the two
+together below the size limit, so each is a short run of its own.
 
 Two sub-units have interface ports, which are elaborated with the interface's default
 parameters as described under Running the flow: the Haar read port of
 ``bs_msr_scale`` is 28 bits wide instead of 32, and the response port of
-``bs_nms_rows`` has 2 lanes instead of 1. The other sub-units have flat ports of
-exactly the widths they have in ``bs_top``.
+``bs_nms_rows`` has 2 lanes instead of 1. The watermark port of ``bs_sched_eval`` is
+an interface without parameters, so its widths are those of ``bs_top``, as are the
+flat ports of the other sub-units.
 
 The whole units were synthesized again on the same commit, by the same two commands
 with the unit as run and module and the parameters of its row in the table of
@@ -628,15 +677,19 @@ outside the sub-units (the glue, sized under Sub-units for layout) is laid out b
 of the whole unit with ``PNR_GLUE`` set to the sub-unit modules. ``syn/glue.tcl``
 then flattens the rest of the unit, removes each sub-unit instance and turns its pins
 into ports of the run, which ``syn/bs.sdc`` times like any other port (30 % of the
-period each way). The sub-unit clock pins are dropped. A glue run has few cells and
-thousands of ports, so its die is given on the command line, large enough for the pins,
-for example for ``bs_msr`` (199 cells, 5,150 port bits)::
+period each way). The sub-unit clock pins are dropped, and so is the port of every
+sub-unit input that is wired straight to an input of the unit, because it would only
+repeat that input and holds no cell. In the glue of ``bs_sched`` this leaves 5,236 of
+19,196 port bits. A glue run still has few cells and thousands of ports, so its die is
+given on the command line, large enough for the pins, for example for ``bs_msr`` (199
+cells, 5,150 port bits before the repeated inputs were dropped)::
 
    make pnr PNR_TOP=bs_msr PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_msr_glue PNR_GLUE=bs_msr_scale \
        DIE_AREA="0 0 140.4 140.4" CORE_AREA="2.16 2.16 138.24 138.24"
 
 ``bs_engine`` has one glue run for itself, ``bs_ori`` and ``bs_desc`` together, with
-every leaf sub-unit of the three in ``PNR_GLUE``.
+every leaf sub-unit of the three in ``PNR_GLUE``. The glue run of ``bs_sched`` has ``PNR_GLUE=bs_sched_eval``
+and keeps the ledger.
 
 Runs
 ~~~~
@@ -645,13 +698,16 @@ The table has every layout run, with the figures that ``syn/pnr_check.py`` print
 the end of ``make pnr``. Standard cells are counted after layout, with buffers, tie and
 tap cells, and without fill cells. The run time is the sum of the flow's steps and the
 peak memory that of the largest step. Every run shared the machine with one other
-layout run and several simulation and synthesis jobs, so the run times are long.
+layout run and several simulation and synthesis jobs, so the run times are long. The
+runs of ``02b41bd`` and later shared it with two other layout runs and with other
+work, and the load average of the eight cores stayed near 20.
 
 The first six rows passed every check at the commits given, before the flow recorded
 the core area, run time and peak memory. Their slack per corner was read from the final
 database with ``make pnr-corners`` where the flow had not printed it. Their results
 were not kept, so they must be run again before their netlists can be used (by
-``make gate``, for example).
+``make gate``, for example). ``bs_det_sched`` has been run again at ``02b41bd``, in the
+rows after them.
 
 .. list-table::
    :header-rows: 1
@@ -809,6 +865,59 @@ were not kept, so they must be run again before their netlists can be used (by
      - Stopped in detailed routing at 80 % of the first pass (5,487 violations), first
        attempt, to keep memory for a CI run. The ``bs_sched`` RTL of ``a501a23`` is
        before the ledger fix of the current main.
+   * - ``bs_det_sched``
+     - ``bs_det_sched``
+     - ``02b41bd``
+     - 8,779
+     - 0
+     - 3,040
+     - +591.5 / +1,142.7
+     - +42.0 / +14.6
+     - 0
+     - 2:15 h
+     - 2.3 GB
+     - Passes every check, with its results kept
+   * - ``bs_sched_eval0``
+     - ``bs_sched_eval``
+     - ``415b7e2``
+     - 4,501
+     - 0
+     - 2,258
+     - +682.2 / +792.8
+     - +30.6 / +11.2
+     - 0
+     - 0:20 h
+     - 1.7 GB
+     - Passes every check
+   * - ``bs_sched_eval1``
+     - ``bs_sched_eval``
+     - ``415b7e2``
+     - 5,636
+     - 0
+     - 2,258
+     - +187.0 (route guides)
+     - +15.1 (route guides)
+     - none
+     - 0:26 h
+     - 1.9 GB
+     - Stopped in detailed routing (third pass, one violation left) when the machine had
+       2.7 GB of memory available, to keep 3 GB free for the ``bs_iig`` and ``bs_adm``
+       runs. First attempt.
+   * - ``bs_iig``
+     - ``bs_iig``
+     - ``02b41bd``
+     - 34,610
+     - 79
+     - 55,813
+     - +403.0 (route guides)
+     - +15.0 (route guides)
+     - none
+     - 3:44 h
+     - 9.0 GB
+     - Stopped in detailed routing at 80 % of the first pass (1,718 violations), sixth
+       attempt, after the machine's available memory had stayed under 3 GB for a
+       minute. Of the two large runs it had the least progress (``bs_adm`` was at 90 %).
+       Clock tree synthesis and global routing pass, with the sparse rail vias.
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -833,14 +942,20 @@ cuts, one every 36 nm of rail), the route reached 10 % at 3.4 GB. Those vias are
 explained, and it is about what a 35,000-cell run needs here. The growth is not
 particular to ``bs_iig``: the detailed route of ``bs_sched`` (50,741 cells after global
 routing, 16,483 um\ :sup:`2`) held 14.2 GB at 80 % of its first pass, so two runs of that
-size do not fit on this machine together. The next step is a run
-with the sparse rail vias and the die cut to the macros' channels, whose read data
-buffers set the cell count.
+size do not fit on this machine together.
+
+The sixth run (``02b41bd``) is the first with the sparse rail vias. Its detailed route
+held 3.6 GB at 10 % of the first pass, against 5.8 GB before, but it still grew by
+about 0.7 GB for every further 10 %, to 9.0 GB at 80 %, and it was stopped there for
+the machine's memory. At that rate the first pass needs about 10.5 GB, so ``bs_iig``
+should be run with no other large layout beside it. The die cut to the macros'
+channels has not been tried.
 
 Not laid out
 ~~~~~~~~~~~~
 
-These units and sub-units of the layout build have no layout run at the current RTL:
+These units and sub-units of the layout build have no finished layout run at the current
+RTL:
 
 .. list-table::
    :header-rows: 1
@@ -848,11 +963,15 @@ These units and sub-units of the layout build have no layout run at the current 
 
    * - Unit
      - Runs not made at the current RTL
+   * - ``bs_iig``
+     - ``bs_iig`` (six attempts, the last stopped for memory in detailed routing)
    * - ``bs_adm``
-     - ``bs_adm`` (the run above is of the RTL before the holding queue)
-   * - ``bs_sched``, ``bs_sri``
-     - ``bs_sched`` (the run of ``a501a23`` is of the RTL before the ledger fix),
-       ``bs_sri``
+     - ``bs_adm`` (the run that passes is of the RTL before the holding queue)
+   * - ``bs_sched``
+     - ``bs_sched_eval1`` (stopped for memory in detailed routing), ``bs_sched_eval2``,
+       ``bs_sched_eval3`` and the glue run ``bs_sched_glue``
+   * - ``bs_sri``
+     - ``bs_sri``
    * - ``bs_msr``
      - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
    * - ``bs_nms``
@@ -864,9 +983,19 @@ These units and sub-units of the layout build have no layout run at the current 
      - ``bs_norm``, ``bs_ori_haar``, ``bs_ori_bin_cordic``, ``bs_ori_sector``,
        ``bs_ori_final_cordic``, ``bs_desc_acc_prod``, ``bs_desc_acc_sum``
 
-The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det`` and ``bs_engine`` (which covers
-``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
-``bs_msr`` through placement only (199 cells, 5,150 ports).
+The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``, ``bs_sched`` and ``bs_engine`` (which
+covers ``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
+``bs_msr`` through placement only (199 cells, 5,150 ports), and on ``bs_sched`` through
+floorplan. ``bs_regs``, ``bs_wr``, ``bs_ori_weight`` and ``bs_desc_addr`` passed at
+earlier commits whose RTL of those units is current, but their results were not kept,
+so their layout netlists cannot be simulated until they are run again.
+
+The store scales and the halves of the solve waited for the RTL of ``415b7e2`` and
+``6ac53b5``. They were not started at those commits, because each is over 20,000 cells
+and the ``bs_iig`` and ``bs_adm`` runs held the memory for large runs. On a machine this
+busy a run of that size takes about four hours (``bs_iig`` reached 80 % of its first
+detailed routing pass after 3:44 h), so only runs of a few thousand cells were started
+beside them.
 
 Full-size synthesis
 -------------------
@@ -1186,10 +1315,11 @@ because ``bs_top`` gives the port its 32-bit words.
 Comparison with the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The sub-units of ``bs_det``, ``bs_msr`` and ``bs_engine`` are checked against the RTL
-instead. Their testbenches include ``dv/gate/bs_gate_vec.svh``. On the RTL
-(``make gate-rtl``) the testbench drives repeatable random traffic with the directed
-phases of its row below, and writes one line per cycle to ``build/gate-rtl/<run>.vec``:
+The sub-units of ``bs_det``, ``bs_msr`` and ``bs_engine``, the queue of ``bs_nms`` and
+the evaluators of ``bs_sched`` are checked against the RTL instead. Their testbenches
+include ``dv/gate/bs_gate_vec.svh``. On the RTL (``make gate-rtl``) the testbench
+drives repeatable random traffic with the directed phases of its row below, and writes
+one line per cycle to ``build/gate-rtl/<run>.vec``:
 every output, a mask of the output bits that must match in that cycle, and the inputs
 it applies next. On the netlist the testbench reads the same file, applies the same
 inputs and compares the outputs wherever the mask is set, and prints each mismatch with
@@ -1226,17 +1356,19 @@ netlist must give the same outputs for the replayed inputs to pass.
        two cycles running: tokens and rows, near the top of the frame and further down,
        widths of 1 to 48 and 320 pixels. The line-buffer words are random in every
        cycle. 4,000 cycles, reset at cycle 2,000.
-   * - ``bs_det_filter9``
-     - Filter size 9 (``BS_GATE_L15`` to ``BS_GATE_L51`` select the others). Rows of
-       20 to 59 columns with and without gaps, ``first`` on each row's first beat, and
-       window columns that are integrals of flat black, flat white, a bright blob, a
-       checkerboard or random pixels. 3,000 cycles, compared from cycle 150.
-   * - ``bs_msr_scale2``
-     - Integral stream of frames of 40 to 100 x 30 to 50 pixels, lines with gaps, the
-       start token with pixel (0, 0) and the end token with the last pixel, or alone
-       after a frame cut short at row 12 to 21. Both read ports ask in half of the
-       cycles for rows and columns around those written, of the current frame or
-       another tag. 9,000 cycles, reset at cycle 5,200.
+   * - ``bs_det_filter9`` to ``bs_det_filter51``
+     - ``tb_det_filter_gate`` at each filter size (``BS_GATE_L9`` to ``BS_GATE_L51``,
+       9 when none is given). Rows of 20 to 59 columns with and without gaps,
+       ``first`` on each row's first beat, and window columns that are integrals of
+       flat black, flat white, a bright blob, a checkerboard or random pixels. 3,000
+       cycles, compared from cycle 150.
+   * - ``bs_msr_scale2`` to ``bs_msr_scale5``
+     - ``tb_msr_scale_gate`` at each scale (``BS_GATE_S3`` to ``BS_GATE_S5``, scale 2
+       when none is given). Integral stream of frames of 40 to 100 x 30 to 50 pixels,
+       lines with gaps, the start token with pixel (0, 0) and the end token with the
+       last pixel, or alone after a frame cut short at row 12 to 21. Both read ports
+       ask in half of the cycles for rows and columns around those written, of the
+       current frame or another tag. 9,000 cycles, reset at cycle 5,200.
    * - ``bs_norm``
      - Descriptors of 16 beats whenever the unit is not busy, back to back or with
        gaps, with sums that are all zero, at the extremes of their width, of 4, 20 or
@@ -1263,15 +1395,46 @@ netlist must give the same outputs for the replayed inputs to pass.
        random positions near the origin and elsewhere, every scale, and angles on the
        axes, the diagonals and at random. 4,200 cycles, reset at cycle 1,500 in the
        middle of a walk.
+   * - ``bs_desc_acc_prod``
+     - Points of 576 samples in raster order, each with its own angle (on the axes,
+       the diagonals or random), in every cycle or with a gap in a quarter of the
+       cycles, and one point in four cut short as an aborted one would be. The Haar
+       values are zero, at the extremes that saturate the rotation, or random at 8, 16
+       and 24 bits. Between samples the data and position inputs carry random values.
+       4,000 cycles, reset at cycle 1,700.
+   * - ``bs_desc_acc_sum``
+     - Points of 576 contributions with the slot flags that the product half forms
+       at each position, paced and cut short as for ``bs_desc_acc_prod``, and in one
+       point of four a tenth of the samples with random flags. The contributions
+       take the same kinds of values at 12, 20 and 26 bits. The readout address is
+       random while a point runs and walks the 16 subregions between points. The sums
+       have no reset, so a subregion's sums are compared only once the first sample
+       of that subregion has loaded them. 4,000 cycles, with the testbench's reset at
+       cycle 1,900, which only stops the traffic.
+   * - ``bs_nms_fifo``
+     - Maxima and, one in twelve, start or end tokens, arriving one or two a cycle at a
+       rate that changes every 250 cycles, and none while ``hold`` is high. After each
+       end token read out, ``pause`` is held for 0 to 40 cycles as the threshold wait
+       does, and twice for 600 cycles, so that the queue fills to ``hold`` (788 cycles
+       of ``hold``, 2,305 heads). 6,000 cycles, reset at cycle 3,000.
+   * - ``bs_sched_eval0`` to ``bs_sched_eval3``
+     - ``tb_sched_eval_gate`` at each scale (``BS_GATE_SCALE1`` to ``BS_GATE_SCALE3``,
+       scale 0 when none is given). Heads at random base rows (one in five near the
+       wrap of the row numbers) stay for 10 to 60 cycles and are popped for two cycles.
+       The watermarks of the head's scale are set around its rows, complete a row now
+       and then, and close a frame now and then, and both configuration banks change
+       every 400 cycles (heights, line periods, upright, a bank of zeros). All outputs
+       are compared in every cycle. 5,000 cycles, reset at cycle 2,600.
 
-``bs_desc_acc`` and its two halves for layout (``bs_desc_acc_prod`` and
-``bs_desc_acc_sum``) have no gate-level testbench yet.
+``bs_desc_acc`` itself has no gate-level run, because its two halves are laid out in
+its place.
 
 Results
 ~~~~~~~
 
-The runs below were made with the testbenches and RTL of ``fd30933``. The netlists are
-of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. Up to
+The runs below were made with the testbenches and RTL of ``fd30933``, except those of
+a finished layout, which were made with the RTL of the layout's own commit. The other
+netlists are of ``fd30933`` or of ``a501a23``, whose RTL differs from it only in ``bs_msr``. Up to
 ``791221d`` the RTL of every sub-unit below is unchanged except ``bs_msr_scale``, and of
 the whole units only the ledger of ``bs_sched`` has changed, so the ``bs_msr_scale2``,
 ``bs_sched`` and ``bs_sched_e3`` netlists are older than that commit's RTL. A netlist
@@ -1383,6 +1546,17 @@ reset.
      - Full size, ``make synth`` in another checkout (``GATE_SYNTH_DIR``), ``a501a23``
      - not printed
      - 26 s
+     - Pass
+   * - ``bs_det_sched``
+     - Finished layout (``6_final.v``) of run ``bs_det_sched`` in another checkout
+       (``GATE_PNR_DIR``), ``02b41bd``
+     - 8,000
+     - 108 s
+     - Pass
+   * - ``bs_sched_eval0``
+     - Finished layout of run ``bs_sched_eval0`` in another checkout, ``415b7e2``
+     - 5,000
+     - 5 s
      - Pass
 
 Every netlist that passed left reset with every control output known, and the
