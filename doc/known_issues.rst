@@ -67,6 +67,19 @@ Missed targets and missing features
        at their new RTL, and the glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``,
        ``bs_sched`` and ``bs_engine``, have not been laid out at the current RTL. The
        figures are in Implementation, Layout.
+   * - CI time on two cores
+     - ``taskset -c 0,1 bash .ci/run`` took 84.4 minutes at ``9516caa``, within the
+       90-minute budget. The same command on a clean clone of ``259d31a``, which adds the
+       store's displacement tests and its 1280-pixel build, ``top_cut_displaced``, the
+       writer and normalization proofs and the scheduler's bank geometry, is over the
+       budget: after 80 minutes it had lint, elab, formal (15.4 minutes on one core,
+       against 6.5 before), all 29 builds (78.6 processor minutes, against 65.5) and 55
+       of the 166 tests done. The other six cores ran layout runs meanwhile. The
+       default top-level build now takes 798 processor seconds to compile (628 before)
+       and the store testbench builds 124 to 186 (92 to 95 before). Still to share or
+       shorten: the formal cover tasks, which run on one core beside the tests, and the
+       four plain top-level builds, whose testbench coroutine file alone takes about
+       275 processor seconds each at ``-O1``.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
@@ -203,11 +216,6 @@ Engines and writer:
 
 Testbench:
 
-- ``taskset -c 0,1 bash .ci/run`` took 84.4 minutes at ``9516caa``, which leaves about
-  six minutes of the 90-minute budget for later tests. On two cores a new test of the
-  default top-level build adds about half of its processor time to the run
-  (``top_smoke`` took 15 processor seconds in that run, ``top_random_1`` 106). The aim
-  of 80 minutes is not met.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
   reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
   mutant runs (row 41).

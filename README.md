@@ -89,13 +89,15 @@ only the files that its fault changes (Test plan, Mutation table).
 | Run | Command | Time | Result |
 |---|---|---|---|
 | Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) in a clean clone at `9516caa` | 84.4 minutes (test 72.8, then coverage and mutants 11.5) | 244 passed, 0 failed |
+| Two cores | the same at `259d31a` | over 90 minutes: after 80 minutes lint, elab, formal, all 29 builds and 55 of 166 tests were done | over the budget, a known issue |
 | Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803`, with the earlier build settings | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
 
 During the two-core run the machine's other six cores were busy with other builds and
 layout runs. lint, elab and formal ran one after another alongside the tests and took
 1.9, 7.0 and 6.5 minutes. The test stage took 65.5 processor minutes of compiles and 65.4
-of test runs, and the mutant rows took 21.5. The commits after `9516caa` change only
-documents.
+of test runs, and the mutant rows took 21.5. At `259d31a` the tests, proofs and store
+builds added since make the run longer than the budget (Known issues). The commits after
+`259d31a` change only documents, layout scripts and gate-level testbenches.
 
 | Build | Coverage | Compile, processor seconds |
 |---|---|---|
@@ -169,7 +171,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | RTL lines and branches covered, test plan cover points | 90%, every point | 98.8% of lines and 98.7% of branches over the 149 passing tests of the builds with coverage, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
-| Units through layout with every sign-off check | every unit | seven runs pass: `bs_det_filter9` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (fifth attempt) and `bs_sched` stopped in detailed routing on memory, `bs_nms_fifo` and `bs_msr_scale2` at clock tree synthesis; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
+| Units through layout with every sign-off check | every unit | eight runs pass: `bs_det_filter9`, `bs_det_sched` and `bs_sched_eval0` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (sixth attempt) was stopped at 80 % of detailed routing for memory; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
 
 ## Status
 
