@@ -1526,6 +1526,11 @@ reset.
      - 5,000
      - 5 s
      - Pass
+   * - ``bs_det_filter15``
+     - Synthesis of run ``bs_det_filter15`` (``syn/unit.sh``), ``02b41bd``
+     - 3,000
+     - 115 s
+     - Pass
 
 Every netlist that passed left reset with every control output known, and the
 ``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
