@@ -1531,6 +1531,11 @@ reset.
      - 3,000
      - 115 s
      - Pass
+   * - ``bs_desc_acc_sum``
+     - Synthesis of run ``bs_desc_acc_sum`` (``syn/unit.sh``), ``02b41bd``
+     - 4,000
+     - 381 s
+     - Pass
 
 Every netlist that passed left reset with every control output known, and the
 ``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
