@@ -1536,6 +1536,11 @@ reset.
      - 4,000
      - 381 s
      - Pass
+   * - ``bs_nms_fifo``
+     - Synthesis of run ``bs_nms_fifo`` (``syn/unit.sh``), ``02b41bd``
+     - 6,000
+     - 79 s
+     - Pass
 
 Every netlist that passed left reset with every control output known, and the
 ``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
