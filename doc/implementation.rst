@@ -95,7 +95,8 @@ For example, the record writer is laid out with::
    make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr JOBS=2
 
 The units over about 50,000 cells (``bs_msr``, ``bs_det``, ``bs_nms`` and
-``bs_engine``) are laid out as the sub-units listed under Sub-units for layout.
+``bs_engine``), and ``bs_sched``, which reaches that size after global routing, are laid
+out as the sub-units listed under Sub-units for layout.
 
 A unit's interface ports are elaborated by slang (``--allow-toplevel-iface-ports``)
 with the interface's default parameters, because a top-level interface port cannot be

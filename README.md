@@ -110,8 +110,8 @@ Outside CI:
 
 The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
 `make pnr` lays it out unit by unit from one configuration (`syn/config.mk`) and one
-set of constraints (`syn/bs.sdc`), and the units over about 50,000 cells as sub-units,
-which are modules of their RTL. The units, sub-units and their parameters are listed
+set of constraints (`syn/bs.sdc`), and the units over about 50,000 cells after global
+routing as sub-units, which are modules of their RTL. The units, sub-units and their parameters are listed
 in `doc/implementation.rst`.
 
 ## Features
@@ -157,7 +157,7 @@ Each figure names the test or target that measured it. Targets are the requireme
 | RTL lines and branches covered, test plan cover points | 90%, every point | 99.2% of lines and 99.2% of branches over 149 passing tests, every cover point reached | `make coverage` |
 | Worst setup slack per unit of the layout build after floorplan, slow corner | 0 or more | +202 ps (`bs_wr`) to +779 ps (`bs_iig`) | `syn/unit.sh`, see `doc/implementation.rst` |
 | Worst setup slack per unit of the full-size build after floorplan, slow corner | 0 or more | +125 ps (`bs_msr`) to +766 ps (`bs_engine`) | `make synth`, see `doc/implementation.rst` |
-| Units through layout with every sign-off check | every unit | seven runs pass: `bs_det_filter9` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_det_sched`, `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (fifth attempt) and `bs_sched` stopped in detailed routing on memory, `bs_nms_fifo` and `bs_msr_scale2` at clock tree synthesis; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
+| Units through layout with every sign-off check | every unit | eight runs pass: `bs_det_filter9`, `bs_det_sched` and `bs_sched_eval0` at the current RTL, and from earlier commits `bs_regs`, `bs_wr`, `bs_adm` (RTL before its holding queue), `bs_ori_weight`, `bs_desc_addr`; `bs_iig` (sixth attempt) and `bs_sched_eval1` were stopped in detailed routing to keep memory free, `bs_nms_fifo` and `bs_msr_scale2` at clock tree synthesis at earlier commits; the other units and sub-units are not laid out at the current RTL, a known issue | `make pnr`, see `doc/implementation.rst` |
 
 ## Status
 
