@@ -73,9 +73,12 @@ Missed targets and missing features
        ``7acad6d``, and that netlist has not been synthesized and simulated again.
        The netlists simulated, with their commits and results, are listed in
        Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
-       ``bs_regs`` have no netlist of the current RTL, and ``bs_desc_acc`` with its two
-       halves, the other filter sizes of ``bs_det_filter`` and the stores of scales 3 to
-       5 have not been simulated at gate level. The sub-unit testbenches compare the
+       ``bs_regs`` have no netlist of the current RTL. The testbenches of the two halves
+       of ``bs_desc_acc``, the other filter sizes, the stores of scales 3 to 5, the
+       suppression queue and the scheduler's evaluators pass on the RTL, but of their
+       netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum`` and
+       ``bs_nms_fifo`` and the layout of ``bs_sched_eval0`` have been simulated. The
+       sub-unit testbenches compare the
        netlist with the RTL, so they find a netlist that differs from the RTL and not an
        error that both share. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
