@@ -1550,10 +1550,13 @@ Every netlist that passed left reset with every control output known, and the
 outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
 ``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
-of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc`` and its
-two halves, which reached the RTL only at ``d7e8fc7``, the filter sizes other than 9,
-and the stores of scales 3 to 5. ``make gate-rtl`` passed for all 19 runs of
-``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each. No top-level test
+of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc_prod``, the
+filter sizes 21 to 51, the stores of scales 3 to 5 and the evaluators of scales 1 to 3,
+whose netlists have not been made. ``make gate-rtl`` passed for all 19 runs of
+``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each, and for the 15 runs
+added since (the two halves of ``bs_desc_acc``, the filter sizes 15 to 51, the store
+scales 3 to 5, ``bs_nms_fifo`` and the four evaluators) on the RTL of ``02b41bd``, in 67
+to 294 s each on the loaded machine. No top-level test
 has run on a netlist, because the layout build, at over 700,000 cells, is far too large
 to simulate at gate level in about an hour.
 
@@ -1630,6 +1633,6 @@ Not run
 
 The following parts of sign-off have not been run: the layouts listed under Layout, Not
 laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
-gate-level run of the finished layout (``6_final.v``) of any unit but ``bs_adm`` and
-``bs_wr``, and a gate-level run of ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole
-build.
+gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
+``bs_adm``, ``bs_wr``, ``bs_det_sched`` and ``bs_sched_eval0``, and a gate-level run of
+``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
