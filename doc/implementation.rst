@@ -95,7 +95,8 @@ For example, the record writer is laid out with::
    make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr JOBS=2
 
 The units over about 50,000 cells (``bs_msr``, ``bs_det``, ``bs_nms`` and
-``bs_engine``) are laid out as the sub-units listed under Sub-units for layout.
+``bs_engine``), and ``bs_sched``, which reaches that size after global routing, are laid
+out as the sub-units listed under Sub-units for layout.
 
 A unit's interface ports are elaborated by slang (``--allow-toplevel-iface-ports``)
 with the interface's default parameters, because a top-level interface port cannot be
@@ -903,6 +904,18 @@ rows after them.
      - Stopped in detailed routing (third pass, one violation left) when the machine had
        2.7 GB of memory available, to keep 3 GB free for the ``bs_iig`` and ``bs_adm``
        runs. First attempt.
+   * - ``bs_sched_eval2``
+     - ``bs_sched_eval``
+     - ``415b7e2``
+     - 4,410
+     - 0
+     - 2,258
+     - +658.7 / +796.9
+     - +27.9 / +14.6
+     - 0
+     - 0:27 h
+     - 1.7 GB
+     - Passes every check
    * - ``bs_iig``
      - ``bs_iig``
      - ``02b41bd``
@@ -968,8 +981,8 @@ RTL:
    * - ``bs_adm``
      - ``bs_adm`` (the run that passes is of the RTL before the holding queue)
    * - ``bs_sched``
-     - ``bs_sched_eval1`` (stopped for memory in detailed routing), ``bs_sched_eval2``,
-       ``bs_sched_eval3`` and the glue run ``bs_sched_glue``
+     - ``bs_sched_eval1`` (stopped for memory in detailed routing), ``bs_sched_eval3``
+       and the glue run ``bs_sched_glue``
    * - ``bs_sri``
      - ``bs_sri``
    * - ``bs_msr``
@@ -1558,6 +1571,26 @@ reset.
      - 5,000
      - 5 s
      - Pass
+   * - ``bs_sched_eval2``
+     - Finished layout of run ``bs_sched_eval2`` in another checkout, ``415b7e2``
+     - 5,000
+     - 5 s
+     - Pass
+   * - ``bs_det_filter15``
+     - Synthesis of run ``bs_det_filter15`` (``syn/unit.sh``), ``02b41bd``
+     - 3,000
+     - 115 s
+     - Pass
+   * - ``bs_desc_acc_sum``
+     - Synthesis of run ``bs_desc_acc_sum`` (``syn/unit.sh``), ``02b41bd``
+     - 4,000
+     - 381 s
+     - Pass
+   * - ``bs_nms_fifo``
+     - Synthesis of run ``bs_nms_fifo`` (``syn/unit.sh``), ``02b41bd``
+     - 6,000
+     - 79 s
+     - Pass
 
 Every netlist that passed left reset with every control output known, and the
 ``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
@@ -1566,10 +1599,13 @@ Every netlist that passed left reset with every control output known, and the
 outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
 ``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
-of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc`` and its
-two halves, which reached the RTL only at ``d7e8fc7``, the filter sizes other than 9,
-and the stores of scales 3 to 5. ``make gate-rtl`` passed for all 19 runs of
-``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each. No top-level test
+of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc_prod``, the
+filter sizes 21 to 51, the stores of scales 3 to 5 and the evaluators of scales 1 and 3,
+whose netlists have not been made. ``make gate-rtl`` passed for all 19 runs of
+``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each, and for the 15 runs
+added since (the two halves of ``bs_desc_acc``, the filter sizes 15 to 51, the store
+scales 3 to 5, ``bs_nms_fifo`` and the four evaluators) on the RTL of ``02b41bd``, in 67
+to 294 s each on the loaded machine. No top-level test
 has run on a netlist, because the layout build, at over 700,000 cells, is far too large
 to simulate at gate level in about an hour.
 
@@ -1646,6 +1682,6 @@ Not run
 
 The following parts of sign-off have not been run: the layouts listed under Layout, Not
 laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
-gate-level run of the finished layout (``6_final.v``) of any unit but ``bs_adm`` and
-``bs_wr``, and a gate-level run of ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole
-build.
+gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
+``bs_adm``, ``bs_wr``, ``bs_det_sched``, ``bs_sched_eval0`` and ``bs_sched_eval2``, and a gate-level run of
+``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
