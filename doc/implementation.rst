@@ -909,6 +909,18 @@ rows after them.
      - 0:27 h
      - 1.7 GB
      - Passes every check
+   * - ``bs_sched_eval3``
+     - ``bs_sched_eval``
+     - ``415b7e2``
+     - 5,878
+     - 0
+     - 2,258
+     - +214.9 / +794.7
+     - +31.1 / +13.0
+     - 0
+     - 0:32 h
+     - 1.9 GB
+     - Passes every check
    * - ``bs_iig``
      - ``bs_iig``
      - ``02b41bd``
@@ -974,8 +986,8 @@ RTL:
    * - ``bs_adm``
      - ``bs_adm`` (the run that passes is of the RTL before the holding queue)
    * - ``bs_sched``
-     - ``bs_sched_eval1`` (stopped for memory in detailed routing), ``bs_sched_eval3``
-       and the glue run ``bs_sched_glue``
+     - ``bs_sched_eval1`` (stopped for memory in detailed routing) and the glue run
+       ``bs_sched_glue``
    * - ``bs_sri``
      - ``bs_sri``
    * - ``bs_msr``
@@ -1544,6 +1556,11 @@ reset.
      - 5,000
      - 5 s
      - Pass
+   * - ``bs_sched_eval3``
+     - Finished layout of run ``bs_sched_eval3`` in another checkout, ``415b7e2``
+     - 5,000
+     - 5 s
+     - Pass
    * - ``bs_det_filter15``
      - Synthesis of run ``bs_det_filter15`` (``syn/unit.sh``), ``02b41bd``
      - 3,000
@@ -1568,8 +1585,8 @@ outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
 ``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
 of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc_prod``, the
-filter sizes 21 to 51, the stores of scales 3 to 5 and the evaluators of scales 1 and 3,
-whose netlists have not been made. ``make gate-rtl`` passed for all 19 runs of
+filter sizes 21 to 51, the stores of scales 4 and 5 and the evaluator of scale 1, whose
+netlists have not been made. ``make gate-rtl`` passed for all 19 runs of
 ``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each, and for the 15 runs
 added since (the two halves of ``bs_desc_acc``, the filter sizes 15 to 51, the store
 scales 3 to 5, ``bs_nms_fifo`` and the four evaluators) on the RTL of ``02b41bd``, in 67
@@ -1651,5 +1668,5 @@ Not run
 The following parts of sign-off have not been run: the layouts listed under Layout, Not
 laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
 gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
-``bs_adm``, ``bs_wr``, ``bs_det_sched``, ``bs_sched_eval0`` and ``bs_sched_eval2``, and a gate-level run of
+``bs_adm``, ``bs_wr``, ``bs_det_sched`` and three of the evaluators, and a gate-level run of
 ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.

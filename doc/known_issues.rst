@@ -31,8 +31,8 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Nine runs pass every sign-off check: ``bs_det_filter`` (L 9), ``bs_det_sched``,
-       ``bs_sched_eval0`` and ``bs_sched_eval2`` at the current RTL, and from earlier commits whose RTL of
+     - Ten runs pass every sign-off check: ``bs_det_filter`` (L 9), ``bs_det_sched``
+       and three of the four evaluators of ``bs_sched`` at the current RTL, and from earlier commits whose RTL of
        those units is current ``bs_regs``, ``bs_wr``, ``bs_ori_weight``, ``bs_desc_addr``
        and ``bs_adm`` (on its RTL before the holding queue). The results of those five
        earlier runs were not kept, so they must be run again for their netlists.
@@ -77,8 +77,8 @@ Missed targets and missing features
        of ``bs_desc_acc``, the other filter sizes, the stores of scales 3 to 5, the
        suppression queue and the scheduler's evaluators pass on the RTL, but of their
        netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum`` and
-       ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0`` and ``bs_sched_eval2`` have
-       been simulated. The
+       ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0``, ``bs_sched_eval2`` and
+       ``bs_sched_eval3`` have been simulated. The
        sub-unit testbenches compare the
        netlist with the RTL, so they find a netlist that differs from the RTL and not an
        error that both share. No top-level test has run on a netlist, because the layout
