@@ -1576,6 +1576,15 @@ reset.
      - 6,000
      - 79 s
      - Pass
+   * - ``bs_msr_scale3``
+     - Synthesis of run ``bs_msr_scale3`` (``syn/unit.sh``), ``02b41bd``, before the
+       store change of ``415b7e2``
+     - 9,000
+     - 405 s
+     - Failed, 20 errors. ``haar_rd.rsp_row_ok`` is X where the RTL gives 3 at cycles
+       46 and 47, as in the scale 2 netlist of ``fd30933``, and from cycle 355 one bit
+       of ``haar_rd.rsp_data`` is X in 18 Haar reads. Every control output stayed known
+       and no other output differs. Not yet analysed.
 
 Every netlist that passed left reset with every control output known, and the
 ``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The

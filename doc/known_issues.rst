@@ -76,12 +76,13 @@ Missed targets and missing features
        ``bs_regs`` have no netlist of the current RTL. The testbenches of the two halves
        of ``bs_desc_acc``, the other filter sizes, the stores of scales 3 to 5, the
        suppression queue and the scheduler's evaluators pass on the RTL, but of their
-       netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum`` and
-       ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0``, ``bs_sched_eval2`` and
-       ``bs_sched_eval3`` have been simulated. The
-       sub-unit testbenches compare the
-       netlist with the RTL, so they find a netlist that differs from the RTL and not an
-       error that both share. No top-level test has run on a netlist, because the layout
+       netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum``,
+       ``bs_nms_fifo`` and ``bs_msr_scale3`` and the layouts of ``bs_sched_eval0``,
+       ``bs_sched_eval2`` and ``bs_sched_eval3`` have been simulated. All pass but the
+       store of scale 3 (``02b41bd``), where ``haar_rd.rsp_row_ok`` is X at cycles 46
+       and 47 and one bit of the Haar read data is X in 18 reads, while the RTL gives
+       known values. The sub-unit testbenches compare the netlist with the RTL, so they
+       find a netlist that differs from the RTL and not an error that both share. No top-level test has run on a netlist, because the layout
        build is far too large for an hour of Icarus.
    * - Formal depth
      - Three proofs are unbounded, by k-induction. No sample is read from a retired row
