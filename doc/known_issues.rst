@@ -72,9 +72,10 @@ Missed targets and missing features
        90-minute budget. The same command on a clean clone of ``259d31a``, which adds the
        store's displacement tests and its 1280-pixel build, ``top_cut_displaced``, the
        writer and normalization proofs and the scheduler's bank geometry, is over the
-       budget: after 80 minutes it had lint, elab, formal (15.4 minutes on one core,
-       against 6.5 before), all 29 builds (78.6 processor minutes, against 65.5) and 55
-       of the 166 tests done. The other six cores ran layout runs meanwhile. The
+       budget at 99.1 minutes (253 passed, 0 failed, test stage 86.0 minutes with 78.6
+       processor minutes of compiles against 65.5 and 72.1 of test runs against 65.4,
+       formal 15.4 minutes on one core against 6.5). The other six cores ran layout runs
+       meanwhile. The
        default top-level build now takes 798 processor seconds to compile (628 before)
        and the store testbench builds 124 to 186 (92 to 95 before). Still to share or
        shorten: the formal cover tasks, which run on one core beside the tests, and the

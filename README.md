@@ -89,7 +89,7 @@ only the files that its fault changes (Test plan, Mutation table).
 | Run | Command | Time | Result |
 |---|---|---|---|
 | Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) in a clean clone at `9516caa` | 84.4 minutes (test 72.8, then coverage and mutants 11.5) | 244 passed, 0 failed |
-| Two cores | the same at `259d31a` | over 90 minutes: after 80 minutes lint, elab, formal, all 29 builds and 55 of 166 tests were done | over the budget, a known issue |
+| Two cores | the same at `259d31a` | 99.1 minutes (test 86.0, then coverage and mutants 13.1), over the 90-minute budget | 253 passed, 0 failed |
 | Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803`, with the earlier build settings | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
 
 During the two-core run the machine's other six cores were busy with other builds and
