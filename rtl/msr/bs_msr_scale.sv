@@ -588,19 +588,33 @@ module bs_msr_scale
     end
   end
 
+  // A new tag's fbase_valid reaches the read ports three cycles before its column count
+  // does. The table is reset so that a read in those cycles after reset sees zero.
   always_ff @(posedge clk) begin
-    if (close_write) begin
-      sii_last[close_frame] <= close_rows - 1'b1;
-      haar_last[close_frame] <= close_rows - 1'b1;
-      frame_whole[close_frame] <= close_whole;
+    if (!rst_n) begin
+      frame_cols <= '0;
+      sii_last <= '0;
+      haar_last <= '0;
+      frame_whole <= '0;
+    end else begin
+      if (close_write) begin
+        sii_last[close_frame] <= close_rows - 1'b1;
+        haar_last[close_frame] <= close_rows - 1'b1;
+        frame_whole[close_frame] <= close_whole;
+      end
+      if (displaced_valid) begin
+        sii_last[displaced.frame] <= displaced.rows - 1'b1;
+        haar_last[displaced.frame] <= displaced.rows - 1'b1;
+        frame_whole[displaced.frame] <= displaced.whole;
+      end
+      if (sof_d[1]) begin
+        frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);
+      end
     end
-    if (displaced_valid) begin
-      sii_last[displaced.frame] <= displaced.rows - 1'b1;
-      haar_last[displaced.frame] <= displaced.rows - 1'b1;
-      frame_whole[displaced.frame] <= displaced.whole;
-    end
+  end
+
+  always_ff @(posedge clk) begin
     if (sof_d[1]) begin
-      frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);
       open_cols <= COL_W'(cols_prod >> MSR_RECIP_SHIFT);
     end
   end
