@@ -205,8 +205,18 @@ module bs_msr_haar
   assign p2_hy = c_first ? '0 : w2_hy;
   assign p2_dx_flush = c_first ? '0 : w2_dx_flush;
 
+  // The window is reset although the first column masks it. Synthesis folds that mask
+  // into the carry logic of the response adders, where an unknown window from power-up
+  // reaches the first column's response in gate-level simulation.
   always_ff @(posedge clk) begin
-    if (c_valid) begin
+    if (!rst_n) begin
+      w1_dx <= '0;
+      w1_hy <= '0;
+      w1_dx_flush <= '0;
+      w2_dx <= '0;
+      w2_hy <= '0;
+      w2_dx_flush <= '0;
+    end else if (c_valid) begin
       w1_dx <= c_dx;
       w1_hy <= c_hy;
       w1_dx_flush <= c_dx_flush;
