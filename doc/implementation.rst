@@ -1467,6 +1467,9 @@ named as a synthesis comes from ``syn/unit.sh <module> synth`` with the paramete
 its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for ``bs_sched_e3``).
 The ``bs_sched_e3`` run was made again at ``02b41bd``, with its netlist synthesized there
 and the testbench that predicts every cycle.
+The store runs of ``bb0e158`` and ``7265d9f`` were made with the testbench and RTL of
+their own commit, each netlist synthesized there into a folder outside the checkout
+(``BS_WORK`` and ``GATE_PNR_DIR``).
 The time is the wall-clock time of ``make gate`` for that run on a machine shared with
 two layout runs and several syntheses and Verilator builds, and it includes the RTL run
 that makes the vectors where the vectors were out of date. Cycles run from the start of
@@ -1616,22 +1619,62 @@ reset.
      - Failed, 20 errors. ``haar_rd.rsp_row_ok`` is X where the RTL gives 3 at cycles
        46 and 47, as in the scale 2 netlist of ``fd30933``, and from cycle 355 one bit
        of ``haar_rd.rsp_data`` is X in 18 Haar reads. Every control output stayed known
-       and no other output differs. Not yet analysed.
+       and no other output differs. The causes are given below the table.
+   * - ``bs_msr_scale3``
+     - Synthesis of run ``bs_msr_scale3`` (``syn/unit.sh``), ``bb0e158``
+     - 9,000
+     - 277 s
+     - Failed, 20 errors of the same two kinds as at ``02b41bd``. ``rsp_row_ok`` is X at
+       cycles 46, 47, 4,430, 8,800 and 8,801, and one bit of the Haar data in 15 reads.
+   * - ``bs_msr_scale3``
+     - Synthesis of run ``bs_msr_scale3`` (``syn/unit.sh``), ``7265d9f``
+     - 9,000
+     - 380 s
+     - Pass
+   * - ``bs_msr_scale2``
+     - Synthesis of run ``bs_msr_scale2`` (``syn/unit.sh``), ``7265d9f``
+     - 9,000
+     - 408 s
+     - Pass
+   * - ``bs_msr_scale4``
+     - Synthesis of run ``bs_msr_scale4`` (``syn/unit.sh``), ``7265d9f``
+     - 9,000
+     - 805 s
+     - Pass
+   * - ``bs_msr_scale5``
+     - Synthesis of run ``bs_msr_scale5`` (``syn/unit.sh``), ``7265d9f``
+     - 9,000
+     - 787 s
+     - Pass
+
+The store of scale 3 failed for two reasons, both flops without reset, and both are
+fixed at ``7265d9f``. A start of frame sets the tag's ``fbase_valid`` three cycles
+before its column count reaches the frame table, and the table was not reset. The first
+read of each tag after reset therefore judged its columns from flops that had never
+been written, which left ``rsp_row_ok`` X in the netlist where the RTL run gave 3. The
+frame table is now reset, as the store specification already required. The X data bit
+was HY bit 15 of Haar column -1 in the first Haar row after reset, written to the ring
+once and then read back as live data. The Haar producer masks its two-column window at
+the first column of a line, but synthesis folded that mask into the carry logic of the
+response adders, so the window flops, never loaded yet, made the sign bit X. The window
+is now reset. Both fixes add 123 cells to the 24,473 of the scale 3 synthesis, and the
+17 store unit tests (``run_tests.py --filter '^msr_'``) pass at ``7265d9f``.
 
 Every netlist that passed left reset with every control output known, and the
-``bs_msr_scale2`` netlist did too but lost them in traffic, as above. The
+``bs_msr_scale2`` netlist of ``fd30933`` did too but lost them in traffic, as above. The
 ``bs_det_read`` run first failed on a width in its own testbench: ``STIM_W`` was one
 ``POS_W`` too wide, so the reset bit it read back was always 0 and the netlist's valid
 outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
 ``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
 ``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
 of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc_prod``, the
-filter sizes 21 to 51, the stores of scales 4 and 5 and the evaluator of scale 1, whose
-netlists have not been made. ``make gate-rtl`` passed for all 19 runs of
+filter sizes 21 to 51 and the evaluator of scale 1, whose netlists have not been
+made. ``make gate-rtl`` passed for all 19 runs of
 ``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each, and for the 15 runs
 added since (the two halves of ``bs_desc_acc``, the filter sizes 15 to 51, the store
 scales 3 to 5, ``bs_nms_fifo`` and the four evaluators) on the RTL of ``02b41bd``, in 67
-to 294 s each on the loaded machine. No top-level test
+to 294 s each on the loaded machine. At ``7265d9f`` the RTL runs of the four stores passed
+within their ``make gate`` runs. No top-level test
 has run on a netlist, because the layout build, at over 700,000 cells, is far too large
 to simulate at gate level in about an hour.
 

@@ -86,25 +86,18 @@ Missed targets and missing features
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - The synthesized ``bs_msr_scale`` of scale 2 at ``fd30933`` did not keep its
-       control outputs known in traffic after reset from X (``haar_any``,
-       ``fbase_valid`` and the read valids were X from the first sampled line on),
-       because ``next_x``, which was not reset, never became known in the netlist. The
-       grid position, row counters and Haar slots of a scale are reset since
-       ``7acad6d``, and that netlist has not been synthesized and simulated again.
-       The netlists simulated, with their commits and results, are listed in
-       Implementation, Gate-level simulation. ``bs_nms``, ``bs_sri``, ``bs_adm`` and
-       ``bs_regs`` have no netlist of the current RTL. The testbenches of the two halves
-       of ``bs_desc_acc``, the other filter sizes, the stores of scales 3 to 5, the
-       suppression queue and the scheduler's evaluators pass on the RTL, but of their
-       netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum``,
-       ``bs_nms_fifo`` and ``bs_msr_scale3`` and the layouts of ``bs_sched_eval0``,
-       ``bs_sched_eval2`` and ``bs_sched_eval3`` have been simulated. All pass but the
-       store of scale 3 (``02b41bd``), where ``haar_rd.rsp_row_ok`` is X at cycles 46
-       and 47 and one bit of the Haar read data is X in 18 reads, while the RTL gives
-       known values. The sub-unit testbenches compare the netlist with the RTL, so they
-       find a netlist that differs from the RTL and not an error that both share. No top-level test has run on a netlist, because the layout
-       build is far too large for an hour of Icarus.
+     - The netlists simulated, with their commits and results, are listed in
+       Implementation, Gate-level simulation. The synthesized stores of scales 2 to 5
+       pass at ``7265d9f``, after two flops without reset were fixed in the store.
+       ``bs_nms``, ``bs_sri``, ``bs_adm`` and ``bs_regs`` have no netlist of the current
+       RTL. The testbenches of the two halves of ``bs_desc_acc``, the other filter
+       sizes, the suppression queue and the scheduler's evaluators pass on the RTL, but
+       of their netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum``
+       and ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0``, ``bs_sched_eval2``
+       and ``bs_sched_eval3`` have been simulated, and they pass. The sub-unit
+       testbenches compare the netlist with the RTL, so they find a netlist that
+       differs from the RTL and not an error that both share. No top-level test has run
+       on a netlist, because the layout build is far too large for an hour of Icarus.
    * - Formal depth
      - Five proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
@@ -195,6 +188,14 @@ Store and dispatch:
   replay, the cut frame has all 44 records and is done with no frame after it.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
+- A start of frame writes the tag's column count into the frame table three cycles
+  after the tag's ``fbase_valid`` rises. A read of that tag in those cycles judges its
+  columns by the tag's previous frame (by zero after reset). A row can then be judged
+  not needed, with ``rsp_row_ok`` set and zero data, where the new frame's own column
+  count makes it needed and not live, or the other way round. The store specification
+  decides from the new frame's geometry. No row of the new frame is live that early and
+  none of its points has been detected yet, so an engine never meets the window, but
+  the free-running reads of ``tb_msr_scale_gate`` do.
 - Store slots keep a live flag and a frame tag but no row number. The full tags are
   kept and checked by the ring checker in simulation only. The read port is right
   because a row completes live at least two cycles after its start, so that a read
@@ -222,6 +223,10 @@ Engines and writer:
 
 Testbench:
 
+- In the standalone ``bs_msr_scale`` runs the Haar read port has the interface's default
+  width of 28 bits a value, and the four 32-bit values of a response are cut to their
+  low 112 bits, so ``tb_msr_scale_gate`` never compares HY of value (1, 1) of a Haar
+  read, on the netlist or on the RTL.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
   reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
   mutant runs (row 41).
