@@ -97,7 +97,8 @@ layout runs. lint, elab and formal ran one after another alongside the tests and
 1.9, 7.0 and 6.5 minutes. The test stage took 65.5 processor minutes of compiles and 65.4
 of test runs, and the mutant rows took 21.5. At `259d31a` the tests, proofs and store
 builds added since make the run longer than the budget (Known issues). The commits after
-`259d31a` change only documents, layout scripts and gate-level testbenches.
+`259d31a` change only documents, layout scripts and gate-level testbenches, apart from
+the resets added to the store's frame table and Haar window at `7265d9f`.
 
 | Build | Coverage | Compile, processor seconds |
 |---|---|---|
