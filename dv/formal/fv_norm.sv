@@ -148,6 +148,16 @@ module fv_norm
     end
   end
 
+  // In the cover task a vector starts whenever the unit is idle. The sequence takes 180
+  // cycles, and free start times make each of the steps up to that slow to refute.
+`ifdef FV_COVER
+  always_comb begin
+    if (!init && vec_next == '0) begin
+      assume (vec_valid_in == (u_norm.state == NORM_IDLE));
+    end
+  end
+`endif
+
   // Reachability: a record's last beat, and a vector that starts with the last beat
   always_comb begin
     if (rst_n) begin

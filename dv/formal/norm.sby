@@ -13,7 +13,8 @@ cover: depth 190
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top fv_norm bs_pkg.sv bs_vec_if.sv bs_rec_if.sv bs_desc_tab_pkg.sv bs_desc_pkg.sv bs_norm_tab_pkg.sv bs_desc_mul.sv bs_norm.sv fv_norm.sv
+prove: read_slang -DFORMAL --top fv_norm bs_pkg.sv bs_vec_if.sv bs_rec_if.sv bs_desc_tab_pkg.sv bs_desc_pkg.sv bs_norm_tab_pkg.sv bs_desc_mul.sv bs_norm.sv fv_norm.sv
+cover: read_slang -DFORMAL -DFV_COVER --top fv_norm bs_pkg.sv bs_vec_if.sv bs_rec_if.sv bs_desc_tab_pkg.sv bs_desc_pkg.sv bs_norm_tab_pkg.sv bs_desc_mul.sv bs_norm.sv fv_norm.sv
 prep -top fv_norm
 
 [files]
