@@ -611,16 +611,34 @@ module fv_wr
   end
 
   // Reachability of the watched record's ways out, and of its last burst waiting for its
-  // response. The memory is kept ready here and halt low, which only shortens the search.
+  // response. The cover task sends one record from the first cycle, on stream 0, and
+  // answers every burst as soon as it is due, with the memory ready and halt low. Free
+  // timing makes each step past 25 take minutes, and one record reaches every cover.
 `ifdef FV_COVER
+  localparam int SPLIT_ADDR = 'hfc0;
+
+  bs_cfg_t cover_cfg;
+
   always_comb begin
-    assume (awready && wready && !halt);
+    cover_cfg = '0;
+    cover_cfg.enable = 1'b1;
+    cover_cfg.weight = 8'd1;
+    cover_cfg.ring_records = RING_IDX_W'(8);
+    assume (awready && wready && !halt && watch);
+    assume (cfg_in == {4{cover_cfg}} && out_epoch_in == '0 && cons_wr == '0);
+    for (int e = 0; e < NE; e++) begin
+      assume (rec_stream_in[e] == '0 && rec_epoch_in[e] == '0);
+      if (!init) assume (rec_valid_in[e] == (e == 0 && !armed));
+    end
+    if (!init) assume (bvalid == (answerable[0] != '0));
+    assume (u_wr.s3_addr == '0 || u_wr.s3_addr == ADDR_W'(SPLIT_ADDR));
   end
 `endif
 
   always_comb begin
     if (rst_n) begin
       cover (w_at[NG+5+AW_DEPTH+:NS*MAX_BURSTS] != '0);
+      cover (w_resolve && resolve.reason == RSN_EMITTED);
       cover (w_resolve && resolve.reason == RSN_WINDOW);
       cover (w_resolve && resolve.reason == RSN_RING_FULL);
       cover (w_resolve && resolve.reason == RSN_BUS_ERROR);

@@ -7,11 +7,11 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 24
+cover: depth 40
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc yices
+cover: btor btormc
 
 [script]
 prove: read_slang -DFORMAL --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr.sv fv_wr.sv
