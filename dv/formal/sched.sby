@@ -15,7 +15,8 @@ cover: mode cover
 cover: depth 32
 
 [engines]
-smtbmc yices
+induction: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 induction: read_slang -DFORMAL -DWAIT_INDUCTION --top fv_sched bs_pkg.sv bs_cand_if.sv bs_th_if.sv bs_wm_if.sv bs_q_if.sv bs_claim_if.sv bs_disp_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_adm_pkg.sv bs_adm_hold.sv bs_adm_grid.sv bs_adm_queue.sv bs_adm.sv bs_sched_pkg.sv bs_sched_eval.sv bs_sched_ledger.sv bs_sched.sv bs_adm_queue_sva.sv bs_sched_sva.sv fv_sched.sv

@@ -10,7 +10,7 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: btor btormc
 
 [script]
