@@ -1,20 +1,24 @@
-# Exactly once through bs_wr, two streams, one engine, record data left out
+# Exactly once through bs_wr, two streams, one engine (prove2: two), record data left out
 [tasks]
 prove
+prove2
 cover
 
 [options]
 prove: mode prove
 prove: depth 1
+prove2: mode prove
+prove2: depth 1
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc bitwuzla
+prove prove2: smtbmc bitwuzla
 cover: btor btormc
 
 [script]
 prove: read_slang -DFORMAL --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr.sv fv_wr.sv
+prove2: read_slang -DFORMAL --top fv_wr -G NE=2 bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr.sv fv_wr.sv
 cover: read_slang -DFORMAL -DFV_COVER --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr.sv fv_wr.sv
 prep -top fv_wr
 # Ring room and halt, the ring address and the window check are cut to free values, so
