@@ -13,7 +13,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove prove2: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+prove2: smtbmc bitwuzla
 cover: btor btormc
 
 [script]
