@@ -52,7 +52,7 @@ over APB4 and gets one interrupt per stream.
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices,
-and Python 3 with NumPy and SciPy. The test command is
+Bitwuzla, btormc and ABC, and Python 3 with NumPy and SciPy. The test command is
 
 ```
 bash .ci/run
