@@ -55,14 +55,14 @@ def describe(options):
     return f"mode {mode}, depth {depth}"
 
 
-def run_file(sby, jobs, timeout):
+def run_task(sby, task, timeout):
+    """One task in its own sby process, so that its processor time is its own."""
     name = sby.stem
     prefix = BUILD / name
-    log = BUILD / f"{name}.log"
-    began = time.time()
+    log = BUILD / (f"{name}_{task}.log" if task else f"{name}.log")
+    command = ["sby", "-f", "-j", "1", "--prefix", str(prefix), str(sby)] + ([task] if task else [])
     try:
-        result = subprocess.run(["sby", "-f", "-j", str(jobs), "--prefix", str(prefix), str(sby)],
-                                cwd=ROOT, capture_output=True, text=True, timeout=timeout,
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
                                 stdin=subprocess.DEVNULL)
         log.write_text(result.stdout + result.stderr)
         timed_out = False
@@ -70,29 +70,26 @@ def run_file(sby, jobs, timeout):
         output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
         log.write_text(output)
         timed_out = True
-    rows = []
-    for task, options in task_options(sby).items():
-        workdir = Path(f"{prefix}_{task}") if task else prefix
-        status_file = workdir / "status"
-        status = status_file.read_text().split()[0] if status_file.exists() else "NOSTATUS"
-        if timed_out and status == "NOSTATUS":
-            status = "TIMEOUT"
-        seconds = processor = ""
-        task_log = workdir / "logfile.txt"
-        if task_log.exists():
-            text = task_log.read_text()
-            match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
-            seconds = match[-1] if match else ""
-            match = re.findall(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
-            processor = match[-1] if match else ""
-        rows.append((f"{name} {task or ''}".strip(), status, describe(options), seconds, processor))
-    return rows, time.time() - began
+    workdir = Path(f"{prefix}_{task}") if task else prefix
+    status_file = workdir / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "NOSTATUS"
+    if timed_out and status == "NOSTATUS":
+        status = "TIMEOUT"
+    seconds = processor = ""
+    task_log = workdir / "logfile.txt"
+    if task_log.exists():
+        text = task_log.read_text()
+        match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
+        seconds = match[-1] if match else ""
+        match = re.findall(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", text)
+        processor = match[-1] if match else ""
+    return f"{name} {task or ''}".strip(), status, seconds, processor
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=40 * 60, help="wall-clock seconds per .sby file")
+    parser.add_argument("--timeout", type=int, default=40 * 60, help="wall-clock seconds per task")
     args = parser.parse_args()
     listing = ROOT / "dv" / "formal" / "proofs.txt"
     files = [ROOT / line.strip() for line in (listing.read_text().splitlines() if listing.exists() else [])
@@ -104,21 +101,23 @@ def main():
     BUILD.mkdir(parents=True, exist_ok=True)
     started = time.time()
 
-    # Each task is one solver process, so the files share the slots between them
-    per_file = max(1, args.jobs // len(files))
-    with ThreadPoolExecutor(max_workers=min(len(files), args.jobs)) as pool:
-        outcomes = list(pool.map(lambda sby: run_file(sby, per_file, args.timeout), files))
+    # One sby process per task. sby reports the processor time of all its children, so
+    # tasks sharing one process would each be charged for the others.
+    tasks = [(sby, task, describe(options)) for sby in files for task, options in task_options(sby).items()]
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        rows = list(pool.map(lambda item: run_task(item[0], item[1], args.timeout) + (item[2],), tasks))
 
-    passed = failed = 0
-    for rows, seconds in outcomes:
-        for task, status, what, task_seconds, task_processor in rows:
-            ok = status == "PASS"
-            passed += ok
-            failed += not ok
-            took = f"{task_seconds} s" if task_seconds else "no time"
-            cpu = f"{task_processor} s" if task_processor else "-"
-            print(f"{'PASS' if ok else 'FAIL'}   {task:24} {status:8} {took:>8} {cpu:>8} CPU  {what}")
-    print(f"formal: {len(files)} files in {time.time() - started:.0f} s with {args.jobs} jobs")
+    passed = failed = total = 0
+    for task, status, task_seconds, task_processor, what in rows:
+        ok = status == "PASS"
+        passed += ok
+        failed += not ok
+        total += int(task_processor or 0)
+        took = f"{task_seconds} s" if task_seconds else "no time"
+        cpu = f"{task_processor} s" if task_processor else "-"
+        print(f"{'PASS' if ok else 'FAIL'}   {task:24} {status:8} {took:>8} {cpu:>8} CPU  {what}")
+    print(f"formal: {len(tasks)} tasks of {len(files)} files in {time.time() - started:.0f} s "
+          f"with {args.jobs} jobs, {total} s of processor time")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
