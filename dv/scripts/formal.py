@@ -58,9 +58,11 @@ def describe(options):
 def run_task(sby, task, timeout):
     """One task in its own sby process, so that its processor time is its own."""
     name = sby.stem
-    prefix = BUILD / name
-    log = BUILD / (f"{name}_{task}.log" if task else f"{name}.log")
-    command = ["sby", "-f", "-j", "1", "--prefix", str(prefix), str(sby)] + ([task] if task else [])
+    workdir = BUILD / (f"{name}_{task}" if task else name)
+    log = workdir.with_suffix(".log")
+    # A work folder of its own per task, because tasks of one file given one --prefix
+    # share a status database, which two sby processes cannot create at once
+    command = ["sby", "-f", "-j", "1", "-d", str(workdir), str(sby)] + ([task] if task else [])
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
                                 stdin=subprocess.DEVNULL)
@@ -70,7 +72,6 @@ def run_task(sby, task, timeout):
         output = err.stdout.decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
         log.write_text(output)
         timed_out = True
-    workdir = Path(f"{prefix}_{task}") if task else prefix
     status_file = workdir / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "NOSTATUS"
     if timed_out and status == "NOSTATUS":
