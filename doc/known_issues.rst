@@ -78,9 +78,11 @@ Missed targets and missing features
        meanwhile. The
        default top-level build now takes 798 processor seconds to compile (628 before)
        and the store testbench builds 124 to 186 (92 to 95 before). Still to share or
-       shorten: the formal cover tasks, which run on one core beside the tests, and the
-       four plain top-level builds, whose testbench coroutine file alone takes about
-       275 processor seconds each at ``-O1``.
+       shorten: the four plain top-level builds, whose testbench coroutine file alone
+       takes about 275 processor seconds each at ``-O1``. ``make formal``, which runs on
+       one core beside the tests, has since been cut from 641 to 255 processor seconds
+       on cores 2 and 3 (Test plan, Formal proofs). The two-core run has not been
+       repeated since.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
@@ -110,24 +112,27 @@ Missed targets and missing features
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
        exclusive, every pop is accounted for, and the wait is bounded at the design's
-       bank of 8 points. In ``bs_wr`` at two streams and one engine, every accepted
-       record's slot is released once and the record is resolved once, with a writer's
-       reason. ``bs_norm`` gives exactly one record for every vector of sums.
+       bank of 8 points. In ``bs_wr`` at two streams and one or two engines, every
+       accepted record's slot is released once and the record is resolved once, with a
+       writer's reason. ``bs_norm`` gives exactly one record for every vector of sums.
        ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles. The engine's part of
        the exactly-once chain from dispatch to the vector or the abort, through
        ``bs_ori`` and ``bs_desc``, is not proved formally, because those units are far
        too large and a point stays in them for hundreds of cycles. It is asserted in
-       every simulation by ``bs_engine_sva``. The writer proof runs with one engine in
-       ``make formal``. With ``-G NE=2`` added to its ``read_slang`` line it passed in one
-       run by hand, but took 601 s of processor time, too long for a formal task, so
-       records of two engines that complete in the same cycle are proved by that run only,
-       not in CI. The ring room, halt, the ring address and the window check are free in
-       the writer proof, which covers every drop decision but proves nothing about the
-       address arithmetic. Its cover task reaches a drop of the watched record for each
-       reason and its last burst waiting for the response, but not an ``EMITTED``
-       resolve. That search took over a minute per step past step 25 and had not reached
-       it at step 30 after 14 minutes. The writer, normalization and store proofs take
-       their neighbours' behaviour as assumptions, asserted in simulation only.
+       every simulation by ``bs_engine_sva``. The writer proof runs at one and at two
+       engines (``wr prove`` and ``wr prove2``), so records of two engines that end in
+       the same cycle are proved in ``make formal``, but three engines, as in the
+       default build, are not. The ring room, halt, the ring address and the window
+       check are free in the writer proof, which covers every drop decision but proves
+       nothing about the address arithmetic. The writer cover reaches an ``EMITTED``
+       resolve of the watched record at cycle 32 only with a narrowed stimulus (one
+       record, a fixed configuration, two ring addresses and responses as soon as they
+       are due). With the stimulus of the proof, btormc was stopped at step 28 after
+       several minutes, and smtbmc with Yices took over a minute a step past step 25.
+       The ``norm`` cover starts a vector whenever the unit is idle, so it reaches its
+       records only with back-to-back vectors. The writer, normalization and store
+       proofs take their neighbours' behaviour as assumptions, asserted in simulation
+       only.
 
 Limits and weaknesses
 ---------------------

@@ -507,11 +507,20 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys files listed in ``dv/formal/proofs.txt`` through
-``dv/scripts/formal.py``, which reports every task with its mode and depth. A task that
-ends undecided fails. The harnesses in ``dv/formal`` drive a unit at reduced size from
-free inputs, constrained only by the guarantees of its neighbours, and state each
-property as an immediate assertion with explicit history registers. The invariants that
-k-induction needs are assertions in the same harness, so they are proved too.
+``dv/scripts/formal.py``, which reports every task with its mode, depth and processor
+time. A task that ends undecided fails. The harnesses in ``dv/formal`` drive a unit at
+reduced size from free inputs, constrained only by the guarantees of its neighbours, and
+state each property as an immediate assertion with explicit history registers. The
+invariants that k-induction needs are assertions in the same harness, so they are proved
+too.
+
+Each task names its engine in its ``.sby`` file. On the slowest tasks the engines were
+compared by processor time at the same mode and depth, and the fastest was kept. The
+k-induction of ``bs_sched`` and ``bs_wr`` runs smtbmc with Bitwuzla, which decides the
+writer's induction step about six times faster than Yices. The cover searches of
+``sched_adm`` and ``wr`` run on btormc, the bounded proof of ``sched_adm`` stays on ABC
+``bmc3``, and the rest on smtbmc with Yices. Bitwuzla was slower than Yices on the
+scheduler's cover, and btormc slower than ABC on the bounded proof.
 
 .. list-table::
    :header-rows: 1
@@ -520,66 +529,77 @@ k-induction needs are assertions in the same harness, so they are proved too.
    * - Task
      - Property
      - Method and size
-     - Time
+     - Processor time
    * - ``msr_ring sii``, ``msr_ring haar``
      - No sample from a retired row. A bank is read only for the slot of one of the two
        requested rows, only while that row is among the last ``ROWS`` started, live and
        of the requested frame tag, and a row reported ok that the border rule sends to
        the store is such a row.
-     - k-induction, depth 3. ``bs_msr_ring`` with ``bs_msr_rd`` and its four bank RAMs,
-       6 slots, 4 columns, frame table and requests free.
-     - 11 s and 16 s
+     - k-induction, depth 3, Yices. ``bs_msr_ring`` with ``bs_msr_rd`` and its four
+       bank RAMs, 6 slots, 4 columns, frame table and requests free.
+     - 2 s and 2 s
    * - ``adm_queue prove``
      - Every point written into the admission queues becomes its queue's head in
        admission order, carrying its frame, epoch and frame number, and is popped once.
        One point, picked freely, is followed, and the counts agree with the queue's
        occupancy.
-     - k-induction, depth 6. ``bs_adm_queue``, 4 scales of 4 entries.
-     - 8 s
+     - k-induction, depth 6, Yices. ``bs_adm_queue``, 4 scales of 4 entries.
+     - 3 s
    * - ``sched induction``
      - Claim exclusivity, pop accounting (every pop is one dispatch or one drop with a
        reason) and the bounded wait at the design's bank of 8 points.
-     - k-induction, depth 6. ``bs_sched``, 2 streams of weights 3 and 1, 2 engines.
-     - 103 s
+     - k-induction, depth 6, Bitwuzla. ``bs_sched``, 2 streams of weights 3 and 1, 2
+       engines.
+     - 33 s
    * - ``sched_adm bmc``
      - The properties above on ``bs_adm`` and ``bs_sched`` together, and each admission
        event of the ledger as the queue write of the cycle before, never into a full
        queue. The bank is one point here, so that the wait bound (2 and 5) falls within
        the depth.
-     - Bounded, 40 cycles from reset. 2 streams, 2 engines, 4-deep queues.
-     - 160 s
-   * - ``wr prove``
+     - Bounded, 40 cycles from reset, ABC ``bmc3``. 2 streams, 2 engines, 4-deep
+       queues.
+     - 59 s
+   * - ``wr prove``, ``wr prove2``
      - Every record that ``bs_wr`` accepts has its slot released once, only while the
        slot holds it, and is resolved once, for its own stream, as ``EMITTED``,
        ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``. An idle writer holds no record. One
        record, picked freely and told apart by its frame tag, is followed to its
-       resolve, and every slot's record to its release.
-     - k-induction, depth 1. ``bs_wr``, 2 streams, 1 engine. Record data and epochs,
-       configuration, ring room, halt, ring address and window check free.
-     - 276 s
+       resolve, and every slot's record to its release. At two engines the records of
+       both engines can end in the same cycle.
+     - k-induction, depth 1, Bitwuzla. ``bs_wr``, 2 streams, 1 engine (``prove``) and
+       2 engines (``prove2``). Record data and epochs, configuration, ring room, halt,
+       ring address and window check free.
+     - 20 s and 32 s
    * - ``norm prove``
      - Every vector of 16 sums that ``bs_norm`` takes gives exactly one record of 9
        beats in order, with the slot, stream and frame tag of the vector's first beat,
        and no record leaves without a vector. A unit that is not busy owes no record.
-     - k-induction, depth 2. ``bs_norm``, with the sums and the rest of the point free.
-     - 4 s
+     - k-induction, depth 2, Yices. ``bs_norm``, with the sums and the rest of the
+       point free.
+     - 0 s
    * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
      - Reachability of the cases the proofs are about: a read of two live rows, a lost
        row, a read of the oldest live row, the watched point popped from a full queue and
        a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
-     - Cover, 30, 30, 32 and 40 cycles.
-     - 18 s, 9 s, 144 s, 269 s
+     - Cover, 30, 30, 32 and 40 cycles. ``sched_adm cover`` on btormc, the others on
+       Yices.
+     - 2 s, 1 s, 24 s, 51 s
    * - ``wr cover``
-     - The watched record dropped as ``WINDOW``, ``RING_FULL`` and ``BUS_ERROR``, its
-       last burst waiting for its response, a record split at a 4 KB boundary, and an
-       idle writer after the watched record's resolve. The memory is kept ready and halt
-       low. An ``EMITTED`` resolve is not covered (Known issues, Formal depth).
-     - Cover, 24 cycles. All are reached by cycle 20.
-     - 347 s
+     - The watched record resolved as ``EMITTED``, dropped as ``WINDOW``,
+       ``RING_FULL`` and ``BUS_ERROR``, and its last burst waiting for its response, a
+       record split at a 4 KB boundary, and an idle writer after the watched record's
+       resolve. The stimulus is narrowed to one record on stream 0, sent from the first
+       cycle, with a fixed configuration, a ring address of 0 or ``0xfc0`` (split after
+       four beats), every burst answered as soon as its last W beat is out, the memory
+       ready and halt low.
+     - Cover, 40 cycles, btormc. The others are reached by cycle 20, the ``EMITTED``
+       resolve at cycle 32.
+     - 19 s
    * - ``norm cover``
      - A record's last beat, and the first beat of the next vector in the same cycle.
-     - Cover, 190 cycles. Both are reached at cycle 179.
-     - 388 s
+       A vector starts whenever the unit is idle.
+     - Cover, 190 cycles, Yices. Both are reached at cycle 179.
+     - 7 s
 
 The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
 of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
@@ -610,16 +630,20 @@ assumptions are the guarantees of its neighbour:
   through ``bs_ori`` and ``bs_desc``, the accounting is checked in simulation only.
 - ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
   ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
-  reports idle (``wr prove`` at one engine, and ``bs_wr_sva`` in every simulation). The
-  proof assumes that each engine sends a record's beats in order into one slot of a
-  stream that exists, starting only in a slot released since its last record there
-  (``a_rec_order``, ``a_rec_slot``, ``a_rec_stream``, ``a_accept_released``), and that
-  the memory answers a burst only after its last W beat (``a_b_after_w``).
+  reports idle (``wr prove`` and ``wr prove2`` at one and two engines, and ``bs_wr_sva``
+  in every simulation). The proof assumes that each engine sends a record's beats in
+  order into one slot of a stream that exists, starting only in a slot released since
+  its last record there (``a_rec_order``, ``a_rec_slot``, ``a_rec_stream``,
+  ``a_accept_released``), and that the memory answers a burst only after its last W beat
+  (``a_b_after_w``).
 
 Faults applied to copies of the tree make the new proofs fail. ``wr prove`` fails when a
 response to the first burst of a split record resolves the record, and when a drop
 leaves its slot held. ``norm prove`` fails on a record of ten beats, and when the unit
 starts its sequence at the fifteenth beat of a vector instead of the last.
+Both writer faults were applied again after the move to Bitwuzla. ``wr prove`` fails on
+each, and ``wr prove2``, run with the held slot only, fails on it. In every one of these
+runs the induction step fails and the task ends undecided, which counts as a failure.
 
 The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``
 asserts in every simulation of the store: a row completes only after its start, a live
@@ -657,13 +681,21 @@ tests that compile it:
      - ``a_release_once``, ``a_resolve_once``, ``a_idle_settled`` in ``bs_wr_sva``
      - ``wr_*``, top-level tests
 
-The times are wall clock from ``python3 dv/scripts/formal.py --jobs 1``, which also
-prints the processor time of each task (between 4 s and 150 s). The machine was shared
-with other builds at a load average of about 26 on 8 cores, so the figures are upper
-ones. The whole run took 445 s. The ``wr`` and ``norm`` rows come from a later
-run of ``taskset -c 2-7 make formal JOBS=2`` at a load average of about 20, where
-``wr prove``, ``wr cover``, ``norm prove`` and ``norm cover`` took 105 s, 144 s, 1 s and
-253 s of processor time, and all thirteen tasks 742 s.
+The processor times are those printed by ``taskset -c 2,3 make formal JOBS=2`` at
+``7a328b9``, where all fourteen tasks passed in 255 s of processor time and 644 s of wall
+clock. Cores 2 and 3 were shared with other builds at a load average of about 14, so the
+wall clock says little about the proofs. ``formal.py`` runs every task in its own sby
+process, because sby charges a task with all the processor time that its process spends
+while the task runs, and the tasks of one file in one process were each charged for the
+others.
+
+At ``bb0e158`` the thirteen tasks of that time ran as one sby process per file, and
+``python3 dv/scripts/formal.py --jobs 2`` on the same cores took 641 s of processor
+time. Per file these were 247 s for ``norm``, 154 s for ``sched_adm``, 150 s for ``wr``
+(cover at depth 24, without the ``EMITTED`` resolve), 78 s for ``sched``, 8 s for
+``msr_ring`` and 4 s for ``adm_queue``. Run alone, the writer's induction took about
+110 s on Yices and 18 s on Bitwuzla, and at two engines 601 s on Yices and 37 s on
+Bitwuzla.
 
 Mutation table
 --------------
