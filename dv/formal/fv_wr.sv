@@ -611,9 +611,11 @@ module fv_wr
   end
 
   // Reachability of the watched record's ways out, and of its last burst waiting for its
-  // response. The cover task sends one record from the first cycle, on stream 0, and
-  // answers every burst as soon as it is due, with the memory ready and halt low. Free
-  // timing makes each step past 25 take minutes, and one record reaches every cover.
+  // response. The cover task sends one record from the first cycle, on stream 0, with a
+  // fixed configuration and a ring address at a page start or four beats before a page
+  // end, and answers every burst as soon as it is due, with the memory ready and halt
+  // low. Free timing makes each step past 25 take minutes, and one record reaches every
+  // cover.
 `ifdef FV_COVER
   localparam int SPLIT_ADDR = 'hfc0;
 
