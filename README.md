@@ -72,7 +72,7 @@ the failing tests of `doc/known_issues.rst` is reported and not counted.
 | `make elab` | Yosys reads every build and checks for latches, loops, undriven and multiply driven nets | one per build |
 | `make test` | The tests of `dv/tests.txt`, each Verilator build compiled once, all but four top-level builds with line and user coverage | one per test |
 | `make coverage` | Merges the coverage files of the tests that passed in `make test`: 90% of lines and branches, and every cover point of the test plan | one per figure and cover point |
-| `make formal` | The SymbiYosys files of `dv/formal/proofs.txt`, each task with its mode and depth | one per task |
+| `make formal` | The SymbiYosys tasks of `dv/formal/proofs.txt`, each in its own sby process, with its mode, depth and processor time | one per task |
 | `make mutants` | The 54 rows of `dv/mutants/table.tsv` (at least four drawn for every unit, and one for each of the three properties), each applied to a copy, built as in `make test` with the objects of that build reused, and run against its catching test | one per row |
 
 Verilator's C++ of the model is compiled with `-O1` and its runtime with `-O2`. At `-O2`
