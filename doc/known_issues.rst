@@ -119,7 +119,11 @@ Missed targets and missing features
        the exactly-once chain from dispatch to the vector or the abort, through
        ``bs_ori`` and ``bs_desc``, is not proved formally, because those units are far
        too large and a point stays in them for hundreds of cycles. It is asserted in
-       every simulation by ``bs_engine_sva``. The writer proof runs at one and at two
+       every simulation by ``bs_engine_sva``. The smallest proof that would cover
+       part of it is ``bs_desc`` alone, with its accumulators cut and the sample lane
+       modelled as a pipe of fixed latency, by k-induction over invariants that tie
+       the read position, the responses in flight and the point contexts together. It
+       has not been written. The writer proof runs at one and at two
        engines (``wr prove`` and ``wr prove2``), so records of two engines that end in
        the same cycle are proved in ``make formal``, but three engines, as in the
        default build, are not. The ring room, halt, the ring address and the window
@@ -127,10 +131,11 @@ Missed targets and missing features
        nothing about the address arithmetic. The writer cover reaches an ``EMITTED``
        resolve of the watched record at cycle 32 only with a narrowed stimulus (one
        record, a fixed configuration, two ring addresses and responses as soon as they
-       are due). With the stimulus of the proof, btormc was stopped at step 28 after
-       several minutes, and smtbmc with Yices took over a minute a step past step 25.
-       The ``norm`` cover starts a vector whenever the unit is idle, so it reaches its
-       records only with back-to-back vectors. The writer, normalization and store
+       are due). With the stimulus of the proof, btormc slowed to about 15 s of wall
+       clock a step on shared cores and was stopped at step 28, and smtbmc with Yices
+       took over a minute a step past step 25. The ``norm`` cover starts a vector
+       whenever the unit is idle, so it reaches its records only with back-to-back
+       vectors. The writer, normalization and store
        proofs take their neighbours' behaviour as assumptions, asserted in simulation
        only.
 
