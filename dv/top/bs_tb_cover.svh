@@ -2,7 +2,7 @@
 
 // Blobs from the smallest to the largest detection scale, with random contrast so that the
 // angles fall in every octant
-function automatic bs_tb_frame cover_frame(int width, int height);
+static function automatic bs_tb_frame cover_frame(int width, int height);
   bs_tb_frame frame = new(width, height, "cover");
   frame.fill(90.0);
   frame.add_random_blobs(width * height / 160, 1.2, 3.0);
@@ -20,7 +20,7 @@ endfunction
 // points wait past their deadline (DEADLINE), and the records held back leave in a burst
 // of writes. +blank sets the empty line periods between the frames of stream 0 and
 // +b_latency the write response latency.
-task automatic test_cover(bs_tb_env env);
+static task automatic test_cover(bs_tb_env env);
   int widths[4] = '{320, 128, 128, 320};
   int heights[4] = '{64, 64, 64, 96};
   int frames[4] = '{4, 3, 3, 3};

@@ -4,7 +4,7 @@
 // of 60, so every cell size samples the last line received, and the store's flushed Haar
 // row of the cut frame is the model's last Haar row of a whole frame of the same lines.
 // The five lines before the cut are black, so the bottom rows hold no features.
-function automatic bs_tb_frame cut_frame(int width, int height, int cut);
+static function automatic bs_tb_frame cut_frame(int width, int height, int cut);
   bs_tb_frame frame = new(width, height, "cut");
   frame.fill(90.0);
   frame.add_random_blobs(width * height / 150, 1.5, 5.0);
@@ -20,7 +20,7 @@ function automatic bs_tb_frame cut_frame(int width, int height, int cut);
 endfunction
 
 // The first lines of a frame, as the block processes a frame that ended early
-function automatic bs_tb_frame frame_top(bs_tb_frame frame, int lines);
+static function automatic bs_tb_frame frame_top(bs_tb_frame frame, int lines);
   bs_tb_frame part = new(frame.width, lines, {frame.name, "_top"});
   for (int i = 0; i < frame.width * lines; i++) part.pix[i] = frame.pix[i];
   return part;
@@ -28,7 +28,7 @@ endfunction
 
 // Sends a frame cut at line cut by a short line or an early tuser, and runs the model on
 // the lines received and, after an early tuser, on the whole frame that follows
-task automatic send_cut(bs_tb_env env, int stream, bs_tb_frame frame, int cut, bit early_tuser,
+static task automatic send_cut(bs_tb_env env, int stream, bs_tb_frame frame, int cut, bit early_tuser,
                         int gap);
   bs_tb_camera_job job = env.make_job(stream, frame);
   bs_tb_camera_job part = new(frame_top(frame, cut), job.line_period);
@@ -45,7 +45,7 @@ task automatic send_cut(bs_tb_env env, int stream, bs_tb_frame frame, int cut, b
 endtask
 
 // Records of a stream and frame within some lines above a line
-function automatic int records_above(bs_tb_env env, int stream, int frame_num, int line,
+static function automatic int records_above(bs_tb_env env, int stream, int frame_num, int line,
                                      int lines);
   int count = 0;
   foreach (env.scoreboard.records[i]) begin
@@ -59,7 +59,7 @@ endfunction
 // Stream 0 is cut by an early tuser and then by a short line, stream 1 by an early tuser
 // at a different width; the next frame follows at once, so that its rows are written while
 // the cut frame's last points are still queued
-task automatic test_cut_frames(bs_tb_env env);
+static task automatic test_cut_frames(bs_tb_env env);
   int widths[2] = '{128, 192};
   int heights[2] = '{160, 96};
   int cuts[2] = '{120, 60};
@@ -138,103 +138,9 @@ task automatic test_cut_frames(bs_tb_env env);
   env.end_test();
 endtask
 
-// A frame end displaced in the store's hold queue
-
-typedef struct {
-  longint unsigned cycle;
-  bs_pkg::bs_tok_t tok;
-} bs_tb_store_token_t;
-
-// A new frame base or a closure in the frame table of one scale
-typedef struct {
-  longint unsigned cycle;
-  int scale;
-  int tag;
-  int value;
-} bs_tb_table_change_t;
-
-typedef struct {
-  bs_pkg::bs_point_t point;
-  longint unsigned dispatch_cycle;
-  longint unsigned abort_cycle;
-} bs_tb_abort_t;
-
-// What bs_tb_store_probe.sv sees, kept in class statics because the probes are modules
-class bs_tb_store_log;
-  static bit attached[string];
-  static bs_tb_store_token_t tokens[4][$];
-  static bs_tb_table_change_t bases[4][$];
-  static bs_tb_table_change_t closures[4][$];
-  static bs_pkg::bs_point_t slot_point[4][4];
-  static longint unsigned slot_cycle[4][4];
-  static bs_tb_abort_t aborts[$];
-
-  static function void attach(string name, int index);
-    attached[$sformatf("%s[%0d]", name, index)] = 1'b1;
-  endfunction
-
-  static function bit has(string name, int index);
-    return attached.exists($sformatf("%s[%0d]", name, index));
-  endfunction
-
-  static function void clear();
-    foreach (tokens[k]) begin
-      tokens[k].delete();
-      bases[k].delete();
-      closures[k].delete();
-    end
-    aborts.delete();
-  endfunction
-
-  static function void on_token(int stream, longint unsigned cycle, bs_pkg::bs_tok_t tok);
-    bs_tb_store_token_t item;
-    item.cycle = cycle;
-    item.tok = tok;
-    tokens[stream].push_back(item);
-  endfunction
-
-  static function void on_fbase(int stream, longint unsigned cycle, int scale, int tag, int value);
-    bs_tb_table_change_t item;
-    item.cycle = cycle;
-    item.scale = scale;
-    item.tag = tag;
-    item.value = value;
-    bases[stream].push_back(item);
-  endfunction
-
-  static function void on_close(int stream, longint unsigned cycle, int scale, int tag, int value);
-    bs_tb_table_change_t item;
-    item.cycle = cycle;
-    item.scale = scale;
-    item.tag = tag;
-    item.value = value;
-    closures[stream].push_back(item);
-  endfunction
-
-  static function void on_dispatch(int engine, longint unsigned cycle, int slot,
-                                   bs_pkg::bs_point_t point);
-    slot_point[engine][slot] = point;
-    slot_cycle[engine][slot] = cycle;
-  endfunction
-
-  static function void on_abort(int engine, longint unsigned cycle, int slot);
-    bs_tb_abort_t item;
-    item.point = slot_point[engine][slot];
-    item.dispatch_cycle = slot_cycle[engine][slot];
-    item.abort_cycle = cycle;
-    aborts.push_back(item);
-  endfunction
-endclass
-
-// Shared by the test and the cameras of the other streams
-class bs_tb_run_flag;
-  bit running = 1'b1;
-  int stopped = 0;
-endclass
-
 // A frame of a few beats: one line that ends short, with its line starts as close as the
 // camera allows
-function automatic bs_tb_camera_job short_job(bs_tb_env env, int width, int lines, int gap);
+static function automatic bs_tb_camera_job short_job(bs_tb_env env, int width, int lines, int gap);
   bs_tb_camera_job job = env.make_job(0, bs_tb_frame::flat(width, lines + 1), 2);
   job.gap_before = gap;
   job.short_line_row = lines;
@@ -245,7 +151,7 @@ endfunction
 
 `ifdef BS_TB_TLM
 // The frame table of stream 0's stores against the model of the Haar side's end places
-function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends);
+static function automatic void check_store_ends(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends);
   bs_tb_store_token_t tokens[$] = bs_tb_store_log::tokens[0];
   bs_tb_table_change_t bases[$] = bs_tb_store_log::bases[0];
   bs_tb_table_change_t closures[$] = bs_tb_store_log::closures[0];
@@ -353,7 +259,7 @@ endfunction
 
 `ifdef BS_TB_TLM
 // Needed rows past the last live row of the frame's store at the point's scale
-function automatic bit reads_lost(bs_tlm_pkg::bs_tlm_store_frame frame,
+static function automatic bit reads_lost(bs_tlm_pkg::bs_tlm_store_frame frame,
                                   bs_tlm_pkg::bs_tlm_point point);
   return point.haar_row_max > frame.last_haar_row(point.scale) ||
       point.sii_row_max > frame.rf[point.scale] - 1;
@@ -362,7 +268,7 @@ endfunction
 // Records and ROW_LOST aborts of the cut frame against the rows each point reads. Once a
 // later frame with the same tag has started at the store, the tag names that frame, so an
 // abort after it proves nothing and is only counted.
-function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends,
+static function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store_ends ends,
                                          bs_tlm_pkg::bs_tlm_point points[$]);
   bs_tlm_pkg::bs_tlm_store_frame cut = null;
   bs_tlm_pkg::bs_tlm_point by_key[string];
@@ -444,7 +350,7 @@ endfunction
 // the replay, and the fifth displaces the fourth, a 64-pixel frame with two complete lines.
 // Nothing follows on stream 0 for several frame times, and the other three streams run
 // whole frames throughout.
-task automatic test_cut_displaced(bs_tb_env env);
+static task automatic test_cut_displaced(bs_tb_env env);
   int width = env.build.max_width < 1280 ? env.build.max_width : 1280;
   int height = 64;
   int cut = 60;

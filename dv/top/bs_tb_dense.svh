@@ -19,7 +19,7 @@ localparam int DENSE_TILE[8][8] = '{
 // Every stream sends the tile at the widest frame on the same line timing, so that the
 // detector runs their dense rows back to back. A frame of generated texture follows on
 // every stream.
-task automatic test_nms_hold(bs_tb_env env);
+static task automatic test_nms_hold(bs_tb_env env);
   int width = env.build.max_width < 1280 ? env.build.max_width : 1280;
   int height = 64;
   int period = env.build.num_streams * row_cycles(env, width) + 256;
@@ -73,7 +73,7 @@ endtask
 // every third detector row. The first of them fill the scale's queue before any is ready
 // for dispatch, three cells reach their cap and the fourth keeps being rejected by the
 // full queue until the engine takes points. Its later admissions then reach the frame cap.
-task automatic test_caps_queue(bs_tb_env env);
+static task automatic test_caps_queue(bs_tb_env env);
   int frames = 2;
   longint unsigned first_line[int];
   bs_tb_stats stats;

@@ -4,7 +4,7 @@
 // Settings of the threshold tests. A frame that starts an epoch is detected at th_init (low)
 // and every later frame at th_min = th_max (high), so a later frame detected with the old
 // threshold shows as candidates the model does not predict.
-function automatic bs_tb_stream_cfg epoch_threshold_cfg(bs_tb_env env, int width, int height);
+static function automatic bs_tb_stream_cfg epoch_threshold_cfg(bs_tb_env env, int width, int height);
   bs_tb_stream_cfg cfg = std_cfg(env, 0, width, height, 1);
   cfg.th_init = 32'h0000_1000;
   cfg.th_min = 32'h0002_0000;
@@ -22,7 +22,7 @@ endfunction
 // reach admission close together while the new epoch's grid is derived. A frame of texture
 // follows at the smallest legal blanking and must be detected at the threshold that the
 // loop set at that end token.
-task automatic test_threshold_epoch(bs_tb_env env);
+static task automatic test_threshold_epoch(bs_tb_env env);
   int width = env.build.max_width < 320 ? env.build.max_width : 320;
   int epochs = 3;
   bs_tb_stream_cfg cfg;
@@ -45,7 +45,7 @@ endtask
 // A frame that starts an epoch and is cut by an early tuser before its first detector row,
 // so that its start and end tokens reach admission back to back. The whole frame that the
 // tuser starts continues the epoch and must be detected at the threshold of the loop.
-task automatic test_threshold_cut(bs_tb_env env);
+static task automatic test_threshold_cut(bs_tb_env env);
   int width = env.build.max_width < 160 ? env.build.max_width : 160;
   int epochs = 3;
   bs_tb_stream_cfg cfg;
@@ -73,7 +73,7 @@ endtask
 // Cut frames against the Haar row replay
 
 // Records of one frame of a stream by position, scale and frame-relative bytes
-function automatic void frame_records(bs_tb_env env, int stream, int frame_num,
+static function automatic void frame_records(bs_tb_env env, int stream, int frame_num,
                                       ref bit keys[string]);
   keys.delete();
   foreach (env.scoreboard.records[i]) begin
@@ -84,7 +84,7 @@ function automatic void frame_records(bs_tb_env env, int stream, int frame_num,
 endfunction
 
 // Cut at line 60 of a wide frame, the tuser of the next job ending it
-task automatic send_cut_by_next(bs_tb_env env, int stream, bs_tb_frame frame, int cut, int gap);
+static task automatic send_cut_by_next(bs_tb_env env, int stream, bs_tb_frame frame, int cut, int gap);
   bs_tb_camera_job job = env.make_job(stream, frame);
   bs_tb_camera_job part = new(frame_top(frame, cut), job.line_period);
   job.gap_before = gap;
@@ -95,7 +95,7 @@ task automatic send_cut_by_next(bs_tb_env env, int stream, bs_tb_frame frame, in
 endtask
 
 // Frame done of a frame number within a number of cycles, or an error
-task automatic wait_frame_done_by(bs_tb_env env, int stream, int count, longint unsigned cycles,
+static task automatic wait_frame_done_by(bs_tb_env env, int stream, int count, longint unsigned cycles,
                                   string what);
   longint unsigned deadline = env.sys.cycle + cycles;
   bs_tb_stats stats;
@@ -129,7 +129,7 @@ endtask
 // the reference. The narrow frame's short line period shortens the deadlines of the first
 // cut frame's points, which may then be dropped as DEADLINE instead, but nothing follows the
 // second, so it must have every record of the reference.
-task automatic test_cut_replay(bs_tb_env env);
+static task automatic test_cut_replay(bs_tb_env env);
   int width = env.build.max_width < 640 ? env.build.max_width : 640;
   int height = 96;
   int cut = 60;
@@ -258,7 +258,7 @@ endtask
 
 // Sends a frame whose row has no tlast on its last pixel. With stop set, no further row
 // follows, and the next job's tuser is the next beat.
-task automatic send_without_tlast(bs_tb_env env, int stream, int row, int extra, bit stop);
+static task automatic send_without_tlast(bs_tb_env env, int stream, int row, int extra, bit stop);
   bs_tb_camera_job job = env.make_job(stream, bs_tb_frame::blobs(env.cfg[stream].width,
                                                                   env.cfg[stream].height, 6));
   job.gap_before = frame_gap(env.cfg[stream]);
@@ -271,7 +271,7 @@ task automatic send_without_tlast(bs_tb_env env, int stream, int row, int extra,
   env.send(stream, job);
 endtask
 
-task automatic expect_ingress(bs_tb_env env, int stream, inout bs_tb_stats earlier,
+static task automatic expect_ingress(bs_tb_env env, int stream, inout bs_tb_stats earlier,
                               input int ingress, input string what);
   bs_tb_stats later;
   env.wait_cameras();
@@ -292,7 +292,7 @@ endtask
 // A row that completes without tlast is a long line, and a tuser before the last row is an
 // early start of frame. When the tuser is the beat that follows the long line, both errors
 // are counted, as they are when the two come apart.
-task automatic test_ingress_joined(bs_tb_env env);
+static task automatic test_ingress_joined(bs_tb_env env);
   bs_tb_stats stats;
   bs_tb_stream_cfg cfg;
   env.reset_dut();
@@ -336,7 +336,7 @@ endtask
 // in bs_wr across more frames than the frame tag tells apart. The ledger of the testbench
 // counts by frame number and checks every frame-done count against the frames whose points
 // have all been resolved.
-task automatic test_ledger_stall(bs_tb_env env);
+static task automatic test_ledger_stall(bs_tb_env env);
   int frames = 9;
   bs_tb_stream_cfg cfg;
   longint unsigned frame_cycles;

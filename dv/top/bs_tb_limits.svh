@@ -1,20 +1,20 @@
 // Traffic at the limits of the ingress contract
 
 // Detector cycles per row of a frame of the given width
-function automatic int row_cycles(bs_tb_env env, int width);
+static function automatic int row_cycles(bs_tb_env env, int width);
   int lanes = env.build.det_lanes;
   return (width + lanes - 1) / lanes + 26 / lanes + 3;
 endfunction
 
 // Idle cycles before a frame so that its first line starts lines + 1 line periods after the
 // last line of the previous frame started, that is with lines empty line periods between
-function automatic int blanking_gap(bs_tb_stream_cfg cfg, int lines);
+static function automatic int blanking_gap(bs_tb_stream_cfg cfg, int lines);
   return (lines + 1) * cfg.line_period - cfg.width - 2;
 endfunction
 
 // Every stream takes an equal part of the detector, so that the streams together load it to
 // its capacity, with the smallest vertical blanking. +widths=N selects a set of widths.
-task automatic test_limits(bs_tb_env env);
+static task automatic test_limits(bs_tb_env env);
   int width_sets[3][4] = '{'{320, 320, 320, 320}, '{320, 64, 192, 128}, '{1280, 1280, 1280, 1280}};
   string kinds[4] = '{"texture", "mixed", "blobs", "grating"};
   int set = 0;

@@ -40,14 +40,21 @@ package bs_tb_pkg;
   `include "bs_tb_ledger.svh"
   `include "bs_tb_monitors.svh"
   `include "bs_tb_env.svh"
-  `include "bs_tb_tests.svh"
-  `include "bs_tb_limits.svh"
-  `include "bs_tb_share.svh"
-  `include "bs_tb_cut.svh"
-  `include "bs_tb_cover.svh"
-  `include "bs_tb_rearm.svh"
-  `include "bs_tb_dense.svh"
-  `include "bs_tb_edge.svh"
-  `include "bs_tb_run.svh"
+  `include "bs_tb_store_log.svh"
+
+  // The tests are static methods of a class because Verilator inlines every package task
+  // into its caller. Inlined, they made one coroutine of 25,000 lines, and gcc took about
+  // 170 processor seconds on it in every top-level build.
+  class bs_tb_tests;
+    `include "bs_tb_tests.svh"
+    `include "bs_tb_limits.svh"
+    `include "bs_tb_share.svh"
+    `include "bs_tb_cut.svh"
+    `include "bs_tb_cover.svh"
+    `include "bs_tb_rearm.svh"
+    `include "bs_tb_dense.svh"
+    `include "bs_tb_edge.svh"
+    `include "bs_tb_run.svh"
+  endclass
 
 endpackage

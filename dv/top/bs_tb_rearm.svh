@@ -1,10 +1,10 @@
 // Stream stopped by an arm with ENABLE = 0 and started again by a later arm
 
-function automatic logic [31:0] epoch_value(int ingest, int output_epoch);
+static function automatic logic [31:0] epoch_value(int ingest, int output_epoch);
   return {22'h0, 2'(output_epoch), 6'h0, 2'(ingest)};
 endfunction
 
-task automatic test_rearm_disabled(bs_tb_env env);
+static task automatic test_rearm_disabled(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg stopped;
   bs_tb_stream_cfg second;
@@ -78,14 +78,14 @@ task automatic test_rearm_disabled(bs_tb_env env);
 endtask
 
 // Statistics that a stopped stream must leave alone, and its ingress errors
-function automatic bit same_activity(bs_tb_stats first, bs_tb_stats second);
+static function automatic bit same_activity(bs_tb_stats first, bs_tb_stats second);
   return first.candidates == second.candidates && first.admitted == second.admitted &&
       first.emitted == second.emitted && first.dropped() == second.dropped() &&
       first.frames == second.frames && first.timing_err == second.timing_err &&
       first.overrun_err == second.overrun_err;
 endfunction
 
-task automatic send_after_lone_tuser(bs_tb_env env, int stream, string kind, int seed);
+static task automatic send_after_lone_tuser(bs_tb_env env, int stream, string kind, int seed);
   bs_tb_frame frame = bs_tb_frame::generate_frame(
       env.build_dir, kind, env.cfg[stream].width, env.cfg[stream].height, seed
   );
@@ -96,7 +96,7 @@ task automatic send_after_lone_tuser(bs_tb_env env, int stream, string kind, int
 endtask
 
 // One more ingress error and nothing else of the errors
-function automatic void check_lone_tuser(bs_tb_stats first, bs_tb_stats second, string where);
+static function automatic void check_lone_tuser(bs_tb_stats first, bs_tb_stats second, string where);
   if (second.ingress_err != first.ingress_err + 1 || second.timing_err != first.timing_err ||
       second.overrun_err != first.overrun_err)
     bs_tb_log::error($sformatf(
@@ -110,7 +110,7 @@ endfunction
 // Arms taken on a start of frame right after a lone tuser beat, which is discarded with one
 // ingress error. The stream is stopped this way and started again, and then sends one more
 // frame behind a lone tuser beat without an arm.
-task automatic test_rearm_discarded(bs_tb_env env);
+static task automatic test_rearm_discarded(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg stopped;
   bs_tb_stats running;
@@ -186,7 +186,7 @@ endtask
 // Four arms with ENABLE = 0 in a row, each moving the ring, so that the 2-bit epoch and the
 // ring epoch come back to where they started. Firmware keeps reading the ring while the
 // stream is stopped, so that it sees every ring change and drains each old ring.
-task automatic test_rearm_wrap(bs_tb_env env);
+static task automatic test_rearm_wrap(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg last;
   bs_tb_stats running;

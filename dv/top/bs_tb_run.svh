@@ -1,6 +1,6 @@
 // Test selection by +test=NAME
 
-task automatic bs_tb_run_test(bs_tb_env env);
+static task automatic bs_tb_run_test(bs_tb_env env);
   env.start();
   case (env.test_name)
     "top_reg_reset": test_reg_reset(env);

@@ -11,7 +11,7 @@ localparam int SHARE_ENGINE_CYCLES = 640;
 // +overload names the overloaded stream. Its camera runs on the shortest line period that
 // keeps the detector within 95% of its capacity, because the texture yields about one
 // candidate per 150 pixels and a slower stream could not offer that many points.
-task automatic test_share(bs_tb_env env);
+static task automatic test_share(bs_tb_env env);
   int weights[4] = '{3, 1, 2, 2};
   int width = env.build.max_width < 320 ? env.build.max_width : 320;
   int height = 128;

@@ -4,7 +4,7 @@
 
 // Line period with the detector at about 80% load, and never below three times the width so
 // that narrow frames keep a realistic deadline slack
-function automatic int line_period_for(bs_tb_env env, int width, int streams);
+static function automatic int line_period_for(bs_tb_env env, int width, int streams);
   int lanes = env.build.det_lanes;
   int row_cycles = (width + lanes - 1) / lanes + 26 / lanes + 3;
   int period = streams * row_cycles * 5 / 4 + 16;
@@ -13,13 +13,13 @@ function automatic int line_period_for(bs_tb_env env, int width, int streams);
 endfunction
 
 // Points per frame that the pool can serve with half its capacity, shared by the streams
-function automatic int max_pts_for(bs_tb_env env, bs_tb_stream_cfg cfg, int streams);
+static function automatic int max_pts_for(bs_tb_env env, bs_tb_stream_cfg cfg, int streams);
   int frame_cycles = cfg.line_period * cfg.height;
   int points = frame_cycles * env.build.num_engines / 640 / streams / 2;
   return points < 4 ? 4 : points;
 endfunction
 
-function automatic bs_tb_stream_cfg std_cfg(bs_tb_env env, int stream, int width, int height,
+static function automatic bs_tb_stream_cfg std_cfg(bs_tb_env env, int stream, int width, int height,
                                             int streams);
   bs_tb_stream_cfg cfg = new(stream);
   int threshold;
@@ -43,18 +43,18 @@ function automatic bs_tb_stream_cfg std_cfg(bs_tb_env env, int stream, int width
 endfunction
 
 // Vertical blanking of 16 line periods covers the fast rows of every scale
-function automatic int frame_gap(bs_tb_stream_cfg cfg);
+static function automatic int frame_gap(bs_tb_stream_cfg cfg);
   return 16 * cfg.line_period;
 endfunction
 
-function automatic int stream_width(bs_tb_env env, int stream);
+static function automatic int stream_width(bs_tb_env env, int stream);
   int widths[4] = '{128, 64, 192, 320};
   int width = widths[stream];
   if (width > env.build.max_width) width = env.build.max_width;
   return width;
 endfunction
 
-task automatic send_generated(bs_tb_env env, int stream, string kind, int seed, int frames = 1);
+static task automatic send_generated(bs_tb_env env, int stream, string kind, int seed, int frames = 1);
   for (int f = 0; f < frames; f++) begin
     bs_tb_frame frame = bs_tb_frame::generate_frame(
         env.build_dir, kind, env.cfg[stream].width, env.cfg[stream].height, seed + f
@@ -63,7 +63,7 @@ task automatic send_generated(bs_tb_env env, int stream, string kind, int seed, 
   end
 endtask
 
-task automatic configure_all(bs_tb_env env, int width, int height);
+static task automatic configure_all(bs_tb_env env, int width, int height);
   for (int k = 0; k < env.build.num_streams; k++) begin
     env.configure(k, std_cfg(env, k, width, height, env.build.num_streams));
   end
@@ -71,7 +71,7 @@ endtask
 
 // Register reset values and access rules
 
-task automatic expect_reg(bs_tb_env env, int addr, logic [31:0] expected, string name);
+static task automatic expect_reg(bs_tb_env env, int addr, logic [31:0] expected, string name);
   logic [31:0] value;
   bit slverr;
   env.regs.read_raw(addr, value, slverr);
@@ -80,7 +80,7 @@ task automatic expect_reg(bs_tb_env env, int addr, logic [31:0] expected, string
     bs_tb_log::error($sformatf("%s (%h) reads %h, expected %h", name, addr, value, expected));
 endtask
 
-task automatic expect_unmapped(bs_tb_env env, int addr);
+static task automatic expect_unmapped(bs_tb_env env, int addr);
   logic [31:0] value;
   bit slverr;
   env.regs.read_raw(addr, value, slverr);
@@ -90,7 +90,7 @@ task automatic expect_unmapped(bs_tb_env env, int addr);
   if (!slverr) bs_tb_log::error($sformatf("unmapped %h write without pslverr", addr));
 endtask
 
-task automatic expect_read_only(bs_tb_env env, int addr, string name);
+static task automatic expect_read_only(bs_tb_env env, int addr, string name);
   logic [31:0] old_value;
   logic [31:0] new_value;
   bit slverr;
@@ -104,7 +104,7 @@ task automatic expect_read_only(bs_tb_env env, int addr, string name);
 endtask
 
 // Shadow register: reset value, writable bits, strobes
-task automatic expect_rw(bs_tb_env env, int addr, logic [31:0] reset_value, logic [31:0] mask,
+static task automatic expect_rw(bs_tb_env env, int addr, logic [31:0] reset_value, logic [31:0] mask,
                          string name);
   logic [31:0] value;
   bit slverr;
@@ -119,7 +119,7 @@ task automatic expect_rw(bs_tb_env env, int addr, logic [31:0] reset_value, logi
   env.regs.write_raw(addr, reset_value, 4'hF, slverr);
 endtask
 
-task automatic check_reset_values(bs_tb_env env);
+static task automatic check_reset_values(bs_tb_env env);
   logic [31:0] param0;
   logic [31:0] value;
   param0 = 32'(env.build.num_streams) | (32'(env.build.num_engines) << 4) |
@@ -144,7 +144,7 @@ task automatic check_reset_values(bs_tb_env env);
   end
 endtask
 
-task automatic test_reg_reset(bs_tb_env env);
+static task automatic test_reg_reset(bs_tb_env env);
   logic [31:0] value;
   logic [31:0] cycles;
   bit slverr;
@@ -247,7 +247,7 @@ task automatic test_reg_reset(bs_tb_env env);
 endtask
 
 // Accesses in the first cycle new_value reset
-task automatic test_first_cycle(bs_tb_env env);
+static task automatic test_first_cycle(bs_tb_env env);
   logic [31:0] value;
   bit slverr;
   env.reset_dut();
@@ -316,7 +316,7 @@ task automatic test_first_cycle(bs_tb_env env);
 endtask
 
 // Shadow registers do not act old_value ARM, and ARM acts at the next start of frame
-task automatic test_shadow_active(bs_tb_env env);
+static task automatic test_shadow_active(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg second;
   logic [31:0] value;
@@ -366,7 +366,7 @@ task automatic test_shadow_active(bs_tb_env env);
 endtask
 
 // ARM written in the middle of a frame takes effect at the next start of frame only
-task automatic test_arm_sof(bs_tb_env env);
+static task automatic test_arm_sof(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg second;
   bs_tb_stats stats;
@@ -408,7 +408,7 @@ task automatic test_arm_sof(bs_tb_env env);
 endtask
 
 // Shadow write and ARM without waiting for the camera, for the mid-frame case
-task automatic regs_write_size_and_arm(bs_tb_env env, bs_tb_stream_cfg setting);
+static task automatic regs_write_size_and_arm(bs_tb_env env, bs_tb_stream_cfg setting);
   env.regs.bs_stream_config(0, setting);
   env.scoreboard.add_ring(0, setting);
   env.note_epoch(0);
@@ -423,7 +423,7 @@ endtask
 
 // Traffic
 
-task automatic test_smoke(bs_tb_env env);
+static task automatic test_smoke(bs_tb_env env);
   env.reset_dut();
   env.configure(0, std_cfg(env, 0, 128, 64, 1));
   send_generated(env, 0, "mixed", 1, 2);
@@ -431,7 +431,7 @@ task automatic test_smoke(bs_tb_env env);
 endtask
 
 // Every stream of the build, widths 64 to 320, the last stream upright
-task automatic test_streams(bs_tb_env env);
+static task automatic test_streams(bs_tb_env env);
   int frames = 2;
   void'($value$plusargs("frames=%d", frames));
   env.reset_dut();
@@ -449,7 +449,7 @@ task automatic test_streams(bs_tb_env env);
 endtask
 
 // Small rings that wrap many times, records split at 4 KB boundaries, threshold interrupts
-task automatic test_rings(bs_tb_env env);
+static task automatic test_rings(bs_tb_env env);
   env.reset_dut();
   for (int k = 0; k < env.build.num_streams; k++) begin
     bs_tb_stream_cfg cfg = std_cfg(env, k, 96, 64, env.build.num_streams);
@@ -471,7 +471,7 @@ task automatic test_rings(bs_tb_env env);
 endtask
 
 // Points whose windows cross each border, on frame sizes that are not multiples of the cells
-task automatic test_border(bs_tb_env env);
+static task automatic test_border(bs_tb_env env);
   int sizes[3] [2] = '{'{64, 48}, '{98, 67}, '{130, 81}};
   int near [4];
   env.reset_dut();
@@ -505,7 +505,7 @@ task automatic test_border(bs_tb_env env);
 endtask
 
 // Orientations at multiples of pi/4 with sub-pixel rows, every engine loaded
-task automatic test_diag(bs_tb_env env);
+static task automatic test_diag(bs_tb_env env);
   env.reset_dut();
   for (int k = 0; k < env.build.num_streams; k++) begin
     bs_tb_stream_cfg cfg = std_cfg(env, k, 128, 96, env.build.num_streams);
@@ -521,7 +521,7 @@ task automatic test_diag(bs_tb_env env);
 endtask
 
 // Points in the last rows: frame done only new_value every one of them ended
-task automatic test_eof_queued(bs_tb_env env);
+static task automatic test_eof_queued(bs_tb_env env);
   env.reset_dut();
   env.irq_monitor.check_on_frame_done = 1'b0;
   for (int k = 0; k < env.build.num_streams; k++)
@@ -540,7 +540,7 @@ task automatic test_eof_queued(bs_tb_env env);
   env.finish();
 endtask
 
-task automatic wait_frames_done(bs_tb_env env, int stream, int count, longint unsigned timeout);
+static task automatic wait_frames_done(bs_tb_env env, int stream, int count, longint unsigned timeout);
   longint unsigned deadline = env.sys.cycle + timeout;
   while (env.irq_monitor.frame_done_irqs[stream] < count) begin
     env.wait_cycles(50);
@@ -552,7 +552,7 @@ task automatic wait_frames_done(bs_tb_env env, int stream, int count, longint un
 endtask
 
 // With one frame live, frame done means every admitted point ended and every record is counted
-task automatic check_frame_exact(bs_tb_env env, int stream);
+static task automatic check_frame_exact(bs_tb_env env, int stream);
   bs_tb_stats stats;
   logic [31:0] prod;
   env.regs.bs_stream_stats(stream, stats);
@@ -574,7 +574,7 @@ task automatic check_frame_exact(bs_tb_env env, int stream);
 endtask
 
 // Width change at a frame boundary while the old frame's last points drain
-task automatic test_width_change(bs_tb_env env);
+static task automatic test_width_change(bs_tb_env env);
   bs_tb_stream_cfg wide;
   bs_tb_stream_cfg narrow;
   int width = env.build.max_width < 320 ? env.build.max_width : 320;
@@ -614,7 +614,7 @@ task automatic test_width_change(bs_tb_env env);
 endtask
 
 // One stream keeps every engine busy while the other's points near their deadline
-task automatic test_busy_deadline(bs_tb_env env);
+static task automatic test_busy_deadline(bs_tb_env env);
   bs_tb_stream_cfg busy;
   bs_tb_stream_cfg light;
   int width = env.build.max_width < 320 ? env.build.max_width : 320;
@@ -646,7 +646,7 @@ task automatic test_busy_deadline(bs_tb_env env);
 endtask
 
 // Threshold loop against the rule, frame by frame
-task automatic test_threshold_loop(bs_tb_env env);
+static task automatic test_threshold_loop(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   longint threshold;
   int admitted_before = 0;
@@ -696,7 +696,7 @@ task automatic test_threshold_loop(bs_tb_env env);
 endtask
 
 // Re-arm between frames: same ring, moved ring, changed size, weights and thresholds
-task automatic test_reconfig(bs_tb_env env);
+static task automatic test_reconfig(bs_tb_env env);
   env.reset_dut();
   for (int f = 0; f < 4; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
@@ -721,7 +721,7 @@ task automatic test_reconfig(bs_tb_env env);
 endtask
 
 // Rotated and scaled pairs; the dumped records go to the float model comparison
-task automatic test_accuracy(bs_tb_env env);
+static task automatic test_accuracy(bs_tb_env env);
   int width = env.build.max_width < 160 ? env.build.max_width : 160;
   int status;
   real angles[4] = '{30.0, 45.0, 90.0, 15.0};
@@ -760,7 +760,7 @@ task automatic test_accuracy(bs_tb_env env);
 endtask
 
 // Drops of several reasons at once, with the ledger checked at every frame done
-task automatic test_accounting(bs_tb_env env);
+static task automatic test_accounting(bs_tb_env env);
   env.reset_dut();
   env.allow_drop[0][DROP_RING_FULL] = 1'b1;
   env.allow_drop[0][DROP_DEADLINE] = 1'b1;
@@ -809,7 +809,7 @@ endtask
 
 // Errors and resets
 
-task automatic test_ingress_errors(bs_tb_env env);
+static task automatic test_ingress_errors(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   bs_tb_camera_job job;
   int width = 96;
@@ -863,7 +863,7 @@ task automatic test_ingress_errors(bs_tb_env env);
 endtask
 
 // Window narrower than the ring: records past it are dropped and never written
-task automatic test_window(bs_tb_env env);
+static task automatic test_window(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   env.reset_dut();
   env.allow_drop[0][DROP_WINDOW] = 1'b1;
@@ -891,7 +891,7 @@ task automatic test_window(bs_tb_env env);
 endtask
 
 // Error response: the stream halts until re-armed, the others go on
-task automatic test_bus_error(bs_tb_env env);
+static task automatic test_bus_error(bs_tb_env env);
   logic [31:0] status;
   env.reset_dut();
   env.allow_drop[1][DROP_BUS_ERROR] = 1'b1;
@@ -925,7 +925,7 @@ task automatic test_bus_error(bs_tb_env env);
 endtask
 
 // Software stops reading one ring: only that stream drops, and counts it
-task automatic test_ring_full(bs_tb_env env);
+static task automatic test_ring_full(bs_tb_env env);
   env.reset_dut();
   env.allow_drop[1][DROP_RING_FULL] = 1'b1;
   env.allow_drop[1][DROP_DEADLINE]  = 1'b1;
@@ -956,7 +956,7 @@ task automatic test_ring_full(bs_tb_env env);
 endtask
 
 // Reset in mid-frame with the interconnect reset alongside
-task automatic test_reset_mid_frame(bs_tb_env env);
+static task automatic test_reset_mid_frame(bs_tb_env env);
   env.reset_dut();
   configure_all(env, 128, 64);
   for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "texture", 900 + k, 2);
@@ -974,7 +974,7 @@ task automatic test_reset_mid_frame(bs_tb_env env);
 endtask
 
 // HALT, wait for IDLE, then reset the block alone
-task automatic test_halt_reset(bs_tb_env env);
+static task automatic test_halt_reset(bs_tb_env env);
   bit idle;
   longint unsigned deadline;
   env.reset_dut();
@@ -1009,7 +1009,7 @@ endtask
 
 // Random runs: settings, backpressure, ring sizes, re-arms at frame boundaries, resets
 
-task automatic test_random(bs_tb_env env);
+static task automatic test_random(bs_tb_env env);
   int frames = 3;
   bit with_reset = $test$plusargs("reset");
   string kinds[4] = '{"blobs", "mixed", "texture", "grating"};
@@ -1083,7 +1083,7 @@ endtask
 
 // Steady-state interval between records: the best average over any run of records long
 // enough to span many descriptors of every engine
-function automatic real record_interval(bs_tb_env env, int span);
+static function automatic real record_interval(bs_tb_env env, int span);
   int  count = env.scoreboard.records.size();
   real best = -1.0;
   for (int i = 0; i + span < count; i++) begin
@@ -1095,14 +1095,14 @@ function automatic real record_interval(bs_tb_env env, int span);
 endfunction
 
 // Average interval over the whole run, for the report
-function automatic real mean_interval(bs_tb_env env);
+static function automatic real mean_interval(bs_tb_env env);
   int count = env.scoreboard.records.size();
   if (count < 2) return -1.0;
   return real'(env.scoreboard.records[count-1].cycle - env.scoreboard.records[0].cycle) /
       real'(count - 1);
 endfunction
 
-task automatic read_busy(bs_tb_env env, output longint cycles, output longint busy[4]);
+static task automatic read_busy(bs_tb_env env, output longint cycles, output longint busy[4]);
   logic [31:0] value;
   env.regs.read(REG_CYCLES, value);
   cycles = value;
@@ -1113,7 +1113,7 @@ task automatic read_busy(bs_tb_env env, output longint cycles, output longint bu
 endtask
 
 // Saturated run with AXI write latency of 300 cycles: interval per engine and across the pool
-task automatic test_perf(bs_tb_env env);
+static task automatic test_perf(bs_tb_env env);
   int width = env.build.max_width < 320 ? env.build.max_width : 320;
   longint cycles0;
   longint cycles1;

@@ -129,7 +129,7 @@ module tb_top #(
     build.det_lanes = DET_LANES;
     build.queue_depth = QUEUE_DEPTH;
     env = new(build, sys_if, apb_if, axi_if, axis_if[0], axis_if[1], axis_if[2], axis_if[3]);
-    bs_tb_run_test(env);
+    bs_tb_tests::bs_tb_run_test(env);
   end
 
 endmodule
