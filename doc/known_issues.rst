@@ -80,7 +80,7 @@ Missed targets and missing features
        and the store testbench builds 124 to 186 (92 to 95 before). Still to share or
        shorten: the four plain top-level builds, whose testbench coroutine file alone
        takes about 275 processor seconds each at ``-O1``. ``make formal``, which runs on
-       one core beside the tests, has since been cut from 641 to 255 processor seconds
+       one core beside the tests, has since been cut from 641 to 234 processor seconds
        on cores 2 and 3 (Test plan, Formal proofs). The two-core run has not been
        repeated since.
    * - Full-size synthesis, ``make synth``

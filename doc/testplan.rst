@@ -537,20 +537,20 @@ scheduler's cover, and btormc slower than ABC on the bounded proof.
        the store is such a row.
      - k-induction, depth 3, Yices. ``bs_msr_ring`` with ``bs_msr_rd`` and its four
        bank RAMs, 6 slots, 4 columns, frame table and requests free.
-     - 2 s and 2 s
+     - 3 s and 3 s
    * - ``adm_queue prove``
      - Every point written into the admission queues becomes its queue's head in
        admission order, carrying its frame, epoch and frame number, and is popped once.
        One point, picked freely, is followed, and the counts agree with the queue's
        occupancy.
      - k-induction, depth 6, Yices. ``bs_adm_queue``, 4 scales of 4 entries.
-     - 3 s
+     - 2 s
    * - ``sched induction``
      - Claim exclusivity, pop accounting (every pop is one dispatch or one drop with a
        reason) and the bounded wait at the design's bank of 8 points.
      - k-induction, depth 6, Bitwuzla. ``bs_sched``, 2 streams of weights 3 and 1, 2
        engines.
-     - 33 s
+     - 28 s
    * - ``sched_adm bmc``
      - The properties above on ``bs_adm`` and ``bs_sched`` together, and each admission
        event of the ledger as the queue write of the cycle before, never into a full
@@ -558,7 +558,7 @@ scheduler's cover, and btormc slower than ABC on the bounded proof.
        the depth.
      - Bounded, 40 cycles from reset, ABC ``bmc3``. 2 streams, 2 engines, 4-deep
        queues.
-     - 59 s
+     - 52 s
    * - ``wr prove``, ``wr prove2``
      - Every record that ``bs_wr`` accepts has its slot released once, only while the
        slot holds it, and is resolved once, for its own stream, as ``EMITTED``,
@@ -569,7 +569,7 @@ scheduler's cover, and btormc slower than ABC on the bounded proof.
      - k-induction, depth 1, Bitwuzla. ``bs_wr``, 2 streams, 1 engine (``prove``) and
        2 engines (``prove2``). Record data and epochs, configuration, ring room, halt,
        ring address and window check free.
-     - 20 s and 32 s
+     - 19 s and 30 s
    * - ``norm prove``
      - Every vector of 16 sums that ``bs_norm`` takes gives exactly one record of 9
        beats in order, with the slot, stream and frame tag of the vector's first beat,
@@ -583,7 +583,7 @@ scheduler's cover, and btormc slower than ABC on the bounded proof.
        a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
      - Cover, 30, 30, 32 and 40 cycles. ``sched_adm cover`` on btormc, the others on
        Yices.
-     - 2 s, 1 s, 24 s, 51 s
+     - 2 s, 1 s, 23 s, 45 s
    * - ``wr cover``
      - The watched record resolved as ``EMITTED``, dropped as ``WINDOW``,
        ``RING_FULL`` and ``BUS_ERROR``, and its last burst waiting for its response, a
@@ -594,12 +594,12 @@ scheduler's cover, and btormc slower than ABC on the bounded proof.
        ready and halt low.
      - Cover, 40 cycles, btormc. The others are reached by cycle 20, the ``EMITTED``
        resolve at cycle 32.
-     - 19 s
+     - 18 s
    * - ``norm cover``
      - A record's last beat, and the first beat of the next vector in the same cycle.
        A vector starts whenever the unit is idle.
      - Cover, 190 cycles, Yices. Both are reached at cycle 179.
-     - 7 s
+     - 8 s
 
 The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
 of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
@@ -682,12 +682,12 @@ tests that compile it:
      - ``wr_*``, top-level tests
 
 The processor times are those printed by ``taskset -c 2,3 make formal JOBS=2`` at
-``7a328b9``, where all fourteen tasks passed in 255 s of processor time and 644 s of wall
-clock. Cores 2 and 3 were shared with other builds at a load average of about 14, so the
-wall clock says little about the proofs. ``formal.py`` runs every task in its own sby
-process, because sby charges a task with all the processor time that its process spends
-while the task runs, and the tasks of one file in one process were each charged for the
-others.
+``818da74``, where all fourteen tasks passed in 234 s of processor time and 126 s of wall
+clock. An earlier run of the same tasks at ``7a328b9``, on cores shared with other builds,
+took 255 s of processor time and 644 s of wall clock. ``formal.py`` runs every task in
+its own sby process, because sby charges a task with all the processor time that its
+process spends while the task runs, and the tasks of one file in one process were each
+charged for the others.
 
 At ``bb0e158`` the thirteen tasks of that time ran as one sby process per file, and
 ``python3 dv/scripts/formal.py --jobs 2`` on the same cores took 641 s of processor
