@@ -40,8 +40,15 @@ module tb_iig_gate;
   logic        [                   POS_W-1:0]          lb_tok_width;
   logic        [                   POS_W-1:0]          lb_tok_height;
   bs_iig_evt_t                                         evt;
+  logic                                                tok_pop;
 
   always #1.1765 clk = !clk;
+
+  // A detector that pops every token in the cycle after it arrives
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) tok_pop <= 1'b0;
+    else tok_pop <= lb_tok_valid === 1'b1;
+  end
 
 `ifdef BS_GATE_RTL
   bs_iig_flat dut (
@@ -78,6 +85,7 @@ module tb_iig_gate;
       .\lb.tok_slot      (lb_tok_slot),
       .\lb.tok_width     (lb_tok_width),
       .\lb.tok_height    (lb_tok_height),
+      .\lb.tok_pop       (tok_pop),
       .evt               (evt)
   );
 

@@ -102,6 +102,18 @@ module bs_det
       .overrun      (overrun)
   );
 
+  // Token pops, returned to each stream's ingress, which counts the tokens it has sent and
+  // refuses a frame that would not fit in the queue
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_pop
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lb[k].tok_pop <= 1'b0;
+      end else begin
+        lb[k].tok_pop <= launch_tok && (launch_stream == SID_W'(k));
+      end
+    end
+  end
+
   // Window read
   bs_det_beat_t                                         beat_in;
   logic         [WIN_ROWS-1:0][DET_LANES-1:0][LB_W-1:0] rows;

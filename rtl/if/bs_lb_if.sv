@@ -26,14 +26,19 @@ interface bs_lb_if;
   logic    [        POS_W-1:0]                tok_width;
   logic    [        POS_W-1:0]                tok_height;
 
+  // Token popped by the detector
+  logic                                       tok_pop;
+
   modport iig(
       input rd_en, rd_word,
       output rd_data, line_seq, done_seq, period,
-      output tok_valid, tok, tok_seq, tok_slot, tok_width, tok_height
+      output tok_valid, tok, tok_seq, tok_slot, tok_width, tok_height,
+      input tok_pop
   );
   modport det(
       output rd_en, rd_word,
       input rd_data, line_seq, done_seq, period,
-      input tok_valid, tok, tok_seq, tok_slot, tok_width, tok_height
+      input tok_valid, tok, tok_seq, tok_slot, tok_width, tok_height,
+      output tok_pop
   );
 endinterface

@@ -84,6 +84,17 @@ module bs_iig
     end
   end
 
+  // Detector token count. Every token we send holds a place in the detector's queue of
+  // TOK_PLACES until the detector pops it, so a frame start is refused while its tokens
+  // would not fit. The flags are set from the next count and lag the pops by a cycle.
+  localparam int TOK_PLACES = 4;
+
+  logic [2:0] tok_held;
+  logic [2:0] tok_held_d;
+  logic       tok_sent;
+  logic       room_frame;
+  logic       room_token;
+
   // Frame state
   logic                          in_frame;
   logic                          frame_en;
@@ -171,6 +182,11 @@ module bs_iig
     // Start of frame, unless a second tuser follows at once
     if (in_valid && in_user) begin
       if (next_user) begin
+        in_frame_d = 1'b0;
+        ingress_errs_d = ingress_errs_d + 1'b1;
+        quiet_d = 1'b1;
+      end else if (cfg_now.enable ? !room_frame : (epoch != tok_epoch) && !room_token) begin
+        // No room for the frame's tokens: discarded like a lone tuser
         in_frame_d = 1'b0;
         ingress_errs_d = ingress_errs_d + 1'b1;
         quiet_d = 1'b1;
@@ -307,6 +323,22 @@ module bs_iig
       end else if (since_start != '1) begin
         since_start <= since_start + 1'b1;
       end
+    end
+  end
+
+  // Tokens held by the detector
+  assign tok_sent = sof_d || epoch_only_d || eof_d;
+  assign tok_held_d = tok_held + 3'(tok_sent) - 3'(lb.tok_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tok_held <= '0;
+      room_frame <= 1'b1;
+      room_token <= 1'b1;
+    end else begin
+      tok_held <= tok_held_d;
+      room_frame <= tok_held_d <= 3'(TOK_PLACES - 2);
+      room_token <= tok_held_d <= 3'(TOK_PLACES - 1);
     end
   end
 

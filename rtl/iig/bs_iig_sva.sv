@@ -1,5 +1,5 @@
-// Checks on the ingress unit: always ready, frame tokens apart from each other, rows of
-// the line buffer completed only after their lines started.
+// Checks on the ingress unit: always ready, frame tokens apart from each other and within
+// the detector's queue, rows of the line buffer completed only after their lines started.
 module bs_iig_sva
   import bs_pkg::*;
 (
@@ -15,6 +15,8 @@ module bs_iig_sva
     input logic                eof_d,
     input logic                line_start,
     input logic                timing_err_d,
+    input logic [         2:0] tok_held,
+    input logic                tok_pop,
     input logic [ROWSEQ_W-1:0] done_seq,
     input logic [ROWSEQ_W-1:0] line_seq
 );
@@ -29,6 +31,10 @@ module bs_iig_sva
   assert property (@(posedge clk) disable iff (!rst_n) !(sof_d && eof_d));
   assert property (@(posedge clk) disable iff (!rst_n) !(epoch_only_d && (sof_d || eof_d)));
   assert property (@(posedge clk) disable iff (!rst_n) sof_d |-> !in_frame);
+
+  // Tokens held by the detector fit its queue, and it pops only what it holds
+  assert property (@(posedge clk) disable iff (!rst_n) tok_held <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) tok_pop |-> tok_held != '0);
 
   // Timing errors are judged at line starts only
   assert property (@(posedge clk) disable iff (!rst_n) timing_err_d |-> line_start);
@@ -53,6 +59,8 @@ bind bs_iig bs_iig_sva u_sva (
     .eof_d        (eof_d),
     .line_start   (line_start),
     .timing_err_d (timing_err_d),
+    .tok_held     (tok_held),
+    .tok_pop      (lb.tok_pop),
     .done_seq     (lb.done_seq),
     .line_seq     (lb.line_seq)
 );

@@ -32,6 +32,7 @@ module bs_iig_flat
     output logic        [                     5:0] \lb.tok_slot ,
     output logic        [               POS_W-1:0] \lb.tok_width ,
     output logic        [               POS_W-1:0] \lb.tok_height ,
+    input  logic                                   \lb.tok_pop ,
     output bs_iig_evt_t                            evt
 );
 
@@ -57,6 +58,7 @@ module bs_iig_flat
   assign \lb.tok_slot = lb.tok_slot;
   assign \lb.tok_width = lb.tok_width;
   assign \lb.tok_height = lb.tok_height;
+  assign lb.tok_pop = \lb.tok_pop ;
 
   bs_iig #(
       .MAX_WIDTH(320)
