@@ -123,6 +123,7 @@ module fe_tb
     int fast;
     int idle;
     bit arm;
+    bit refused;
   } plan_t;
 
   localparam int CUT_NONE = 0;
@@ -250,7 +251,7 @@ module fe_tb
       e.rows = rows_sent;
       e.truncated = (rows_sent != p.height);
       if (p.arm) arm(k, p);
-      expected[k].push_back(e);
+      if (!p.refused) expected[k].push_back(e);
       for (int y = 0; y < p.height; y++) begin
         int len;
         len = p.width;
@@ -503,6 +504,7 @@ module fe_tb
     p.fast = 0;
     p.idle = 0;
     p.arm = 1'b0;
+    p.refused = 1'b0;
     return p;
   endfunction
 
@@ -696,6 +698,29 @@ module fe_tb
         p = mk(96, 64, 400, 1);
         p.arm = 1;
         plans[1].push_back(p);
+      end
+      "refuse": begin
+        // A wide frame cut at line 60 leaves 15 detector rows, about 2,700 cycles, after its
+        // end token. Three frames of half a line start 200 cycles apart meanwhile. The
+        // first one takes the queue to three tokens behind the cut frame's end, so the
+        // other two are refused. A whole frame after the tail is taken again.
+        p = mk(MAX_WIDTH, 64, MAX_WIDTH + 40, 1);
+        p.arm = 1;
+        p.cut_kind = CUT_SHORT;
+        p.cut_row = 60;
+        plans[0].push_back(p);
+        for (int f = 0; f < 3; f++) begin
+          p = mk(4, 4, 0, 0);
+          p.arm = (f == 0);
+          p.cut_kind = CUT_SHORT;
+          p.refused = (f > 0);
+          p.blank = (f == 2) ? 6000 : 200;
+          plans[0].push_back(p);
+        end
+        p = mk(96, 48, 0, 2);
+        p.arm = 1;
+        plans[0].push_back(p);
+        want_ingress[0] = 4;
       end
       "narrow": begin
         // Three wide streams with long lines and a narrow fast one
