@@ -36,20 +36,32 @@ module bs_engine_sva
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid |=> busy);
 
   // Points in the engine, in dispatch order. A point leaves once, as its record's last
-  // beat or as an abort, and the engine holds one per record slot at most.
+  // beat or as an abort, and the engine holds one per record slot at most. Records leave
+  // in order, but a lost point is aborted as soon as the reads of the point before it are
+  // in, while that point's sums and record can still be on their way. So an abort takes
+  // the oldest point that has not finished its reads, which is the oldest or the second.
   logic [SLOT_W-1:0] held_slots[$];
   logic              rec_end;
   int                leaves;
+  int                abort_at;
 
   assign rec_end = rec_valid && (rec_beat == BEAT_W'(REC_BEATS - 1));
   assign leaves  = int'(rec_end) + int'(abort_valid);
+
+  always_comb begin
+    abort_at = -1;
+    if (held_slots.size() > 0 && held_slots[0] == abort_slot) abort_at = 0;
+    else if (held_slots.size() > 1 && held_slots[1] == abort_slot) abort_at = 1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_slots.delete();
     end else begin
-      if (leaves != 0 && held_slots.size() != 0) begin
+      if (rec_end && held_slots.size() != 0) begin
         void'(held_slots.pop_front());
+      end else if (abort_valid && abort_at >= 0) begin
+        held_slots.delete(abort_at);
       end
       if (disp_valid) begin
         held_slots.push_back(disp_slot);
@@ -63,8 +75,7 @@ module bs_engine_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_end |-> held_slots.size() != 0 && held_slots[0] == rec_slot);
   a_abort_of_point :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      abort_valid |-> held_slots.size() != 0 && held_slots[0] == abort_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> abort_at >= 0);
   a_points_held :
   assert property (@(posedge clk) disable iff (!rst_n) held_slots.size() <= (1 << SLOT_W));
   a_abort_reason :
