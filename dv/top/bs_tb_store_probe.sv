@@ -37,13 +37,14 @@ module bs_tb_wm_probe (
   end
 
   // A closure is a rise of closed or a new last_seq while closed stays set, and a frame
-  // base is a rise of fbase_valid or a new value
+  // base is a rise of fbase_valid or a new value. The flags are automatic, because a
+  // static declaration in a loop body would take its initial value only once.
   always @(posedge tb_top.clk) begin
     if (stream >= 0) begin
       for (int s = 0; s < bs_pkg::NUM_SCALES; s++) begin
         for (int f = 0; f < TAGS; f++) begin
-          bit is_valid = tb_top.sys_if.rst_n === 1'b1 && fbase_valid[s][f] === 1'b1;
-          bit is_closed = tb_top.sys_if.rst_n === 1'b1 && closed[s][f] === 1'b1;
+          automatic bit is_valid = tb_top.sys_if.rst_n === 1'b1 && fbase_valid[s][f] === 1'b1;
+          automatic bit is_closed = tb_top.sys_if.rst_n === 1'b1 && closed[s][f] === 1'b1;
           if (is_valid && (!valid_before[s][f] || int'(fbase[s][f]) != fbase_before[s][f]))
             bs_tb_pkg::bs_tb_store_log::on_fbase(stream, tb_top.sys_if.cycle, s, f,
                                                  int'(fbase[s][f]));
