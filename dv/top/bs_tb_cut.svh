@@ -367,7 +367,7 @@ function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
   bs_tlm_pkg::bs_tlm_store_frame cut = null;
   bs_tlm_pkg::bs_tlm_point by_key[string];
   bs_tb_abort_t aborts[$] = bs_tb_store_log::aborts;
-  longint unsigned reuse = 0;
+  longint unsigned reuse = '1;
   int emitted = 0;
   int aborted = 0;
   int aborted_early = 0;
@@ -375,7 +375,7 @@ function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
   int predicted_lost = 0;
   foreach (ends.frames[i]) begin
     if (ends.frames[i].frame_num == 0) cut = ends.frames[i];
-    else if (ends.frames[i].tag == 0 && reuse == 0)
+    else if (ends.frames[i].tag == 0 && reuse == '1)
       reuse = longint'(ends.frames[i].sof_cycle) + 2;
   end
   if (cut == null) begin
@@ -427,7 +427,7 @@ function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
                                  by_key[key].haar_row_max, by_key[key].sii_row_max, where));
   end
   bs_tb_log::info($sformatf(
-                  "CUT cut frame: %0d candidates, %0d admitted by the model read a lost row, %0d records, %0d ROW_LOST (%0d before its tag named frame 4 in cycle %0d, %0d after it with every row live)",
+                  "CUT cut frame: %0d candidates, %0d admitted by the model read a lost row, %0d records, %0d ROW_LOST (%0d before its tag named a later frame in cycle %0d, %0d after it with every row live)",
                   points.size(),
                   predicted_lost,
                   emitted,
@@ -439,17 +439,23 @@ function automatic void check_cut_points(bs_tb_env env, bs_tlm_pkg::bs_tlm_store
 endfunction
 `endif
 
-// Stream 0 cuts a wide frame at line 60 with a short line, and then, during that frame's
-// Haar row replay, ends five frames of a few beats. Four of their ends wait, which stops
-// the replay, and the fifth displaces the fourth, a 64-pixel frame with two complete lines.
-// Nothing follows on stream 0 for several frame times, and the other three streams run
-// whole frames throughout.
+// Stream 0 cuts a wide frame at line 60 with a short line, and then, while the detector
+// still finishes that frame's last rows, starts five frames of a few beats (the fourth a
+// 64-pixel frame with two complete lines). The first one fills the detector's token queue
+// to three, so the ingress refuses the other four, each with one ingress error. Nothing
+// follows on stream 0 for several frame times, and the other three streams run whole
+// frames throughout.
 task automatic test_cut_displaced(bs_tb_env env);
   int width = env.build.max_width < 1280 ? env.build.max_width : 1280;
   int height = 64;
   int cut = 60;
   int quiet_frames = 3;
   int short_frames = 5;
+  int accepted = 0;
+  int line_starts = 0;
+  int tail_rows = 15;
+  bs_tb_camera_job cut_job;
+  bs_tb_camera_job last_job;
   bs_tb_run_flag others = new();
   bs_tb_stream_cfg wide;
   bs_tb_stream_cfg narrow;
@@ -526,25 +532,44 @@ task automatic test_cut_displaced(bs_tb_env env);
     cut_points = env.model.models[0].last_points;
 `endif
     env.cameras[0].send(job);
+    cut_job = job;
   end
   env.configure(0, narrow);
+  env.model.hold_end(0);
 
-  // Four ends of a few beats and one 64-pixel frame with two complete lines, the fourth
+  // Four frames that end in their first line and one 64-pixel frame with two complete lines
   for (int i = 1; i <= short_frames; i++) begin
     bs_tb_camera_job job = (i == 4) ? short_job(env, 64, 2, 0) : short_job(env, 4, 0, i == 1 ? 8 : 0);
-    env.frames_expected[0]++;
-    env.model.run_empty(0);
+    if (env.model.start_frame(0)) begin
+      env.frames_expected[0]++;
+      env.model.run_empty(0);
+      accepted++;
+      line_starts += (i == 4) ? 3 : 1;
+    end
     env.cameras[0].send(job);
+    last_job = job;
   end
   env.cameras[0].wait_idle();
   burst_end = env.sys.cycle;
-  bs_tb_log::info($sformatf("CUT five short frames ended by cycle %0d", burst_end));
+  bs_tb_log::info($sformatf("CUT five short frames ended by cycle %0d, %0d accepted by the model",
+                            burst_end, accepted));
+
+  // The model's refusals need the last short frame to start while the detector still has
+  // rows of the cut frame left. After the short line it has the last 15 rows to do, at
+  // least width / lanes cycles each.
+  if (last_job.first_line_cycle >= cut_job.eof_cycle +
+      64'(tail_rows * width / env.build.det_lanes))
+    bs_tb_log::error($sformatf(
+                     "stimulus: the last short frame started in cycle %0d, %0d cycles after the cut, when the detector may have finished the cut frame",
+                     last_job.first_line_cycle,
+                     last_job.first_line_cycle - cut_job.eof_cycle
+                     ));
 
   // Every frame of stream 0 done and every point resolved within the bound, then quiet
   forever begin
     env.wait_cycles(500);
     env.regs.bs_stream_stats(0, stats);
-    if (stats.frames >= 1 + short_frames && stats.in_flight() == 0) begin
+    if (stats.frames >= 1 + accepted && stats.in_flight() == 0) begin
       bs_tb_log::info($sformatf("CUT stream 0 settled %0d cycles after the burst: %s",
                                 env.sys.cycle - burst_end, stats.sprint()));
       break;
@@ -558,13 +583,14 @@ task automatic test_cut_displaced(bs_tb_env env);
       break;
     end
   end
+  env.model.drained(0);
   quiet_end = burst_end + 64'(quiet_frames) * 64'(narrow.height * narrow.line_period +
                                                    frame_gap(narrow));
   while (env.sys.cycle < quiet_end) env.wait_cycles(1000);
   env.regs.bs_stream_stats(0, stats);
-  if (stats.frames != 1 + short_frames)
+  if (stats.frames != 1 + accepted)
     bs_tb_log::error($sformatf("stream 0 reports %0d frames done after the quiet time, expected %0d",
-                               stats.frames, 1 + short_frames));
+                               stats.frames, 1 + accepted));
 
   // A whole narrow frame, then the other streams stop
   env.send_frame(0, bs_tb_frame::blobs(64, 32, 12), frame_gap(narrow));
@@ -573,16 +599,16 @@ task automatic test_cut_displaced(bs_tb_env env);
   while (others.stopped < env.build.num_streams - 1) env.wait_cycles(1000);
   env.finish_checks();
 
-  // Statistics of the cuts: one ingress error per frame that ended short, and a line period
-  // violation for every line of the five short frames
+  // Statistics of the cuts: one ingress error for the cut and one for every short frame,
+  // taken or refused, and a line period violation for every line of a short frame taken
   stats = env.last_stats[0];
   if (stats != null) begin
     if (stats.ingress_err != 1 + short_frames)
       bs_tb_log::error($sformatf("stream 0 counted %0d ingress errors, expected %0d",
                                  stats.ingress_err, 1 + short_frames));
-    if (stats.timing_err != short_frames + 2)
+    if (stats.timing_err != line_starts)
       bs_tb_log::error($sformatf("stream 0 counted %0d line period violations, expected %0d",
-                                 stats.timing_err, short_frames + 2));
+                                 stats.timing_err, line_starts));
   end
   for (int k = 1; k < env.build.num_streams; k++) begin
     if (env.last_stats[k] != null && (env.last_stats[k].rej_queue != 0 ||

@@ -228,8 +228,8 @@ class bs_tb_env;
   endfunction
 
   task send(int stream, bs_tb_camera_job job);
-    scoreboard.note_frame(stream, cameras[stream].frames_started + cameras[stream].pending,
-                          job.frame);
+    scoreboard.note_frame(stream, cameras[stream].frames_started + cameras[stream].pending -
+                          model.refused[stream], job.frame);
     if (cfg[stream].enable && frames_expected[stream] >= 0) begin
       frames_expected[stream] += (job.early_tuser_row >= 0) ? 2 : 1;
     end

@@ -5,6 +5,10 @@ class bs_tb_model;
   bs_tb_scoreboard scoreboard;
   bit enabled;
   bit tracking[4];
+  // Frame tokens of each stream that the detector still holds, as the ingress counts them,
+  // and the frames refused for want of places
+  int det_tokens[4];
+  int refused[4];
 `ifdef BS_TB_TLM
   bs_tlm_pkg::bs_tlm models[4];
 `endif
@@ -22,6 +26,10 @@ class bs_tb_model;
   // Frame numbers and thresholds restart with the block
   function void reset();
     foreach (tracking[k]) tracking[k] = enabled;
+    foreach (det_tokens[k]) begin
+      det_tokens[k] = 0;
+      refused[k] = 0;
+    end
 `ifdef BS_TB_TLM
     foreach (models[k]) begin
       models[k] = new(k);
@@ -101,6 +109,31 @@ class bs_tb_model;
     bs_tb_log::info($sformatf("model: stream %0d frame %0d has no complete row, threshold next %0d",
                               stream, models[stream].frame_count - 1, models[stream].threshold()));
 `endif
+  endfunction
+
+  // The detector's token queue of a stream has four places. A frame that starts while its
+  // start and end tokens would not fit is refused by the ingress with one ingress error and
+  // gets no frame number. The model does not time the detector, so a test outside the
+  // ingress contract says which frame keeps its end token queued while the detector
+  // finishes its rows (hold_end) and when the detector has popped everything (drained).
+  // Frames inside the contract never reach three tokens.
+  function void hold_end(int stream);
+    det_tokens[stream] = 1;
+  endfunction
+
+  function bit start_frame(int stream);
+    if (det_tokens[stream] > 2) begin
+      refused[stream]++;
+      bs_tb_log::info($sformatf("model: stream %0d refuses a frame with %0d tokens held",
+                                stream, det_tokens[stream]));
+      return 1'b0;
+    end
+    det_tokens[stream] += 2;
+    return 1'b1;
+  endfunction
+
+  function void drained(int stream);
+    det_tokens[stream] = 0;
   endfunction
 
   // Threshold the model detected a frame with, -1 for a frame it does not know
