@@ -299,4 +299,16 @@ named here that does not pass yet is listed in the known issues.
        the displacing end's rows pass. A closure that comes after a later frame with the
        same tag has started leaves the frame table as it is.
      - ``msr_cut_displace``, ``msr_cut_displace_drain``, ``msr_cut_fill``,
-       ``msr_cut_overfill``, ``top_cut_displaced``
+       ``msr_cut_overfill``
+   * - S16
+     - A 1280-pixel frame is cut at line 60, and five frames of a few beats start while
+       the detector still has its rows 35 to 49 to do. The cut frame's end token waits in
+       the detector's four-place token queue, and the short frames bring two tokens each,
+       so the fifth token overruns the queue. The cut frame's remaining candidates never
+       reached admission, and the stream reported no frame done after it while the other
+       streams went on.
+     - Serious
+     - The ingress counts the tokens it has sent and the detector has not popped, and
+       refuses a frame with one ingress error while its two tokens would not fit. The
+       first short frame is taken and the other four are refused.
+     - ``top_cut_displaced``, ``fe_refuse_short``

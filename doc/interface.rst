@@ -159,11 +159,24 @@ like any frame that ends early. For example, when three frames of a few pixels a
 more frame of a few pixels ends right after them, every frame is closed and the 64-pixel
 frame's points are dropped as ``ROW_LOST``.
 
-The detector, however, holds at most four frame tokens per stream (a start and an end
-token per frame) while it finishes the last rows of an earlier frame. Two or more frames
-of fewer than 32 lines that end during those rows overrun it, and the block's behaviour
-is then not defined, so a burst that fills the store's four end places cannot happen in
-the whole block without that overrun (Known issues).
+Frames that end early also fill the detector's token queue, which has four places per
+stream, because a frame's end token waits there until the detector has started the last
+of the frame's rows. A frame is therefore refused when its ``tuser`` beat comes while
+three or more of the stream's frame tokens wait for the detector or are on their way to
+it (a disabled frame that sends an epoch-only token needs only one free place). The
+front-end specification gives the exact count (Ingress, Detector token places). A refused frame is discarded like a ``tuser``
+beat that is followed at once by another. It counts one ingress error in
+``STAT_INGRESS_ERR``, gets no frame number, raises no ``FRAME_DONE`` and does not count in
+``STAT_FRAMES``, and its beats up to the next ``tuser`` are discarded without further
+errors. An arm pending at its ``tuser`` beat is still taken, so the epoch moves there.
+Every frame that is not refused is closed like any other.
+
+Inside the ingress contract no frame is refused, since every frame start then finds at
+most the previous frame's end token in the queue. For example, a 1280-pixel frame cut at
+line 60 leaves the detector 15 rows, about 10,000 cycles at two lanes. The first frame of
+a few beats that starts during those rows is taken, and every further one that starts
+before they are done is refused. The end places of the store can still fill, with frames
+cut before their 21st line, which leave the detector no rows to wait for.
 
 Configuration and epochs
 ------------------------

@@ -15,22 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_cut_displaced``
-     - The detector scheduler's token queue of the stream goes past its four entries in
-       cycle 235,335, right after the five frames of a few beats, and the assertion on
-       its count in ``bs_det_sva`` stops the simulation before any of the store checks.
-       It fails the same way with the store RTL of ``02b41bd`` and of ``bc72521``, before
-       and after the store closes a displaced frame. We take it that the cut frame's end
-       token waits in that queue until the detector has finished the frame's last rows,
-       which takes far longer than the replay, while the short frames bring two tokens
-       each. Fewer short frames were not run, but by that count two of them already
-       bring five tokens, so the end places of the store cannot be filled at the top
-       level, although the interface (Pixel ingress) has every such frame done. In a
-       copy of the testbench that switches every assertion off, the run went on: 112 of
-       the cut frame's candidates never reached admission and ``STAT_FRAMES`` of the
-       stream stayed at 3 of 7 to the end, while the other streams lost nothing. The
-       store checks of that run found no frame base at all, which points at the test's
-       reading of its probe log. That reading has been changed since and has not run.
    * - ``tlm_float_texture``
      - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
@@ -75,7 +59,9 @@ Missed targets and missing features
        budget at 99.1 minutes (253 passed, 0 failed, test stage 86.0 minutes with 78.6
        processor minutes of compiles against 65.5 and 72.1 of test runs against 65.4,
        formal 15.4 minutes on one core against 6.5). The other six cores ran layout runs
-       meanwhile. The
+       meanwhile. ``top_cut_displaced`` stopped on an assertion near cycle 235,000 in
+       that run. It now runs its 1.08 million cycles to the end in 226 processor seconds
+       (``run_tests.py`` on cores 2 and 3). The
        default top-level build now takes 798 processor seconds to compile (628 before)
        and the store testbench builds 124 to 186 (92 to 95 before). Still to share or
        shorten: the formal cover tasks, which run on one core beside the tests, and the
@@ -134,16 +120,6 @@ Limits and weaknesses
 
 Front end:
 
-- The detector keeps four frame tokens per stream while it finishes an earlier frame's
-  last rows. Frames of fewer than 32 lines, outside the ingress contract, that end during
-  those rows bring two tokens each and overrun that queue. ``top_cut_displaced`` shows
-  it after a cut 1280-pixel frame: the checker stops the run, and with the checkers off
-  the cut frame's remaining candidates never reach admission and the stream's frames
-  stop being done, while the other streams go on. A camera that glitches this way must
-  be followed by a reset of the block. The fix is not made: the ingress would refuse a
-  frame (discarded with an ingress error, like a frame of a single ``tuser`` beat) while
-  the detector has no room for its two tokens, which changes ``bs_iig`` and
-  ``bs_det_sched`` and the model.
 - A stream that breaks its own line period can have rows overwritten while the
   detector reads them. Only that stream's responses are affected, and it shows as
   timing errors rather than detector overruns.
@@ -180,7 +156,8 @@ Store and dispatch:
   without its flushed row. ``msr_cut_fill`` fills the queue of s0 = 2 to 167 of the 208
   events at which it is full, ``msr_cut_overfill`` passes that level at s0 = 5 with
   frames of two lines, and ``msr_cut_displace`` and ``msr_cut_displace_drain`` displace
-  an end.
+  an end. These are store tests. No top-level test displaces an end, since
+  ``top_cut_displaced`` has its short frames refused at ingress (Interface, Pixel ingress).
 - The displacing end must come from a frame that has sent no Haar event. If a frame with
   a sampled line ends while four ends still wait, which needs five such frames ending
   during one replay with their events queued before the oldest waiting end, its end
@@ -222,6 +199,11 @@ Engines and writer:
 
 Testbench:
 
+- The top-level model does not time the detector, so it predicts a frame refused at
+  ingress only from the points a test gives it (Reference models, Frames refused at
+  ingress). Only ``top_cut_displaced`` refuses frames at the top level, and only
+  ``fe_refuse_short`` in a unit test. No test refuses a disabled frame that would send an
+  epoch-only token.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
   reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
   mutant runs (row 41).

@@ -192,6 +192,34 @@ when ``haar_row_max`` is past the frame's last live Haar row (``Rf - 1``, or ``R
 its flushed row was not written) or ``sii_row_max`` is ``Rf`` or more. Such a point can only
 end as ``ROW_LOST`` or be dropped earlier, never emitted.
 
+Frames refused at ingress
+-------------------------
+
+The ingress refuses a frame while three or more of the stream's frame tokens wait for the
+detector (front-end specification, Ingress, Detector token places). The model does not
+time the detector, so ``bs_tb_model`` keeps a token count per stream that the test
+moves at the points its stimulus fixes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Use
+   * - ``hold_end(stream)``
+     - After a frame whose end token waits for the detector's last rows: one token held
+   * - ``start_frame(stream)``
+     - At each frame start after it. Returns 0 and counts the frame in ``refused`` when
+       more than two tokens are held, and otherwise adds two and returns 1.
+   * - ``drained(stream)``
+     - Once the detector has had time to finish every row: no token held
+
+A refused frame gets no frame number, no ``run_empty`` and no expected frame done, so the
+scoreboard, the admission replay and the ledger never see it, and the frame manifest
+numbers the frames after it without it. Inside the ingress contract no frame is refused,
+and only ``top_cut_displaced`` calls these members. It checks from its camera's cycles
+that the last short frame started fewer than 15 detector rows of the cut frame after the
+cut, so that the detector cannot yet have popped the cut frame's end token.
+
 Self-tests
 ----------
 

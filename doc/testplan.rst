@@ -374,21 +374,25 @@ reach the block whole.
        record of the reference. The narrow frame's line period shortens the deadlines of
        the first cut frame's points, so some of them may be dropped as ``DEADLINE``.
    * - A 1,280-pixel frame cut at line 60 by a short line, then five frames of a few beats
-       that end during its Haar row replay: two-beat frames, and fourth in line a
-       64-pixel frame with two complete lines. Four ends wait, which stops the replay, and
-       the fifth displaces the fourth. The stream then sends nothing for three of its
-       frame times and ends with one whole frame, while the other three streams send
-       whole frames throughout. A probe on ``bs_int_if`` and ``bs_wm_if`` of the stream
-       (``bs_tb_store_probe.sv``) records the store's frame tokens, frame bases and
-       closures, and one on ``bs_disp_if`` the points that the engines abort.
+       that start while the detector still has the cut frame's last 15 rows to do:
+       two-beat frames, and fourth in line a 64-pixel frame with two complete lines. The
+       first one takes the detector's token queue to three, so the ingress refuses the
+       other four. The stream then sends nothing for three of its frame times and ends
+       with one whole frame, while the other three streams send whole frames throughout.
+       A probe on ``bs_int_if`` and ``bs_wm_if`` of the stream (``bs_tb_store_probe.sv``)
+       records the store's frame tokens, frame bases and closures, and one on
+       ``bs_disp_if`` the points that the engines abort.
      - ``top_cut_displaced``
-     - All six frames done, with every point emitted or dropped, within 30 of the stream's
-       line periods after the last short frame and before the quiet time ends. Six ingress
-       errors and seven line period violations. Frame bases, closures and their cycles
-       match the model of the end places (Reference models, Frame ends at the store). No record of
-       the cut frame, and no ``ROW_LOST`` before its frame tag names the displaced frame,
-       contradicts the rows the model says the point reads. Records match the model, and
-       the other streams drop and reject nothing.
+     - The cut frame and the first short frame done, with every point emitted or dropped,
+       within 30 of the stream's line periods after the last short frame, and no other
+       frame done before the quiet time ends. Six ingress errors (the cut and one per
+       short frame, taken or refused) and one line period violation. The last short frame
+       starts less than 15 rows of the cut frame (15 x 640 cycles) after the cut, or the
+       stimulus does not show a refusal and the test fails. Frame bases, closures and
+       their cycles match the model of the end places (Reference models, Frame ends at
+       the store). No record or ``ROW_LOST`` of the cut frame contradicts the rows the
+       model says the point reads. Records match the model, and the other streams drop
+       and reject nothing.
    * - A row without ``tlast`` followed by the next frame's ``tuser``, with and without
        extra beats, the same on the last row, and a long line and an early ``tuser`` apart
      - ``top_ingress_joined``

@@ -78,6 +78,40 @@ previous one, of the same frame or not. If the previous line start was fewer tha
 cycles earlier (P of the new line's frame), ``evt.timing_err`` pulses. The line is still
 accepted. ``evt.ingress_err`` pulses once per ingress error.
 
+Detector token places
+~~~~~~~~~~~~~~~~~~~~~
+
+The detector keeps each stream's frame tokens in a queue of four places, and a frame's
+end token stays there until every row of the frame has started, which can be 15 rows
+after the frame ended. We make sure it never overflows by counting at the
+ingress. ``tok_held`` counts the start, end and epoch-only tokens that ``bs_iig`` has sent
+to the line buffer and that the detector has not yet returned on ``lb.tok_pop``, so the
+tokens still in the pipeline count as well. Two flags are registered from the next value of the
+count, ``room_frame`` (at most two held) and ``room_token`` (at most three held), and a
+start of frame reads them as they stood at the end of the previous cycle. That includes
+the end token that an early start of frame sends just before its ``tuser`` beat.
+
+At a ``tuser`` beat that is not followed at once by another ``tuser`` beat, the frame is
+refused when
+
+- it is enabled and ``room_frame`` is low, or
+- it is disabled, would send an epoch-only token, and ``room_token`` is low.
+
+A refused frame is discarded like a ``tuser`` beat followed by another one: one ingress
+error, no token, no frame number and no line start, and the beats up to the next ``tuser``
+are discarded without further errors. An arm pending at its ``tuser`` beat is still taken
+(``epoch_switch`` and ``epoch`` behave as for any start of frame), and because the last
+token's epoch stays as it was, the next start token carries the new epoch. An accepted
+frame has reserved the place of its end token, so every accepted frame is closed. The
+count restarts at reset with the detector's queue.
+
+Inside the ingress contract no frame is refused. Every frame has at least 32 lines, and
+the detector finishes the previous frame's last rows within them, so a frame start finds
+at most one token held, the end token of the frame before it. For example, a 1280-pixel
+frame cut at line 60 leaves the detector rows 35 to 49, about 10,000 cycles at two lanes.
+A frame of a few beats that starts meanwhile is accepted and brings the count to three,
+so every further frame that starts before those rows are done is refused.
+
 Integral image
 ~~~~~~~~~~~~~~
 
@@ -297,6 +331,13 @@ streams: the late rows are skipped and counted as overruns. A stream that breaks
 line period itself can have a row overwritten during its read, which only corrupts that
 stream's responses and is counted as a timing error at ingress.
 
+Each stream's tokens wait in a queue of four places. A start or epoch-only token is
+taken when the stream has no frame open, and an end token once every row of its frame
+has started or been skipped. Two cycles after the cycle in which a token is taken,
+``tok_pop`` of the stream's line buffer port pulses for one cycle. The ingress counts
+against it and refuses frames that would not fit (Ingress, Detector token places), so the
+queue never overflows.
+
 The detector waits before starting a row or token while ``bs_nms`` holds ``hold`` (see
 below). This only happens when a row carries more maxima than the suppression stage can
 refine in real time.
@@ -441,13 +482,18 @@ Interfaces and latency
      - 2 cycles
    * - Last pixel of a row to the row's line buffer word and ``done_seq``
      - 6 cycles
+   * - Token taken from the detector's queue to ``tok_pop``
+     - 2 cycles
+   * - ``tok_pop`` to ``room_frame`` and ``room_token``
+     - 1 cycle
 
 When a row is detected and when its candidates leave depends on the detector's schedule,
 so only their order is specified, not their timing.
 
 ``bs_lb_if`` carries the line buffer read port (``rd_en``, ``rd_word``, read data of all
 57 slots three cycles later), ``line_seq``, ``done_seq``, the frame's P as ``period``, and
-the tokens with ``tok_seq``, ``tok_slot``, ``tok_width`` and ``tok_height``.
+the tokens with ``tok_seq``, ``tok_slot``, ``tok_width`` and ``tok_height``, and
+``tok_pop`` back to the ingress.
 ``bs_resp_if`` carries one beat (``valid``, ``stream``, ``y``, ``x`` of lane 0, ``eol``
 and per lane and map ``resp``, ``lap``, ``ok``) or one token (``tok_valid``,
 ``tok_stream``, ``tok``) per cycle, never both, and ``hold`` back to the detector.
