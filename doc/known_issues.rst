@@ -101,22 +101,26 @@ Missed targets and missing features
        differs from the RTL and not an error that both share. No top-level test has run
        on a netlist, because the layout build is far too large for an hour of Icarus.
    * - Formal depth
-     - Five proofs are unbounded, by k-induction. No sample is read from a retired row
+     - Six proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
        exclusive, every pop is accounted for, and the wait is bounded at the design's
        bank of 8 points. In ``bs_wr`` at two streams and one or two engines, every
        accepted record's slot is released once and the record is resolved once, with a
        writer's reason. ``bs_norm`` gives exactly one record for every vector of sums.
-       ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles. The engine's part of
-       the exactly-once chain from dispatch to the vector or the abort, through
-       ``bs_ori`` and ``bs_desc``, is not proved formally, because those units are far
-       too large and a point stays in them for hundreds of cycles. It is asserted in
-       every simulation by ``bs_engine_sva``. The smallest proof that would cover
-       part of it is ``bs_desc`` alone, with its accumulators cut and the sample lane
-       modelled as a pipe of fixed latency, by k-induction over invariants that tie
-       the read position, the responses in flight and the point contexts together. It
-       has not been written. The writer proof runs at one and at two
+       ``bs_desc`` gives every point it accepts one ``haar_done`` pulse and either one
+       abort or one vector, in acceptance order (``desc prove``). That proof takes the
+       whole unit, but its sums, read positions and response data are not checked, and
+       the lane is assumed to answer in order with at most 40 reads outstanding. Reset
+       is applied in the first cycle only. ``bs_adm`` with ``bs_sched`` is a bounded
+       proof to 40 cycles. Of the engine's part of the exactly-once chain, from dispatch
+       to the vector or the abort, ``bs_ori`` and the point register of the upright
+       build are not proved formally. ``bs_ori`` is far too large for a proof of the
+       whole unit, and a point stays in it for hundreds of cycles. The chain through
+       them is asserted in every simulation by ``bs_engine_sva``. The descriptor cover
+       reaches its statements only with a fixed stimulus (the lane at its 11 cycles,
+       one point accepted out of reset and a second one at a set cycle), because one
+       point takes 617 cycles to its last beat. The writer proof runs at one and at two
        engines (``wr prove`` and ``wr prove2``), so records of two engines that end in
        the same cycle are proved in ``make formal``, but three engines, as in the
        default build, are not. The ring room, halt, the ring address and the window
@@ -128,9 +132,8 @@ Missed targets and missing features
        clock a step on shared cores and was stopped at step 28, and smtbmc with Yices
        took over a minute a step past step 25. The ``norm`` cover starts a vector
        whenever the unit is idle, so it reaches its records only with back-to-back
-       vectors. The writer, normalization and store
-       proofs take their neighbours' behaviour as assumptions, asserted in simulation
-       only.
+       vectors. The writer, normalization, descriptor and store proofs take their
+       neighbours' behaviour as assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------

@@ -516,11 +516,16 @@ too.
 
 Each task names its engine in its ``.sby`` file. On the slowest tasks the engines were
 compared by processor time at the same mode and depth, and the fastest was kept. The
-k-induction of ``bs_sched`` and ``bs_wr`` runs smtbmc with Bitwuzla, which decides the
-writer's induction step about six times faster than Yices. The cover searches of
-``sched_adm`` and ``wr`` run on btormc, the bounded proof of ``sched_adm`` stays on ABC
-``bmc3``, and the rest on smtbmc with Yices. Bitwuzla was slower than Yices on the
-scheduler's cover, and btormc slower than ABC on the bounded proof.
+k-induction of ``bs_sched``, ``bs_wr`` and ``bs_desc`` runs smtbmc with Bitwuzla, which
+decides the writer's induction step about six times faster than Yices and the
+descriptor's in 3 s against 7 s. The cover searches of ``sched_adm`` and ``wr`` run on
+btormc, the bounded proof of ``sched_adm`` stays on ABC ``bmc3``, and the rest on smtbmc
+with Yices. Bitwuzla was slower than Yices on the scheduler's cover, and btormc slower
+than ABC on the bounded proof. The descriptor's cover runs Yices without the check of
+the assumptions at every step (``--nopresat``) and writes its traces by simulation
+(``vcd_sim``). Run alone on one core it took 42 s, where Bitwuzla took 79 s, Yices with
+the default options 94 s, and btormc had reached step 251 of 620 after about 100 s and
+was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -577,6 +582,31 @@ scheduler's cover, and btormc slower than ABC on the bounded proof.
      - k-induction, depth 2, Yices. ``bs_norm``, with the sums and the rest of the
        point free.
      - 0 s
+   * - ``desc prove``
+     - Every point that ``bs_desc`` accepts gives one ``haar_done`` pulse with its stream
+       and scale, in acceptance order. A lost point, and a point with any response not
+       ok, is aborted with reason ``ROW_LOST`` and its own slot, stream, frame tag and
+       epoch, and sends nothing to ``bs_norm``. Every other point leaves as the 16 beats
+       of its vector, in order on consecutive cycles, with its point, slot, upright flag
+       and angle. No pulse, abort or beat comes without a point, and a unit that is not
+       busy owes none. A reading point makes 576 reads, back to back from the fifth cycle
+       after acceptance, with its stream, scale and frame tag and the last one marked,
+       and ``ready`` follows the rule of the specification. The pulses and beats are
+       checked at the cycles that the specification gives.
+     - k-induction, depth 1, Bitwuzla. ``bs_desc`` whole, at its only size. The lane
+       answers in order at free times, at the latest when 40 reads are outstanding.
+       Sums, read positions and response data drive nothing that is checked, and Yosys
+       removes them.
+     - 2 s
+   * - ``desc cover``
+     - A vector's last beat, an abort after 576 reads, a lost point's abort while the
+       vector of the point before it leaves, and a reading point accepted while the
+       responses of the point before it are still in flight.
+     - Cover, 620 cycles, Yices, checked from step 580 on. The lane answers every read
+       after the 11 cycles of ``bs_sri``, and the stimulus is fixed except for two
+       choices in the reset cycle (every response ok or none, and whether the second
+       point is lost). Reached at steps 617, 593, 607 and 582.
+     - 42 s
    * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
      - Reachability of the cases the proofs are about: a read of two live rows, a lost
        row, a read of the oldest live row, the watched point popped from a full queue and
@@ -610,6 +640,31 @@ time grows by its increment with each win, and once the system time has moved pa
 waiting stream's own increment the other stream can no longer win a contest. The engines
 of the harness finish at free times, so the bound holds for every engine timing.
 
+The descriptor harness keeps a model of the points in ``bs_desc``: the point that sets up
+and reads, the point whose reads are all made and whose responses are still coming, a
+lost point due to be aborted, and the cycles since the last response of a point.
+Responses go to the draining point while there is one, else to the reading point. A
+point reads for 576 cycles and at most 40 reads are outstanding, so the unit holds at
+most one draining and one reading point and two vectors never overlap, and the harness
+asserts both. The invariants tie the address generator's row and column to the reads
+made, ``outstanding`` and the response row and column to the reads in flight and the
+responses received, the three context registers (``req_ctx``, ``rsp_ctx`` and
+``end_ctx``) to the model's points, and the last flags of the accumulator's eight
+stages, ``done_pending`` and the vector sequencer to the cycles since the last response.
+With them one step of induction is enough.
+
+The bound on outstanding reads stands for the lane latency, because at one read per
+clock the reads outstanding are those of the last latency cycles. The specification
+allows a latency up to 40, and ``bs_sri`` has 11. The unit needs such a bound, because
+it takes a point's context for the accumulator at the point's first response
+(``rsp_ctx``) from the register that the next acceptance overwrites (``req_ctx``). Any
+bound below about 550 keeps that first response ahead of the next acceptance.
+
+One point takes 617 cycles from reset to its last vector beat. With free stimulus the
+cover search with Yices took over a minute to reach step 100, so the cover task fixes
+the stimulus except for two choices and looks for the cover statements from step 580 on
+(``skip``).
+
 The accounting of a point from admission to the writer is proved unit by unit where the
 units are small enough, and asserted in simulation where they are not. Each unit's
 assumptions are the guarantees of its neighbour:
@@ -622,12 +677,18 @@ assumptions are the guarantees of its neighbour:
   with reason ``DEADLINE``, ``RING_FULL`` or ``STALE`` (``sched induction``).
 - ``bs_engine`` lets every dispatched point leave once, in dispatch order, as its
   record's last beat or as an abort with reason ``ROW_LOST`` (``bs_engine_sva``,
-  simulation only). Of its units, ``bs_norm`` turns every vector of sums into one record
-  with the vector's slot (``norm prove``), given that the descriptor unit sends the 16
-  beats of a vector in order on consecutive cycles, the first only while ``bs_norm`` is
-  idle (``a_vec_first``, ``a_vec_next`` and ``a_vec_end`` in ``bs_desc_sva``,
-  ``a_vec_when_idle`` in ``bs_norm_sva``). From dispatch to the vector or the abort,
-  through ``bs_ori`` and ``bs_desc``, the accounting is checked in simulation only.
+  simulation only). Of its units, ``bs_desc`` gives every point it accepts one
+  ``haar_done`` pulse and either one abort with reason ``ROW_LOST`` or the 16 beats of
+  one vector, in acceptance order (``desc prove``), given that the lane answers the
+  reads in order, at the latest when 40 are outstanding (``bs_sri_sva`` asserts an
+  in-order answer after exactly 11 cycles). ``bs_norm`` turns every vector of sums into
+  one record with the vector's slot (``norm prove``), given that the descriptor unit
+  sends the 16 beats of a vector in order on consecutive cycles, the first only while
+  ``bs_norm`` is idle (``a_vec_first``, ``a_vec_next`` and ``a_vec_end`` in
+  ``bs_desc_sva``, ``a_vec_when_idle`` in ``bs_norm_sva``). The beat order of that
+  assumption is part of ``desc prove``, the idle condition is not. The way through
+  ``bs_ori``, and through the point register of the upright build, is checked in
+  simulation only.
 - ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
   ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
   reports idle (``wr prove`` and ``wr prove2`` at one and two engines, and ``bs_wr_sva``
@@ -644,6 +705,19 @@ starts its sequence at the fifteenth beat of a vector instead of the last.
 Both writer faults were applied again after the move to Bitwuzla. ``wr prove`` fails on
 each, and ``wr prove2``, run with the held slot only, fails on it. In every one of these
 runs the induction step fails and the task ends undecided, which counts as a failure.
+
+``desc prove`` was run on three faults, each in a copy of the tree, and fails on each,
+in the induction step. With ``done_pending`` set after the last response whatever the
+responses were, a point with a failed response is aborted and also sends its vector,
+and the proof fails on the invariant of ``done_pending``. The same fault was run as a
+bounded check from reset with the stimulus of the cover task, which fails at step 593,
+the cycle after the abort. With the check of outstanding reads taken out of ``ready``,
+a lost point can be accepted in the cycle of the last response of the point before it,
+and both points would need the one ``haar_done`` pulse of the next cycle. The proof
+fails on the ready rule, and with that assertion also taken out, on the collision of
+the two pulses. With ``rsp_lost`` not kept from one response to the next, a failed
+response before the last is forgotten, and the proof fails on the invariant of
+``rsp_lost``.
 
 The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``
 asserts in every simulation of the store: a row completes only after its start, a live
@@ -673,6 +747,13 @@ tests that compile it:
    * - Engine leaves once
      - ``a_record_of_point``, ``a_abort_of_point``, ``a_leave_once`` in ``bs_engine_sva``
      - ``engine_*``, top-level tests
+   * - Descriptor unit leaves once
+     - ``a_done_once``, ``a_two_points``, ``a_abort_with_done``, ``a_resolve_with_abort``,
+       ``a_read_last``, ``a_first_read_time``, ``a_vec_first``, ``a_vec_next`` and
+       ``a_vec_end`` in ``bs_desc_sva``, ``a_abort_of_point`` and ``a_record_of_point`` in
+       ``bs_engine_sva``. Which points abort, and the fields of the abort, are checked by
+       the testbench of ``tb_desc`` and not by an assertion.
+     - ``desc_*``, ``engine_*``, top-level tests
    * - A record for every vector
      - ``a_rec_first``, ``a_rec_next``, ``a_rec_end`` in ``bs_norm_sva``,
        ``a_record_of_point`` and ``a_idle_empty`` in ``bs_engine_sva``
@@ -682,9 +763,11 @@ tests that compile it:
      - ``wr_*``, top-level tests
 
 The processor times are those printed by ``taskset -c 2,3 make formal JOBS=2`` at
-``818da74``, where all fourteen tasks passed in 234 s of processor time and 126 s of wall
-clock. An earlier run of the same tasks at ``7a328b9``, on cores shared with other builds,
-took 255 s of processor time and 644 s of wall clock. ``formal.py`` runs every task in
+``116ec13``, where all sixteen tasks passed in 330 s of processor time and 196 s of wall
+clock, on cores that other builds were using too. At ``818da74`` the fourteen tasks
+without the descriptor passed in 234 s of processor time and 126 s of wall clock, and an
+earlier run of them at ``7a328b9``, on shared cores, took 255 s of processor time and
+644 s of wall clock. ``formal.py`` runs every task in
 its own sby process, because sby charges a task with all the processor time that its
 process spends while the task runs, and the tasks of one file in one process were each
 charged for the others.
