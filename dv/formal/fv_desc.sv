@@ -26,7 +26,8 @@ module fv_desc
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
   localparam logic [2:0] FIRST_READ_AGE = 3'(DESC_SETUP_CYCLES);
 
-  // Cycles from the last response to the unit's done pulse, first and last vector beat
+  // Cycles after a point's last response: done pulse, end of done_pending, start of the
+  // vector sequencer, first and last beat
   localparam logic [SINCE_W-1:0] DONE_AGE = 5'd1;
   localparam logic [SINCE_W-1:0] PENDING_LAST = 5'd8;
   localparam logic [SINCE_W-1:0] RUN_FIRST = 5'd9;
