@@ -542,7 +542,7 @@ was stopped.
        the store is such a row.
      - k-induction, depth 3, Yices. ``bs_msr_ring`` with ``bs_msr_rd`` and its four
        bank RAMs, 6 slots, 4 columns, frame table and requests free.
-     - 3 s and 3 s
+     - 2 s and 3 s
    * - ``adm_queue prove``
      - Every point written into the admission queues becomes its queue's head in
        admission order, carrying its frame, epoch and frame number, and is popped once.
@@ -555,7 +555,7 @@ was stopped.
        reason) and the bounded wait at the design's bank of 8 points.
      - k-induction, depth 6, Bitwuzla. ``bs_sched``, 2 streams of weights 3 and 1, 2
        engines.
-     - 28 s
+     - 27 s
    * - ``sched_adm bmc``
      - The properties above on ``bs_adm`` and ``bs_sched`` together, and each admission
        event of the ledger as the queue write of the cycle before, never into a full
@@ -563,7 +563,7 @@ was stopped.
        the depth.
      - Bounded, 40 cycles from reset, ABC ``bmc3``. 2 streams, 2 engines, 4-deep
        queues.
-     - 52 s
+     - 56 s
    * - ``wr prove``, ``wr prove2``
      - Every record that ``bs_wr`` accepts has its slot released once, only while the
        slot holds it, and is resolved once, for its own stream, as ``EMITTED``,
@@ -574,14 +574,14 @@ was stopped.
      - k-induction, depth 1, Bitwuzla. ``bs_wr``, 2 streams, 1 engine (``prove``) and
        2 engines (``prove2``). Record data and epochs, configuration, ring room, halt,
        ring address and window check free.
-     - 19 s and 30 s
+     - 20 s and 30 s
    * - ``norm prove``
      - Every vector of 16 sums that ``bs_norm`` takes gives exactly one record of 9
        beats in order, with the slot, stream and frame tag of the vector's first beat,
        and no record leaves without a vector. A unit that is not busy owes no record.
      - k-induction, depth 2, Yices. ``bs_norm``, with the sums and the rest of the
        point free.
-     - 0 s
+     - 1 s
    * - ``desc prove``
      - Every point that ``bs_desc`` accepts gives one ``haar_done`` pulse with its stream
        and scale, in acceptance order. A lost point, and a point with any response not
@@ -597,7 +597,7 @@ was stopped.
        answers in order at free times, at the latest when 40 reads are outstanding.
        Sums, read positions and response data drive nothing that is checked, and Yosys
        removes them.
-     - 2 s
+     - 3 s
    * - ``desc cover``
      - A vector's last beat, an abort after 576 reads, a lost point's abort while the
        vector of the point before it leaves, and a reading point accepted while the
@@ -606,14 +606,14 @@ was stopped.
        after the 11 cycles of ``bs_sri``, and the stimulus is fixed except for two
        choices in the reset cycle (every response ok or none, and whether the second
        point is lost). Reached at steps 617, 593, 607 and 582.
-     - 42 s
+     - 46 s
    * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
      - Reachability of the cases the proofs are about: a read of two live rows, a lost
        row, a read of the oldest live row, the watched point popped from a full queue and
        a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
      - Cover, 30, 30, 32 and 40 cycles. ``sched_adm cover`` on btormc, the others on
        Yices.
-     - 2 s, 1 s, 23 s, 45 s
+     - 2 s, 1 s, 23 s, 43 s
    * - ``wr cover``
      - The watched record resolved as ``EMITTED``, dropped as ``WINDOW``,
        ``RING_FULL`` and ``BUS_ERROR``, and its last burst waiting for its response, a
@@ -629,7 +629,7 @@ was stopped.
      - A record's last beat, and the first beat of the next vector in the same cycle.
        A vector starts whenever the unit is idle.
      - Cover, 190 cycles, Yices. Both are reached at cycle 179.
-     - 8 s
+     - 10 s
 
 The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
 of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
@@ -763,8 +763,8 @@ tests that compile it:
      - ``wr_*``, top-level tests
 
 The processor times are those printed by ``taskset -c 2,3 make formal JOBS=2`` at
-``116ec13``, where all sixteen tasks passed in 330 s of processor time and 196 s of wall
-clock, on cores that other builds were using too. At ``818da74`` the fourteen tasks
+``fada363``, where all sixteen tasks passed in 287 s of processor time and 167 s of wall
+clock. At ``818da74`` the fourteen tasks
 without the descriptor passed in 234 s of processor time and 126 s of wall clock, and an
 earlier run of them at ``7a328b9``, on shared cores, took 255 s of processor time and
 644 s of wall clock. ``formal.py`` runs every task in
