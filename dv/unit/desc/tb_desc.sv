@@ -99,7 +99,16 @@ module tb_desc #(
 
   assign ori_lane.rsp_valid = ori_rsp_valid[ORI_LAT-1];
   assign ori_lane.rsp_last = ori_rsp_last[ORI_LAT-1];
-  assign ori_lane.rsp_ok = 1'b1;
+  // Orientation read sets answered so far, for a test that fails one point's reads
+  int ori_sets_done;
+  int ori_fail_point = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) ori_sets_done <= 0;
+    else if (ori_lane.rsp_valid && ori_lane.rsp_last) ori_sets_done <= ori_sets_done + 1;
+  end
+
+  assign ori_lane.rsp_ok = (ori_sets_done != ori_fail_point);
 
   always @(posedge clk) ori_lane.rsp_data <= {$urandom, $urandom};
 
@@ -342,6 +351,28 @@ module tb_desc #(
           if (i == 6 && !ENGINE_DUT) p.lost = 1'b1;
           stimulus.push_back(p);
         end
+      end
+      "ori_lost": begin
+        // Every orientation read of the second point fails, so bs_ori hands it on lost
+        // while the first point's vector is still on its way to a record
+        for (int i = 0; i < 4; i++) begin
+          stimulus.push_back(make_point(
+                             id++,
+                             1'b0,
+                             ANGLE_W'($urandom),
+                             rand_coord(
+                                 1280
+                             ),
+                             rand_coord(
+                                 800
+                             ),
+                             $urandom_range(
+                                 0, 3
+                             ),
+                             FIELD_RANDOM
+                             ));
+        end
+        ori_fail_point = 1;
       end
       "interval": begin
         for (int i = 0; i < 10; i++) begin
