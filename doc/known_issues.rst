@@ -15,6 +15,23 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``engine_ori_lost``
+     - ``a_abort_of_point`` in ``bs_engine_sva`` stops the run in cycle 917. Every
+       orientation read of the second point fails, so ``bs_ori`` hands it on lost.
+       ``bs_desc`` takes a lost point as soon as no read of the point before it is
+       outstanding, as its specification says, and aborts it the cycle after. The
+       first point's vector and record come later, so the abort leaves ahead of the
+       record, while the checker holds the engine's points in dispatch order and
+       expects the first point to leave first. With ``a_abort_of_point`` and
+       ``a_record_of_point`` taken out of a copy of the checker, the test passes with
+       3 records and 1 abort, all as the testbench expects. The abort can also come in
+       the cycle of the first point's last record beat, which ``a_leave_once`` forbids.
+       This was found by reasoning and has not run. The scheduler frees a slot
+       on either event in any order, so we take the checker's order to be stricter than
+       the specification. Either the engine's specification must give the order in
+       which its points leave, or the checker must follow points by slot. Neither is
+       done. Until then, an engine with orientation that gets a lost point right
+       after a point that makes a record stops a simulation with the checkers on.
    * - ``tlm_float_texture``
      - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
@@ -87,22 +104,26 @@ Missed targets and missing features
        differs from the RTL and not an error that both share. No top-level test has run
        on a netlist, because the layout build is far too large for an hour of Icarus.
    * - Formal depth
-     - Five proofs are unbounded, by k-induction. No sample is read from a retired row
+     - Six proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
        exclusive, every pop is accounted for, and the wait is bounded at the design's
        bank of 8 points. In ``bs_wr`` at two streams and one or two engines, every
        accepted record's slot is released once and the record is resolved once, with a
        writer's reason. ``bs_norm`` gives exactly one record for every vector of sums.
-       ``bs_adm`` with ``bs_sched`` is a bounded proof to 40 cycles. The engine's part of
-       the exactly-once chain from dispatch to the vector or the abort, through
-       ``bs_ori`` and ``bs_desc``, is not proved formally, because those units are far
-       too large and a point stays in them for hundreds of cycles. It is asserted in
-       every simulation by ``bs_engine_sva``. The smallest proof that would cover
-       part of it is ``bs_desc`` alone, with its accumulators cut and the sample lane
-       modelled as a pipe of fixed latency, by k-induction over invariants that tie
-       the read position, the responses in flight and the point contexts together. It
-       has not been written. The writer proof runs at one and at two
+       ``bs_desc`` gives every point it accepts one ``haar_done`` pulse and either one
+       abort or one vector, in acceptance order (``desc prove``). That proof takes the
+       whole unit, but its sums, read positions and response data are not checked, and
+       the lane is assumed to answer in order with at most 40 reads outstanding. Reset
+       is applied in the first cycle only. ``bs_adm`` with ``bs_sched`` is a bounded
+       proof to 40 cycles. Of the engine's part of the exactly-once chain, from dispatch
+       to the vector or the abort, ``bs_ori`` and the point register of the upright
+       build are not proved formally. ``bs_ori`` is far too large for a proof of the
+       whole unit, and a point stays in it for hundreds of cycles. The chain through
+       them is asserted in every simulation by ``bs_engine_sva``. The descriptor cover
+       reaches its statements only with a fixed stimulus (the lane at its 11 cycles,
+       one point accepted out of reset and a second one at a set cycle), because one
+       point takes 617 cycles to its last beat. The writer proof runs at one and at two
        engines (``wr prove`` and ``wr prove2``), so records of two engines that end in
        the same cycle are proved in ``make formal``, but three engines, as in the
        default build, are not. The ring room, halt, the ring address and the window
@@ -114,9 +135,8 @@ Missed targets and missing features
        clock a step on shared cores and was stopped at step 28, and smtbmc with Yices
        took over a minute a step past step 25. The ``norm`` cover starts a vector
        whenever the unit is idle, so it reaches its records only with back-to-back
-       vectors. The writer, normalization and store
-       proofs take their neighbours' behaviour as assumptions, asserted in simulation
-       only.
+       vectors. The writer, normalization, descriptor and store proofs take their
+       neighbours' behaviour as assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------
