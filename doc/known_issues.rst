@@ -15,23 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``engine_ori_lost``
-     - ``a_abort_of_point`` in ``bs_engine_sva`` stops the run in cycle 917. Every
-       orientation read of the second point fails, so ``bs_ori`` hands it on lost.
-       ``bs_desc`` takes a lost point as soon as no read of the point before it is
-       outstanding, as its specification says, and aborts it the cycle after. The
-       first point's vector and record come later, so the abort leaves ahead of the
-       record, while the checker holds the engine's points in dispatch order and
-       expects the first point to leave first. With ``a_abort_of_point`` and
-       ``a_record_of_point`` taken out of a copy of the checker, the test passes with
-       3 records and 1 abort, all as the testbench expects. The abort can also come in
-       the cycle of the first point's last record beat, which ``a_leave_once`` forbids.
-       This was found by reasoning and has not run. The scheduler frees a slot
-       on either event in any order, so we take the checker's order to be stricter than
-       the specification. Either the engine's specification must give the order in
-       which its points leave, or the checker must follow points by slot. Neither is
-       done. Until then, an engine with orientation that gets a lost point right
-       after a point that makes a record stops a simulation with the checkers on.
    * - ``tlm_float_texture``
      - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
@@ -217,6 +200,13 @@ Store and dispatch:
 
 Engines and writer:
 
+- ``bs_desc`` aborts a lost point as soon as the reads of the point before it are in,
+  while that point's vector and record can still be on their way, so the engine checker
+  lets an abort take the oldest or the second oldest point held (``engine_ori_lost``).
+  If such an abort fell in the cycle of the record's last beat, ``a_leave_once``, which
+  allows one point to leave per cycle, would stop the run. We found this by reasoning
+  only. No test drives it, and the engine specification does not say whether it can
+  happen.
 - A ring holds at most 32,768 records, because indices count modulo 2N in 16 bits. The
   ring epoch is 2 bits, so a consumer write held back across four ring changes would
   be taken.

@@ -679,11 +679,11 @@ assumptions are the guarantees of its neighbour:
   that no invalid head is popped.
 - ``bs_sched`` pops only valid heads, and every pop is exactly one dispatch or one drop
   with reason ``DEADLINE``, ``RING_FULL`` or ``STALE`` (``sched induction``).
-- ``bs_engine`` lets every dispatched point leave once, in dispatch order, as its
-  record's last beat or as an abort with reason ``ROW_LOST`` (``bs_engine_sva``,
-  simulation only). A lost point right after a point that makes a record breaks that
-  order, because its abort comes before the record (``engine_ori_lost``, a known
-  failure, and ``desc cover``). Of its units, ``bs_desc`` gives every point it accepts one
+- ``bs_engine`` lets every dispatched point leave once, as its record's last beat or as
+  an abort with reason ``ROW_LOST`` (``bs_engine_sva``, simulation only). Records leave in
+  dispatch order. A lost point right after a point that makes a record is aborted before
+  that record leaves, so an abort takes the oldest or the second oldest point held
+  (``engine_ori_lost`` and ``desc cover``). Of its units, ``bs_desc`` gives every point it accepts one
   ``haar_done`` pulse and either one abort with reason ``ROW_LOST`` or the 16 beats of
   one vector, in acceptance order (``desc prove``), given that the lane answers the
   reads in order, at the latest when 40 are outstanding (``bs_sri_sva`` asserts an
