@@ -87,7 +87,7 @@ Missed targets and missing features
        differs from the RTL and not an error that both share. No top-level test has run
        on a netlist, because the layout build is far too large for an hour of Icarus.
    * - Formal depth
-     - Six proofs are unbounded, by k-induction. No sample is read from a retired row
+     - Seven proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
        exclusive, every pop is accounted for, and the wait is bounded at the design's
@@ -98,12 +98,23 @@ Missed targets and missing features
        abort or one vector, in acceptance order (``desc prove``). That proof takes the
        whole unit, but its sums, read positions and response data are not checked, and
        the lane is assumed to answer in order with at most 40 reads outstanding. Reset
-       is applied in the first cycle only. ``bs_adm`` with ``bs_sched`` is a bounded
+       is applied in the first cycle only. ``bs_ori`` offers every point it accepts to
+       ``bs_desc`` once, in order, with its own slot and fields, and with ``lost`` set
+       exactly when one of its responses failed (``ori prove``), under the same lane
+       assumption and reset. In that proof the final CORDIC's results are free, so the
+       angle, cosine and sine of an oriented point are not checked, and neither are the
+       lattice read positions or anything computed from the response data. Only the
+       upright point's angle, cosine and sine are. A reset in mid-traffic is not part
+       of the orientation proof. ``bs_ori`` passes every lane response into its
+       pipeline and into ``lost_q`` whether it holds a point or not, so the rule that
+       responses to reads from before a reset are ignored rests on ``bs_sri``
+       sending none, which is not proved. ``bs_adm`` with ``bs_sched`` is a bounded
        proof to 40 cycles. Of the engine's part of the exactly-once chain, from dispatch
-       to the vector or the abort, ``bs_ori`` and the point register of the upright
-       build are not proved formally. ``bs_ori`` is far too large for a proof of the
-       whole unit, and a point stays in it for hundreds of cycles. The chain through
-       them is asserted in every simulation by ``bs_engine_sva``. The descriptor cover
+       to the vector or the abort, only the point register of the upright build is not
+       proved formally, and it is asserted in every simulation by ``bs_engine_sva``. The
+       orientation cover, like the descriptor cover, reaches its statements only with a
+       fixed stimulus, because an oriented point takes 319 cycles to its result. The
+       descriptor cover
        reaches its statements only with a fixed stimulus (the lane at its 11 cycles,
        one point accepted out of reset and a second one at a set cycle), because one
        point takes 617 cycles to its last beat. The writer proof runs at one and at two
@@ -118,8 +129,8 @@ Missed targets and missing features
        clock a step on shared cores and was stopped at step 28, and smtbmc with Yices
        took over a minute a step past step 25. The ``norm`` cover starts a vector
        whenever the unit is idle, so it reaches its records only with back-to-back
-       vectors. The writer, normalization, descriptor and store proofs take their
-       neighbours' behaviour as assumptions, asserted in simulation only.
+       vectors. The writer, normalization, descriptor, orientation and store proofs
+       take their neighbours' behaviour as assumptions, asserted in simulation only.
 
 Limits and weaknesses
 ---------------------
@@ -217,6 +228,14 @@ Engines and writer:
   takes over half an hour on a loaded machine.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
+- The timing table of the orientation specification gives the lane latency as 10
+  cycles, responses in cycles 14 to 238 and ``sii_done`` in cycle 239. The store
+  crossbar specification and ``bs_sri`` answer after 11 cycles. ``ori cover``, with
+  the lane at 11 cycles, reaches the result 319 cycles (``ORI_LAT``) after acceptance,
+  and a run of the same harness with a cover statement on ``sii_done`` added reached
+  it after 240 cycles. The table's response and ``sii_done`` rows are therefore one
+  cycle early. ``ori prove`` takes its timing from the last response and does not
+  depend on the table.
 
 Testbench:
 

@@ -531,6 +531,13 @@ the assumptions at every step (``--nopresat``) and writes its traces by simulati
 the default options 94 s, and btormc had reached step 251 of 620 after about 100 s and
 was stopped.
 
+The orientation tasks take the same engines. Run alone, the induction took 8 s of
+processor time with Bitwuzla and with Yices. The cover runs Yices with ``--nopresat``
+and ``vcd_sim``. Before the pipeline flags were mapped to registers, Yices spent ten
+minutes on step 310 of the cover without deciding it, and btormc, on a copy with more
+cover statements, reached step 243 in 3.5 minutes. Both were stopped, and btormc has not
+been timed on the mapped model.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 42 28 12
@@ -559,7 +566,7 @@ was stopped.
        reason) and the bounded wait at the design's bank of 8 points.
      - k-induction, depth 6, Bitwuzla. ``bs_sched``, 2 streams of weights 3 and 1, 2
        engines.
-     - 27 s
+     - 32 s
    * - ``sched_adm bmc``
      - The properties above on ``bs_adm`` and ``bs_sched`` together, and each admission
        event of the ledger as the queue write of the cycle before, never into a full
@@ -567,7 +574,7 @@ was stopped.
        the depth.
      - Bounded, 40 cycles from reset, ABC ``bmc3``. 2 streams, 2 engines, 4-deep
        queues.
-     - 56 s
+     - 50 s
    * - ``wr prove``, ``wr prove2``
      - Every record that ``bs_wr`` accepts has its slot released once, only while the
        slot holds it, and is resolved once, for its own stream, as ``EMITTED``,
@@ -578,7 +585,7 @@ was stopped.
      - k-induction, depth 1, Bitwuzla. ``bs_wr``, 2 streams, 1 engine (``prove``) and
        2 engines (``prove2``). Record data and epochs, configuration, ring room, halt,
        ring address and window check free.
-     - 20 s and 30 s
+     - 16 s and 31 s
    * - ``norm prove``
      - Every vector of 16 sums that ``bs_norm`` takes gives exactly one record of 9
        beats in order, with the slot, stream and frame tag of the vector's first beat,
@@ -610,14 +617,42 @@ was stopped.
        after the 11 cycles of ``bs_sri``, and the stimulus is fixed except for two
        choices in the reset cycle (every response ok or none, and whether the second
        point is lost). Reached at steps 617, 593, 607 and 582.
-     - 46 s
+     - 50 s
+   * - ``ori prove``
+     - Every point that ``bs_ori`` accepts is offered on ``ori_o`` once and held there
+       until ``bs_desc`` takes it, with its own point, slot and upright flag. ``lost`` is
+       set exactly when one of the point's responses was not ok. An upright point is
+       offered in the cycle after acceptance with angle 0, cosine 16384 and sine 0, and
+       reads nothing. An oriented point makes 225 reads, back to back from the fourth
+       cycle after acceptance, with its stream, scale and frame tag and the last one
+       marked, pulses ``sii_done`` once with its stream and scale in the cycle after its
+       last response, and is offered 80 cycles after that response. ``start_ready`` is
+       high exactly when no point is held and reset is released, ``busy`` exactly when
+       one is. Nothing is offered, read or pulsed without a point.
+     - k-induction, depth 1, Bitwuzla. ``bs_ori`` whole, at its only size. The lane
+       answers in order at free times, at the latest when 40 reads are outstanding.
+       The final CORDIC's angle, cosine, sine and zero flag are cut to free values, so
+       the angle of an oriented point is not checked and Yosys removes the lattice,
+       Haar, weight, bin and sector arithmetic.
+     - 7 s
+   * - ``ori cover``
+     - An oriented result waiting for ``ready``, taken with ``lost`` low and with
+       ``lost`` high, a point accepted in the cycle after a handshake, and an upright
+       result taken.
+     - Cover, 330 cycles, Yices, checked from step 319 on. The lane answers every read
+       after the 11 cycles of ``bs_sri``, a point is offered in every cycle (oriented
+       first, upright after it), every result waits one cycle for ``ready``, and the
+       only choice, in the reset cycle, is whether every response of the first point is
+       ok or none is. Reached at steps 320, 321, 321, 322 and 324, which puts the first
+       result at ``ORI_LAT`` = 319 cycles after its acceptance in step 1.
+     - 21 s
    * - ``msr_ring cover``, ``adm_queue cover``, ``sched cover``, ``sched_adm cover``
      - Reachability of the cases the proofs are about: a read of two live rows, a lost
        row, a read of the oldest live row, the watched point popped from a full queue and
        a pop after it, a dispatch, a drop, a lost contest, a wait of 5 losses in a row.
      - Cover, 30, 30, 32 and 40 cycles. ``sched_adm cover`` on btormc, the others on
        Yices.
-     - 2 s, 1 s, 23 s, 43 s
+     - 2 s, 1 s, 21 s, 43 s
    * - ``wr cover``
      - The watched record resolved as ``EMITTED``, dropped as ``WINDOW``,
        ``RING_FULL`` and ``BUS_ERROR``, and its last burst waiting for its response, a
@@ -628,12 +663,12 @@ was stopped.
        ready and halt low.
      - Cover, 40 cycles, btormc. The others are reached by cycle 20, the ``EMITTED``
        resolve at cycle 32.
-     - 18 s
+     - 17 s
    * - ``norm cover``
      - A record's last beat, and the first beat of the next vector in the same cycle.
        A vector starts whenever the unit is idle.
      - Cover, 190 cycles, Yices. Both are reached at cycle 179.
-     - 10 s
+     - 7 s
 
 The bound of the wait is the one of Scheduler, Bounded wait: at weights 3 and 1 and a bank
 of 8 points the stream of weight 3 loses at most 9 contested decisions in a row and the
@@ -664,6 +699,19 @@ it takes a point's context for the accumulator at the point's first response
 (``rsp_ctx``) from the register that the next acceptance overwrites (``req_ctx``). Any
 bound below about 550 keeps that first response ahead of the next acceptance.
 
+The orientation harness keeps the point held and, for an oriented point, its age up
+to the first read, the reads made, the reads in flight, the responses received, whether
+one failed, and the cycles since the last response. Only the last response of a point
+matters to the control of ``bs_ori``, because it starts the sector walk and the rest of
+the pipeline follows at fixed distances. The invariants therefore tie the valid and last
+flags of every stage after the lane (the Haar rows, the 17 stages of the bin CORDIC, the
+sector walk and its position, the squarer, the compare, the sector done and the 17
+stages of the final CORDIC) to the cycles since that response, and the setup stages, the
+read counter and ``lost_q`` to the model. With them one step of induction is enough.
+The flags are unpacked arrays, which Yosys keeps as memories, so ``ori.sby`` maps them
+to registers. Without that the cover search stalled (see the engines above), and the
+payload memory of the bin CORDIC kept the Haar sample geometry in the model.
+
 One point takes 617 cycles from reset to its last vector beat. With free stimulus the
 cover search with Yices took over a minute to reach step 100, so the cover task fixes
 the stimulus except for two choices and looks for the cover statements from step 580 on
@@ -692,9 +740,13 @@ assumptions are the guarantees of its neighbour:
   sends the 16 beats of a vector in order on consecutive cycles, the first only while
   ``bs_norm`` is idle (``a_vec_first``, ``a_vec_next`` and ``a_vec_end`` in
   ``bs_desc_sva``, ``a_vec_when_idle`` in ``bs_norm_sva``). The beat order of that
-  assumption is part of ``desc prove``, the idle condition is not. The way through
-  ``bs_ori``, and through the point register of the upright build, is checked in
-  simulation only.
+  assumption is part of ``desc prove``, the idle condition is not. Ahead of
+  ``bs_desc``, ``bs_ori`` offers every point it accepts once, in acceptance order, with
+  its own slot and fields and ``lost`` set exactly when a response failed, and takes
+  no point while it holds one (``ori prove``), given the same in-order lane with at
+  most 40 reads outstanding. ``bs_desc`` takes such a point whatever its timing, so
+  its proof needs nothing more of ``bs_ori``. The point register of the upright build
+  is checked in simulation only.
 - ``bs_wr`` releases the slot of every accepted record once and resolves it once, as
   ``EMITTED``, ``WINDOW``, ``BUS_ERROR`` or ``RING_FULL``, and holds none of them when it
   reports idle (``wr prove`` and ``wr prove2`` at one and two engines, and ``bs_wr_sva``
@@ -760,6 +812,14 @@ tests that compile it:
        ``bs_engine_sva``. Which points abort, and the fields of the abort, are checked by
        the testbench of ``tb_desc`` and not by an assertion.
      - ``desc_*``, ``engine_*``, top-level tests
+   * - Orientation unit offers once
+     - ``a_reset_not_ready``, ``a_ready_empty``, ``a_hold``, ``a_result_time``,
+       ``a_req_busy``, ``a_rsp_busy``, ``a_reads``, ``a_upright_reads``, ``a_sii_done`` and
+       ``a_upright_sii_done`` in ``bs_ori_sva``, ``a_record_of_point`` and
+       ``a_abort_of_point`` in ``bs_engine_sva``. The ``lost`` flag, the fields of the
+       offered point, the fields of the reads and the upright angle, cosine and sine
+       have no concurrent assertion in ``bs_ori_sva``.
+     - ``ori_*`` on ``tb_ori``, ``engine_*``, top-level tests
    * - A record for every vector
      - ``a_rec_first``, ``a_rec_next``, ``a_rec_end`` in ``bs_norm_sva``,
        ``a_record_of_point`` and ``a_idle_empty`` in ``bs_engine_sva``
@@ -769,8 +829,9 @@ tests that compile it:
      - ``wr_*``, top-level tests
 
 The processor times are those printed by ``taskset -c 2,3 make formal JOBS=2`` at
-``fada363``, where all sixteen tasks passed in 287 s of processor time and 167 s of wall
-clock. At ``818da74`` the fourteen tasks
+``7ad214c``, where all eighteen tasks passed in 309 s of processor time and 172 s of wall
+clock. At ``fada363`` the sixteen tasks without the orientation unit passed in 287 s of
+processor time and 167 s of wall clock. At ``818da74`` the fourteen tasks
 without the descriptor passed in 234 s of processor time and 126 s of wall clock, and an
 earlier run of them at ``7a328b9``, on shared cores, took 255 s of processor time and
 644 s of wall clock. ``formal.py`` runs every task in
