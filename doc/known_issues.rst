@@ -51,24 +51,6 @@ Missed targets and missing features
        at their new RTL, and the glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``,
        ``bs_sched`` and ``bs_engine``, have not been laid out at the current RTL. The
        figures are in Implementation, Layout.
-   * - CI time on two cores
-     - ``taskset -c 0,1 bash .ci/run`` took 84.4 minutes at ``9516caa``, within the
-       90-minute budget. The same command on a clean clone of ``259d31a``, which adds the
-       store's displacement tests and its 1280-pixel build, ``top_cut_displaced``, the
-       writer and normalization proofs and the scheduler's bank geometry, is over the
-       budget at 99.1 minutes (253 passed, 0 failed, test stage 86.0 minutes with 78.6
-       processor minutes of compiles against 65.5 and 72.1 of test runs against 65.4,
-       formal 15.4 minutes on one core against 6.5). The other six cores ran layout runs
-       meanwhile. ``top_cut_displaced`` stopped on an assertion near cycle 235,000 in
-       that run. It now runs its 1.08 million cycles to the end in 226 processor seconds
-       (``run_tests.py`` on cores 2 and 3). The
-       default top-level build now takes 798 processor seconds to compile (628 before)
-       and the store testbench builds 124 to 186 (92 to 95 before). Still to share or
-       shorten: the four plain top-level builds, whose testbench coroutine file alone
-       takes about 275 processor seconds each at ``-O1``. ``make formal``, which runs on
-       one core beside the tests, has since been cut from 641 to 234 processor seconds
-       on cores 2 and 3 (Test plan, Formal proofs). The two-core run has not been
-       repeated since.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
@@ -228,15 +210,6 @@ Engines and writer:
   takes over half an hour on a loaded machine.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
-- The timing table of the orientation specification gives the lane latency as 10
-  cycles, responses in cycles 14 to 238 and ``sii_done`` in cycle 239. The store
-  crossbar specification and ``bs_sri`` answer after 11 cycles. ``ori cover``, with
-  the lane at 11 cycles, reaches the result 319 cycles (``ORI_LAT``) after acceptance,
-  and a run of the same harness with a cover statement on ``sii_done`` added reached
-  it after 240 cycles. The table's response and ``sii_done`` rows are therefore one
-  cycle early. ``ori prove`` takes its timing from the last response and does not
-  depend on the table.
-
 Testbench:
 
 - In the standalone ``bs_msr_scale`` runs the Haar read port has the interface's default

@@ -41,10 +41,10 @@ For an oriented point accepted in cycle 0:
      - Cycle
    * - Lattice requests on the lane, one per cycle
      - 4 to 228
-   * - Responses, one per cycle (``SRI_LAT`` = 10 later)
-     - 14 to 238
+   * - Responses, one per cycle (``SRI_LAT`` = 11 later)
+     - 15 to 239
    * - ``sii_done`` pulse
-     - 239
+     - 240
    * - ``ori_o.valid`` first high
      - ``ORI_LAT`` = 319
 

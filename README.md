@@ -75,39 +75,40 @@ the failing tests of `doc/known_issues.rst` is reported and not counted.
 | `make formal` | The SymbiYosys tasks of `dv/formal/proofs.txt`, each in its own sby process, with its mode, depth and processor time | one per task |
 | `make mutants` | The 54 rows of `dv/mutants/table.tsv` (at least four drawn for every unit, and one for each of the three properties), each applied to a copy, built as in `make test` with the objects of that build reused, and run against its catching test | one per row |
 
-Verilator's C++ of the model is compiled with `-O1` and its runtime with `-O2`. At `-O2`
-a top-level build takes about 1.7 times as long to compile and its tests run only about
-15 % faster. The run-once construction code is compiled without optimization. The unit
-builds and the default top-level build have coverage. The other four top-level builds
-run the same RTL under other parameters and add nothing to the merged figure, so they are
-compiled without coverage, which would make their tests about a third slower (Test plan,
-Builds). Each compile takes one slot, so two builds share two cores. The file lists of
-the mutation table keep their C++ in small files that are not grouped, and `make mutants`
-builds each row as `make test` did and takes the objects of that build, so a row compiles
-only the files that its fault changes (Test plan, Mutation table).
+Verilator's C++ of the model is compiled with `-O1` and its runtime with `-O2`. The
+run-once construction code is compiled without optimization. The unit builds and the
+default top-level build have coverage. The other four top-level builds run the same RTL
+under other parameters and add nothing to the merged figure, so they are compiled
+without coverage (Test plan, Builds). Each compile takes one slot, so two builds share
+two cores. The tests of the top-level testbench are static methods of one class, so that
+Verilator compiles each as a function of its own instead of inlining them all into the
+test's initial block, which gcc took about 170 processor seconds to compile in every
+top-level build. The file lists of the mutation table keep their C++ in small files that
+are not grouped, and `make mutants` builds each row as `make test` did and takes the
+objects of that build, so a row compiles only the files that its fault changes (Test
+plan, Mutation table).
 
 | Run | Command | Time | Result |
 |---|---|---|---|
-| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) in a clean clone at `9516caa` | 84.4 minutes (test 72.8, then coverage and mutants 11.5) | 244 passed, 0 failed |
-| Two cores | the same at `259d31a` | 99.1 minutes (test 86.0, then coverage and mutants 13.1), over the 90-minute budget | 253 passed, 0 failed |
-| Six cores | `taskset -c 2-7 bash .ci/run` (`nproc` gives 6), at `8099803`, with the earlier build settings | 49.2 minutes (test 43.6, mutants 5.5), about 230 processor minutes | 244 passed, 0 failed |
+| Two cores | `taskset -c 0,1 bash .ci/run` (`nproc` gives 2) in a clean clone at `817c213` | 68.8 minutes (test 59.2, then coverage and mutants 9.6) | 256 passed, 0 failed |
 
-During the two-core run the machine's other six cores were busy with other builds and
-layout runs. lint, elab and formal ran one after another alongside the tests and took
-1.9, 7.0 and 6.5 minutes. The test stage took 65.5 processor minutes of compiles and 65.4
-of test runs, and the mutant rows took 21.5. At `259d31a` the tests, proofs and store
-builds added since make the run longer than the budget (Known issues). The commits after
-`259d31a` change only documents, layout scripts and gate-level testbenches, apart from
-the resets added to the store's frame table and Haar window at `7265d9f`.
+The other six cores ran layout runs and formal work during that run. lint, elab and
+formal ran one after another alongside the tests and took 1.7, 3.9 and 6.4 minutes. The
+test stage took 47.9 processor minutes of compiles and 61.6 of test runs, and the
+mutant rows took 18.4. The commits after `817c213` add the proofs of `bs_desc` and
+`bs_ori` (four formal tasks, about 80 processor seconds in `make formal` on two other
+cores) and the unit test `engine_ori_lost` (under a second), and change only documents
+otherwise. The same command took 99.1 minutes at `259d31a`,
+before the tests became class methods and the formal tasks moved to faster engines.
 
 | Build | Coverage | Compile, processor seconds |
 |---|---|---|
-| `dv/top/tb_default.f` | yes | 628 |
-| `dv/top/tb_one_engine.f` | no | 481 |
-| `dv/top/tb_upright.f` | no | 482 |
-| `dv/top/tb_octave1.f` | no | 364 |
-| `dv/top/tb_layout.f` | no | 413 |
-| 23 unit and model builds | yes | 1,559 |
+| `dv/top/tb_default.f` | yes | 372 |
+| `dv/top/tb_one_engine.f` | no | 306 |
+| `dv/top/tb_upright.f` | no | 227 |
+| `dv/top/tb_octave1.f` | no | 252 |
+| `dv/top/tb_layout.f` | no | 225 |
+| 24 unit and model builds | yes | 1,494 |
 
 A mutant row whose fault leaves Verilator's headers alone compiles one to four files and
 takes 4 to 24 seconds. The nine rows that change a header, or build `dv/mutants/sri_gate.f`
