@@ -311,4 +311,4 @@ named here that does not pass yet is listed in the known issues.
      - The ingress counts the tokens it has sent and the detector has not popped, and
        refuses a frame with one ingress error while its two tokens would not fit. The
        first short frame is taken and the other four are refused.
-     - ``top_cut_displaced``, ``fe_refuse_short``
+     - ``top_cut_displaced``, ``fe_refuse_short``, ``fe_refuse_disabled``

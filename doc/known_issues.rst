@@ -129,8 +129,9 @@ Front end:
   are many to place.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
-- The epoch-only start token of a disabled frame is checked at the top level only
-  (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
+- The epoch-only start token of a disabled frame is checked at the top level
+  (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``) and, in the
+  front-end testbench, only by ``fe_refuse_disabled``.
 
 Store and dispatch:
 
@@ -219,8 +220,7 @@ Testbench:
 - The top-level model does not time the detector, so it predicts a frame refused at
   ingress only from the points a test gives it (Reference models, Frames refused at
   ingress). Only ``top_cut_displaced`` refuses frames at the top level, and only
-  ``fe_refuse_short`` in a unit test. No test refuses a disabled frame that would send an
-  epoch-only token.
+  ``fe_refuse_short`` and ``fe_refuse_disabled`` in unit tests.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
   reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
   mutant runs (row 41).

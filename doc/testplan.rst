@@ -393,6 +393,21 @@ reach the block whole.
        the store). No record or ``ROW_LOST`` of the cut frame contradicts the rows the
        model says the point reads. Records match the model, and the other streams drop
        and reject nothing.
+   * - A disabled frame refused at ingress, in the front-end testbench (``fe_tb``). A
+       320-pixel frame cut at line 60 leaves its end token waiting for its last detector
+       rows, and a two-beat frame brings the stream's held tokens to three. A disabled
+       frame that takes an arm sends its epoch-only token into the fourth place, and a
+       second one, armed again, comes while four are held. After the tail, a disabled
+       frame without an arm and a whole 96 x 48 frame follow.
+     - ``fe_refuse_disabled``
+     - Three ingress errors (the cut, the short frame and the refused frame). Counted
+       from ``tok_valid`` and ``tok_pop`` of the line buffer port, three tokens are held at
+       the first disabled frame and four at the refused one. Every start of frame switches
+       the epoch where it takes an arm, the refused one included (epochs 1, 1, 2, 3, 3,
+       0). The detector and the suppression output see exactly eight tokens in order,
+       none of them between the refused frame and the next, and the frame without an arm
+       sends an epoch-only token with the refused frame's epoch 3. Candidates and
+       integrals of the taken frames match the model.
    * - A row without ``tlast`` followed by the next frame's ``tuser``, with and without
        extra beats, the same on the last row, and a long line and an early ``tuser`` apart
      - ``top_ingress_joined``

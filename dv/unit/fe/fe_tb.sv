@@ -39,6 +39,9 @@ module fe_tb
   logic        [NUM_STREAMS-1:0][  SII_W-1:0] int_value;
   logic        [NUM_STREAMS-1:0]              int_tok_valid;
   bs_tok_t     [NUM_STREAMS-1:0]              int_tok;
+  logic        [NUM_STREAMS-1:0]              lb_tok_valid;
+  bs_tok_t     [NUM_STREAMS-1:0]              lb_tok;
+  logic        [NUM_STREAMS-1:0]              lb_tok_pop;
 
   bs_int_if int_if[NUM_STREAMS] ();
   bs_lb_if lb_if[NUM_STREAMS] ();
@@ -78,6 +81,9 @@ module fe_tb
     assign int_value[k] = int_if[k].value;
     assign int_tok_valid[k] = int_if[k].tok_valid;
     assign int_tok[k] = int_if[k].tok;
+    assign lb_tok_valid[k] = lb_if[k].tok_valid;
+    assign lb_tok[k] = lb_if[k].tok;
+    assign lb_tok_pop[k] = lb_if[k].tok_pop;
     assign th_if[k].frame = th_frame[k];
   end
 
@@ -123,6 +129,7 @@ module fe_tb
     int fast;
     int idle;
     bit arm;
+    bit enable;
     bit refused;
   } plan_t;
 
@@ -222,7 +229,7 @@ module fe_tb
   task automatic arm(int k, plan_t p);
     int bank;
     bank = (epoch[k] + 1) % 2;
-    cfg[k][bank].enable = 1'b1;
+    cfg[k][bank].enable = p.enable;
     cfg[k][bank].width = POS_W'(p.width);
     cfg[k][bank].height = POS_W'(p.height);
     cfg[k][bank].line_period = LINE_PERIOD_W'(p.period);
@@ -251,7 +258,7 @@ module fe_tb
       e.rows = rows_sent;
       e.truncated = (rows_sent != p.height);
       if (p.arm) arm(k, p);
-      if (!p.refused) expected[k].push_back(e);
+      if (p.enable && !p.refused) expected[k].push_back(e);
       for (int y = 0; y < p.height; y++) begin
         int len;
         len = p.width;
@@ -330,7 +337,10 @@ module fe_tb
         if (!open) fail($sformatf("stream %0d candidate outside a frame", k));
         got[c.scale].push_back(c);
       end
-      if (cand_tok_valid[k] && !cand_tok[k].eof) begin
+      if (cand_tok_valid[k] && cand_tok[k].epoch_only) begin
+        if (open) fail($sformatf("stream %0d epoch-only token inside a frame", k));
+      end
+      if (cand_tok_valid[k] && !cand_tok[k].eof && !cand_tok[k].epoch_only) begin
         if (open) fail($sformatf("stream %0d start token inside a frame", k));
         open = 1;
         for (int s = 0; s < 4; s++) got[s].delete();
@@ -441,6 +451,47 @@ module fe_tb
     end
   end
 
+  // Tokens into the detector and out of suppression, and starts of frame
+  typedef struct {
+    bs_tok_t tok;
+    longint  cycle;
+  } tok_log_t;
+
+  typedef struct {
+    longint cycle;
+    bit     switched;
+    int     held;
+    int     epoch;
+  } sof_log_t;
+
+  tok_log_t lb_log  [NUM_STREAMS] [$];
+  tok_log_t out_log [NUM_STREAMS] [$];
+  sof_log_t sof_log [NUM_STREAMS] [$];
+  int       held    [NUM_STREAMS];
+  bit       sof_seen[NUM_STREAMS];
+
+  // The count follows the line buffer port, a few cycles behind the ingress's own count.
+  // It can never pass the detector's four places.
+  always @(posedge clk) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (!rst_n) begin
+        held[k] = 0;
+        sof_seen[k] = 0;
+        continue;
+      end
+
+      if (sof_seen[k]) sof_log[k][$].epoch = epoch[k];
+      sof_seen[k] = tvalid[k] && tuser[k];
+      if (sof_seen[k]) sof_log[k].push_back(sof_log_t'{cycle, epoch_switch[k], held[k], -1});
+
+      if (lb_tok_valid[k]) lb_log[k].push_back(tok_log_t'{lb_tok[k], cycle});
+      if (cand_tok_valid[k]) out_log[k].push_back(tok_log_t'{cand_tok[k], cycle});
+      held[k] += int'(lb_tok_valid[k]) - int'(lb_tok_pop[k]);
+      if (held[k] > 4 || held[k] < 0)
+        fail($sformatf("stream %0d holds %0d tokens in the detector", k, held[k]));
+    end
+  end
+
   // Nothing leaves for any stream in the quiet cycles after an end token
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -504,8 +555,107 @@ module fe_tb
     p.fast = 0;
     p.idle = 0;
     p.arm = 1'b0;
+    p.enable = 1'b1;
     p.refused = 1'b0;
     return p;
+  endfunction
+
+  // Token checks of refuse_disabled
+  typedef struct {
+    bit eof;
+    bit epoch_only;
+    int epoch;
+    int frame_num;
+    int rows;
+  } tok_want_t;
+
+  function automatic tok_want_t tok_want(bit eof, bit epoch_only, int epoch, int frame_num,
+                                         int rows);
+    tok_want_t t;
+    t.eof = eof;
+    t.epoch_only = epoch_only;
+    t.epoch = epoch;
+    t.frame_num = frame_num;
+    t.rows = rows;
+    return t;
+  endfunction
+
+  function automatic void check_tokens(string where, tok_log_t got[$], tok_want_t want[$]);
+    if (got.size() != want.size())
+      fail($sformatf("%s: %0d tokens, expected %0d", where, got.size(), want.size()));
+    for (int i = 0; i < got.size() && i < want.size(); i++) begin
+      bs_tok_t t;
+      bit match;
+      t = got[i].tok;
+      match = (t.eof == want[i].eof) && (t.epoch_only == want[i].epoch_only);
+      if (want[i].eof) match &= (int'(t.rows) == want[i].rows);
+      else match &= (int'(t.epoch) == want[i].epoch) && (int'(t.frame_num) == want[i].frame_num);
+      if (!match)
+        fail($sformatf(
+             "%s token %0d at cycle %0d: eof %0d epoch-only %0d epoch %0d frame %0d rows %0d, expected %0d %0d %0d %0d %0d",
+             where,
+             i,
+             got[i].cycle,
+             t.eof,
+             t.epoch_only,
+             t.epoch,
+             t.frame_num,
+             t.rows,
+             want[i].eof,
+             want[i].epoch_only,
+             want[i].epoch,
+             want[i].frame_num,
+             want[i].rows
+             ));
+    end
+  endfunction
+
+  // Frames of stream 0: cut, short, disabled with an arm, the same refused, disabled
+  // without an arm, whole
+  function automatic void check_refuse_disabled();
+    tok_want_t want[$];
+    bit switched[6] = '{1, 0, 1, 1, 0, 1};
+    int epochs[6] = '{1, 1, 2, 3, 3, 0};
+
+    want.push_back(tok_want(0, 0, 1, 0, 0));
+    want.push_back(tok_want(1, 0, 0, 0, 60));
+    want.push_back(tok_want(0, 0, 1, 1, 0));
+    want.push_back(tok_want(1, 0, 0, 0, 0));
+    want.push_back(tok_want(0, 1, 2, 1, 0));
+    want.push_back(tok_want(0, 1, 3, 1, 0));
+    want.push_back(tok_want(0, 0, 0, 2, 0));
+    want.push_back(tok_want(1, 0, 0, 0, 48));
+    check_tokens("detector input", lb_log[0], want);
+    check_tokens("suppression output", out_log[0], want);
+
+    if (sof_log[0].size() != 6) begin
+      fail($sformatf("%0d starts of frame, expected 6", sof_log[0].size()));
+      return;
+    end
+    foreach (sof_log[0][i]) begin
+      if (sof_log[0][i].switched != switched[i] || sof_log[0][i].epoch != epochs[i])
+        fail($sformatf(
+             "frame %0d: epoch switch %0d, epoch %0d, expected %0d %0d",
+             i,
+             sof_log[0][i].switched,
+             sof_log[0][i].epoch,
+             switched[i],
+             epochs[i]
+             ));
+    end
+
+    // The count seen at the detector's port stands for the ingress's own count here,
+    // because the last token before each of these starts was sent 200 cycles earlier.
+    if (sof_log[0][2].held != 3)
+      fail($sformatf(
+           "%0d tokens held at the first disabled frame, expected 3", sof_log[0][2].held));
+    if (sof_log[0][3].held != 4)
+      fail($sformatf("%0d tokens held at the refused frame, expected 4", sof_log[0][3].held));
+    foreach (lb_log[0][i]) begin
+      if (lb_log[0][i].cycle >= sof_log[0][3].cycle && lb_log[0][i].cycle < sof_log[0][4].cycle)
+        fail($sformatf(
+             "token at cycle %0d between the refused frame and the next", lb_log[0][i].cycle));
+    end
   endfunction
 
   string test;
@@ -722,6 +872,32 @@ module fe_tb
         plans[0].push_back(p);
         want_ingress[0] = 4;
       end
+      "refuse_disabled": begin
+        // The cut frame leaves its end token waiting for 15 detector rows, and a short
+        // frame behind it brings the count to three. A disabled frame that takes an arm
+        // then fills the fourth place with its epoch-only token, so the next disabled
+        // frame, armed again, is refused. After the tail a disabled frame without an arm
+        // and a whole frame are taken.
+        p = mk(MAX_WIDTH, 64, MAX_WIDTH + 40, 1);
+        p.arm = 1;
+        p.cut_kind = CUT_SHORT;
+        p.cut_row = 60;
+        p.blank = 300;
+        plans[0].push_back(p);
+        for (int f = 0; f < 4; f++) begin
+          p = mk(4, 4, 0, 0);
+          p.arm = (f == 1 || f == 2);
+          p.enable = (f == 0);
+          p.cut_kind = CUT_SHORT;
+          p.refused = (f == 2);
+          p.blank = (f == 2) ? 6000 : 200;
+          plans[0].push_back(p);
+        end
+        p = mk(96, 48, 0, 2);
+        p.arm = 1;
+        plans[0].push_back(p);
+        want_ingress[0] = 3;
+      end
       "narrow": begin
         // Three wide streams with long lines and a narrow fast one
         for (int k = 0; k < 3; k++) begin
@@ -853,6 +1029,7 @@ module fe_tb
           fail("violation not counted");
         if (want_overrun && overruns[violating] == 0) fail("no overrun counted");
         if (th_step > 0 && th_updates == 0) fail("no threshold update made");
+        if (test == "refuse_disabled") check_refuse_disabled();
         $display("integrals checked %0d, cycles %0d", integrals_checked, cycle);
         if (errors == 0) begin
           $display("TEST PASSED");
