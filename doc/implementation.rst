@@ -1467,9 +1467,10 @@ named as a synthesis comes from ``syn/unit.sh <module> synth`` with the paramete
 its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for ``bs_sched_e3``).
 The ``bs_sched_e3`` run was made again at ``02b41bd``, with its netlist synthesized there
 and the testbench that predicts every cycle.
-The store runs of ``bb0e158`` and ``7265d9f`` were made with the testbench and RTL of
-their own commit, each netlist synthesized there into a folder outside the checkout
-(``BS_WORK`` and ``GATE_PNR_DIR``).
+The store runs of ``bb0e158`` and ``7265d9f`` and the ``bs_iig`` run of ``c7233ac`` were
+made with the testbench and RTL of their own commit, each netlist synthesized there into
+a folder outside the checkout (``BS_WORK`` and ``GATE_PNR_DIR``). The ``bs_iig`` synthesis
+took 51 s and its RTL run (``make gate-rtl``) passed in 26 s.
 The time is the wall-clock time of ``make gate`` for that run on a machine shared with
 two layout runs and several syntheses and Verilator builds, and it includes the RTL run
 that makes the vectors where the vectors were out of date. Cycles run from the start of
@@ -1646,6 +1647,13 @@ reset.
      - 9,000
      - 787 s
      - Pass
+   * - ``bs_iig``
+     - Synthesis of run ``bs_iig`` (``syn/unit.sh``), ``c7233ac``, with the frame
+       refusal of ``80cb9c1``
+     - 7,058
+     - 57 s
+     - Pass. The testbench pops every token in the cycle after it arrives, so no frame
+       is refused in this run.
 
 The store of scale 3 failed for two reasons, both flops without reset, and both are
 fixed at ``7265d9f``. A start of frame sets the tag's ``fbase_valid`` three cycles

@@ -60,8 +60,10 @@ Missed targets and missing features
        Implementation, Gate-level simulation. The synthesized stores of scales 2 to 5
        pass at ``7265d9f``, after two flops without reset were fixed in the store.
        ``bs_nms``, ``bs_sri``, ``bs_adm`` and ``bs_regs`` have no netlist of the current
-       RTL. The testbenches of the two halves of ``bs_desc_acc``, the other filter
-       sizes, the suppression queue and the scheduler's evaluators pass on the RTL, but
+       RTL. The synthesized ``bs_iig`` with the frame refusal passes at ``c7233ac``, but
+       its testbench pops every token at once, so no gate-level run refuses a frame. The
+       testbenches of the two halves of ``bs_desc_acc``, the other filter sizes, the
+       suppression queue and the scheduler's evaluators pass on the RTL, but
        of their netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum``
        and ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0``, ``bs_sched_eval2``
        and ``bs_sched_eval3`` have been simulated, and they pass. The sub-unit
