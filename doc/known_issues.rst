@@ -60,8 +60,10 @@ Missed targets and missing features
        Implementation, Gate-level simulation. The synthesized stores of scales 2 to 5
        pass at ``7265d9f``, after two flops without reset were fixed in the store.
        ``bs_nms``, ``bs_sri``, ``bs_adm`` and ``bs_regs`` have no netlist of the current
-       RTL. The testbenches of the two halves of ``bs_desc_acc``, the other filter
-       sizes, the suppression queue and the scheduler's evaluators pass on the RTL, but
+       RTL. The synthesized ``bs_iig`` with the frame refusal passes at ``c7233ac``, but
+       its testbench pops every token at once, so no gate-level run refuses a frame. The
+       testbenches of the two halves of ``bs_desc_acc``, the other filter sizes, the
+       suppression queue and the scheduler's evaluators pass on the RTL, but
        of their netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum``
        and ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0``, ``bs_sched_eval2``
        and ``bs_sched_eval3`` have been simulated, and they pass. The sub-unit
@@ -129,8 +131,9 @@ Front end:
   are many to place.
 - ``fe_reset_open`` catches a stale suppression entry after reset only when that entry
   passes the sub-pixel check, so it resets right after an octave 1 candidate leaves.
-- The epoch-only start token of a disabled frame is checked at the top level only
-  (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``).
+- The epoch-only start token of a disabled frame is checked at the top level
+  (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``) and, in the
+  front-end testbench, only by ``fe_refuse_disabled``.
 
 Store and dispatch:
 
@@ -219,8 +222,7 @@ Testbench:
 - The top-level model does not time the detector, so it predicts a frame refused at
   ingress only from the points a test gives it (Reference models, Frames refused at
   ingress). Only ``top_cut_displaced`` refuses frames at the top level, and only
-  ``fe_refuse_short`` in a unit test. No test refuses a disabled frame that would send an
-  epoch-only token.
+  ``fe_refuse_short`` and ``fe_refuse_disabled`` in unit tests.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
   reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
   mutant runs (row 41).
