@@ -97,8 +97,8 @@ formal ran one after another alongside the tests and took 1.7, 3.9 and 6.4 minut
 test stage took 47.9 processor minutes of compiles and 61.6 of test runs, and the
 mutant rows took 18.4. The commits after `817c213` add the proofs of `bs_desc` and
 `bs_ori` (four formal tasks, about 80 processor seconds in `make formal` on two other
-cores) and the unit test `engine_ori_lost` (under a second), and change only documents
-otherwise. The same command took 99.1 minutes at `259d31a`,
+cores) and the unit tests `engine_ori_lost` and `fe_refuse_disabled` (about a second
+each), and change only documents otherwise. The same command took 99.1 minutes at `259d31a`,
 before the tests became class methods and the formal tasks moved to faster engines.
 
 | Build | Coverage | Compile, processor seconds |
