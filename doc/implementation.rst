@@ -83,8 +83,10 @@ constraints. Each unit gets the layout-build values of the parameters it declare
      - ``NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1``
    * - ``bs_det``, ``bs_nms``
      - ``NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1``
-   * - ``bs_iig``, ``bs_msr``, ``bs_adm``
+   * - ``bs_iig``, ``bs_msr``
      - ``MAX_WIDTH 320``
+   * - ``bs_adm``
+     - ``MAX_WIDTH 320 QUEUE_DEPTH 64``
    * - ``bs_sched``, ``bs_sri``, ``bs_wr``
      - ``NUM_STREAMS 2 NUM_ENGINES 1``
    * - ``bs_engine``
@@ -700,8 +702,10 @@ the end of ``make pnr``. Standard cells are counted after layout, with buffers, 
 tap cells, and without fill cells. The run time is the sum of the flow's steps and the
 peak memory that of the largest step. Every run shared the machine with one other
 layout run and several simulation and synthesis jobs, so the run times are long. The
-runs of ``02b41bd`` and later shared it with two other layout runs and with other
-work, and the load average of the eight cores stayed near 20.
+runs of ``02b41bd`` and ``415b7e2`` shared it with two other layout runs and with other
+work, and the load average of the eight cores stayed near 20. The runs of ``bb0e158``
+were made two at a time on four cores of their own (``taskset -c 4-7``), with test
+runs and builds on the other four.
 
 The first six rows passed every check at the commits given, before the flow recorded
 the core area, run time and peak memory. Their slack per corner was read from the final
@@ -943,11 +947,59 @@ rows after them.
        attempt, after the machine's available memory had stayed under 3 GB for a
        minute. Of the two large runs it had the least progress (``bs_adm`` was at 90 %).
        Clock tree synthesis and global routing pass, with the sparse rail vias.
+   * - ``bs_nms_fifo``
+     - ``bs_nms_fifo``
+     - ``bb0e158``
+     - 14,864
+     - 28
+     - 24,540
+     - +514.3 / +983.7
+     - +48.3 / +1.4
+     - 0
+     - 1:54 h
+     - 5.7 GB
+     - Passes every check, second attempt
+   * - ``bs_adm``
+     - ``bs_adm``
+     - ``bb0e158``
+     - 30,807
+     - 8
+     - 17,233
+     - +156.9 / +979.6
+     - +48.3 / +6.2
+     - 0
+     - 1:58 h
+     - 6.8 GB
+     - Passes every check, with ``QUEUE_DEPTH`` 64
+   * - ``bs_sched_eval1``
+     - ``bs_sched_eval``
+     - ``bb0e158``
+     - 5,636
+     - 0
+     - 2,258
+     - +233.6 / +778.7
+     - +29.3 / +11.4
+     - 0
+     - 0:21 h
+     - 2.4 GB
+     - Passes every check, second attempt, with the die of the other evaluator runs
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
 ``2df5429`` and the ``bs_wr``, ``bs_det_sched``, ``bs_ori_weight`` and ``bs_desc_addr``
 RTL of ``6bbf34f`` are those of ``58cd209``.
+
+The ``bs_adm`` run of ``bb0e158`` has the holding queue and the grid by reciprocals,
+and it is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it. Its eight
+macros are six for the candidate queues and two for the cell counts. Its worst setup
+path at WC runs in the grid, from ``u_grid/step[0]`` to ``u_grid/prod[36]``, the same
+path as in its full-size synthesis, and its worst hold path at BC goes from a queue
+entry register into a queue macro. The worst hold path of ``bs_nms_fifo`` at BC, with
+1.4 ps, starts at an input port (``ent2[260]``) and ends at the write data of a bank
+macro. The hold repair after global routing reached its margin of 15 ps, but the
+incremental route that follows it left five endpoints with a worst hold slack of
+-7.1 ps in the metrics of that step, and detailed routing ended at +1.4 ps. The run
+passes, with little to spare at BC.
 
 The ``bs_iig`` run of ``92bcfe4`` shows where its detailed route spends memory. The
 netlist grows from 13,121 cells at floorplan to 34,859 after global routing: 2,392
@@ -1654,6 +1706,29 @@ reset.
      - 57 s
      - Pass. The testbench pops every token in the cycle after it arrives, so no frame
        is refused in this run.
+   * - ``bs_nms_fifo``
+     - Finished layout of run ``bs_nms_fifo`` in another checkout, ``bb0e158``
+     - 6,000
+     - 155 s
+     - Pass
+   * - ``bs_adm``
+     - Finished layout of run ``bs_adm`` in another checkout, ``bb0e158``
+     - 405
+     - 10 s
+     - Failed, 22 errors, because the testbench does not match the layout's queue
+       depth. At the layout-build sizes (``BS_GATE_LAYOUT``) it expects a
+       ``QUEUE_DEPTH`` of 16, while the run has the 64 of ``bs_top``. Candidates 56
+       to 59 are admitted where the testbench expects a full queue, and
+       every later error (frame caps, the next threshold, heads and the ledger count)
+       follows from those four admissions. A copy of the testbench with a depth of 64
+       passes on the same netlist (47 admitted, 21 over the cell cap, 8 over the frame
+       cap), but then no queue fills. The synthesis of the same run fails in the same
+       way, and the RTL at a depth of 16 passes (``make gate-rtl``, 40 s).
+   * - ``bs_sched_eval1``
+     - Finished layout of run ``bs_sched_eval1`` in another checkout, ``bb0e158``
+     - 5,000
+     - 29 s
+     - Pass
 
 The store of scale 3 failed for two reasons, both flops without reset, and both are
 fixed at ``7265d9f``. A start of frame sets the tag's ``fbase_valid`` three cycles
