@@ -983,6 +983,18 @@ rows after them.
      - 0:21 h
      - 2.4 GB
      - Passes every check, second attempt, with the die of the other evaluator runs
+   * - ``bs_ori_weight``
+     - ``bs_ori_weight``
+     - ``bb0e158``
+     - 7,255
+     - 0
+     - 2,394
+     - +218.7 / +942.4
+     - +77.0 / +22.4
+     - 0
+     - 0:19 h
+     - 2.0 GB
+     - Passes every check, with its results kept
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -1728,6 +1740,11 @@ reset.
      - Finished layout of run ``bs_sched_eval1`` in another checkout, ``bb0e158``
      - 5,000
      - 29 s
+     - Pass
+   * - ``bs_ori_weight``
+     - Finished layout of run ``bs_ori_weight`` in another checkout, ``bb0e158``
+     - 2,000
+     - 25 s
      - Pass
 
 The store of scale 3 failed for two reasons, both flops without reset, and both are
