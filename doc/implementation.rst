@@ -995,6 +995,18 @@ rows after them.
      - 0:19 h
      - 2.0 GB
      - Passes every check, with its results kept
+   * - ``bs_desc_addr``
+     - ``bs_desc_addr``
+     - ``bb0e158``
+     - 7,552
+     - 0
+     - 2,607
+     - +492.6 / +1,090.8
+     - +32.2 / +13.7
+     - 0
+     - 0:23 h
+     - 2.0 GB
+     - Passes every check, with its results kept
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -1745,6 +1757,11 @@ reset.
      - Finished layout of run ``bs_ori_weight`` in another checkout, ``bb0e158``
      - 2,000
      - 25 s
+     - Pass
+   * - ``bs_desc_addr``
+     - Finished layout of run ``bs_desc_addr`` in another checkout, ``bb0e158``
+     - 4,200
+     - 4 s
      - Pass
 
 The store of scale 3 failed for two reasons, both flops without reset, and both are
