@@ -711,8 +711,8 @@ The first six rows passed every check at the commits given, before the flow reco
 the core area, run time and peak memory. Their slack per corner was read from the final
 database with ``make pnr-corners`` where the flow had not printed it. Their results
 were not kept, so they must be run again before their netlists can be used (by
-``make gate``, for example). ``bs_det_sched`` has been run again at ``02b41bd``, in the
-rows after them.
+``make gate``, for example). ``bs_det_sched`` has been run again at ``02b41bd``, and
+``bs_adm``, ``bs_ori_weight`` and ``bs_desc_addr`` at ``bb0e158``, in the rows after them.
 
 .. list-table::
    :header-rows: 1
@@ -1066,17 +1066,14 @@ RTL:
      - Runs not made at the current RTL
    * - ``bs_iig``
      - ``bs_iig`` (six attempts, the last stopped for memory in detailed routing)
-   * - ``bs_adm``
-     - ``bs_adm`` (the run that passes is of the RTL before the holding queue)
    * - ``bs_sched``
-     - ``bs_sched_eval1`` (stopped for memory in detailed routing) and the glue run
-       ``bs_sched_glue``
+     - The glue run ``bs_sched_glue``
    * - ``bs_sri``
      - ``bs_sri``
    * - ``bs_msr``
      - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
    * - ``bs_nms``
-     - ``bs_nms_rows``, ``bs_nms_fifo``, ``bs_nms_solve_cof``, ``bs_nms_solve_quot``
+     - ``bs_nms_rows``, ``bs_nms_solve_cof``, ``bs_nms_solve_quot``
    * - ``bs_det``
      - ``bs_det_read``, ``bs_det_filter15``, ``bs_det_filter21``, ``bs_det_filter27``,
        ``bs_det_filter39``, ``bs_det_filter51``
@@ -1087,16 +1084,18 @@ RTL:
 The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``, ``bs_sched`` and ``bs_engine`` (which
 covers ``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
 ``bs_msr`` through placement only (199 cells, 5,150 ports), and on ``bs_sched`` through
-floorplan. ``bs_regs``, ``bs_wr``, ``bs_ori_weight`` and ``bs_desc_addr`` passed at
-earlier commits whose RTL of those units is current, but their results were not kept,
-so their layout netlists cannot be simulated until they are run again.
+floorplan. ``bs_regs`` and ``bs_wr`` passed at earlier commits whose RTL of those units
+is current, but their results were not kept, so their layout netlists cannot be
+simulated until they are run again.
 
-The store scales and the halves of the solve waited for the RTL of ``415b7e2`` and
-``6ac53b5``. They were not started at those commits, because each is over 20,000 cells
-and the ``bs_iig`` and ``bs_adm`` runs held the memory for large runs. On a machine this
-busy a run of that size takes about four hours (``bs_iig`` reached 80 % of its first
-detailed routing pass after 3:44 h), so only runs of a few thousand cells were started
-beside them.
+The store scales have not been laid out at ``d127175``, the commit that resets the
+frame table of a scale and the window of the Haar producer. A run takes about an hour
+per 15,000 cells after global routing on four cores (``bs_adm``, 30,807 cells, 1:58 h),
+and its detailed routing needs 0.2 to 0.4 GB per 1,000 cells (``bs_adm`` 6.8 GB,
+``bs_nms_fifo`` 5.7 GB for 14,864 cells with 28 macros). Beside the machine's other
+work, only one run of 20,000 cells or more is made at a time, with small runs next to
+it, so the scales, the halves of the solve and ``bs_nms_rows`` are laid out one after
+another.
 
 Full-size synthesis
 -------------------
@@ -1777,21 +1776,23 @@ response adders, so the window flops, never loaded yet, made the sign bit X. The
 is now reset. Both fixes add 123 cells to the 24,473 of the scale 3 synthesis, and the
 17 store unit tests (``run_tests.py --filter '^msr_'``) pass at ``7265d9f``.
 
-Every netlist that passed left reset with every control output known, and the
-``bs_msr_scale2`` netlist of ``fd30933`` did too but lost them in traffic, as above. The
+Every netlist that passed left reset with every control output known, and so did the
+``bs_adm`` layout, whose errors are all of the queue depth. The ``bs_msr_scale2``
+netlist of ``fd30933`` did too but lost them in traffic, as above. The
 ``bs_det_read`` run first failed on a width in its own testbench: ``STIM_W`` was one
 ``POS_W`` too wide, so the reset bit it read back was always 0 and the netlist's valid
 outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
-``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
-``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
-of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc_prod``, the
-filter sizes 21 to 51 and the evaluator of scale 1, whose netlists have not been
-made. ``make gate-rtl`` passed for all 19 runs of
+``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri`` and ``bs_regs``, which
+have no netlist of ``a501a23`` or later (the one full-size synthesis of ``bs_regs`` in
+progress elsewhere did not finish in time), ``bs_desc_acc_prod`` and the filter sizes
+21 to 51, whose netlists have not been made. The halves of the solve and
+``bs_nms_rows`` have no gate-level testbench. ``make gate-rtl`` passed for all 19 runs of
 ``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each, and for the 15 runs
 added since (the two halves of ``bs_desc_acc``, the filter sizes 15 to 51, the store
 scales 3 to 5, ``bs_nms_fifo`` and the four evaluators) on the RTL of ``02b41bd``, in 67
 to 294 s each on the loaded machine. At ``7265d9f`` the RTL runs of the four stores passed
-within their ``make gate`` runs. No top-level test
+within their ``make gate`` runs, and at ``bb0e158`` those of ``bs_adm``, ``bs_nms_fifo``,
+``bs_sched_eval1``, ``bs_ori_weight`` and ``bs_desc_addr``, in 40 to 107 s each. No top-level test
 has run on a netlist, because the layout build, at over 700,000 cells, is far too large
 to simulate at gate level in about an hour.
 
@@ -1869,5 +1870,6 @@ Not run
 The following parts of sign-off have not been run: the layouts listed under Layout, Not
 laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
 gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
-``bs_adm``, ``bs_wr``, ``bs_det_sched`` and three of the evaluators, and a gate-level run of
+``bs_det_sched``, the four evaluators, ``bs_nms_fifo``, ``bs_adm``, ``bs_ori_weight``
+and ``bs_desc_addr``, and a gate-level run of
 ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
