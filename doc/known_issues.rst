@@ -31,26 +31,25 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Ten runs pass every sign-off check: ``bs_det_filter`` (L 9), ``bs_det_sched``
-       and three of the four evaluators of ``bs_sched`` at the current RTL, and from earlier commits whose RTL of
-       those units is current ``bs_regs``, ``bs_wr``, ``bs_ori_weight``, ``bs_desc_addr``
-       and ``bs_adm`` (on its RTL before the holding queue). The results of those five
-       earlier runs were not kept, so they must be run again for their netlists.
+     - Twelve runs pass every sign-off check. Ten are at the current RTL:
+       ``bs_det_filter`` (L 9), ``bs_det_sched``, the four evaluators of ``bs_sched``,
+       ``bs_nms_fifo``, ``bs_adm`` (with its holding queue and ``QUEUE_DEPTH`` 64),
+       ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_regs`` and ``bs_wr`` passed at
+       earlier commits whose RTL of those units is current, but their results were not
+       kept, so they must be run again for their netlists. ``bs_nms_fifo`` ends with
+       1.4 ps of hold slack at BC, on a path from an input port to a bank macro.
        ``bs_iig`` has no finished layout after six attempts: with its macros in columns
        and the sparse rail vias it passes clock tree synthesis and global routing, and
        its detailed routing grows by about 0.7 GB for every 10 % of the first pass. The
-       sixth run was stopped at 80 % and 9.0 GB to keep 3 GB of the machine free, and
-       ``bs_sched_eval1`` (third pass, one violation left) for the same reason. The
+       sixth run was stopped at 80 % and 9.0 GB to keep 3 GB of the machine free. The
        detailed router's memory grows with its progress on every run (``bs_sched``,
        50,741 cells: 14 GB at 80 % of the first pass), so two runs of that size do not
-       fit on the machine together, and ``bs_sched`` is now laid out as four evaluator
-       runs and a glue run. ``bs_nms_fifo`` stopped at clock tree synthesis on the
-       resizer's buffer limit at the former 30 ps hold margin, and ``bs_msr_scale2``
-       was stopped in clock tree synthesis to keep memory for a CI run. The remaining
-       units and sub-units, among them the store scales and the halves of the solve
-       at their new RTL, and the glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``,
-       ``bs_sched`` and ``bs_engine``, have not been laid out at the current RTL. The
-       figures are in Implementation, Layout.
+       fit on the machine together, and ``bs_sched`` is laid out as four evaluator
+       runs and a glue run. The remaining sub-units (the store scales at the RTL of
+       ``d127175``, the halves of the solve, ``bs_nms_rows``, ``bs_det_read``, the other
+       filter sizes and the engine's sub-units), ``bs_sri``, ``bs_iig``, and the glue
+       runs of ``bs_msr``, ``bs_nms``, ``bs_det``, ``bs_sched`` and ``bs_engine``, have
+       not been laid out at the current RTL. The figures are in Implementation, Layout.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
@@ -59,17 +58,23 @@ Missed targets and missing features
      - The netlists simulated, with their commits and results, are listed in
        Implementation, Gate-level simulation. The synthesized stores of scales 2 to 5
        pass at ``7265d9f``, after two flops without reset were fixed in the store.
-       ``bs_nms``, ``bs_sri``, ``bs_adm`` and ``bs_regs`` have no netlist of the current
-       RTL. The synthesized ``bs_iig`` with the frame refusal passes at ``c7233ac``, but
-       its testbench pops every token at once, so no gate-level run refuses a frame. The
+       ``bs_nms``, ``bs_sri`` and ``bs_regs`` have no netlist of the current RTL. The
+       synthesized ``bs_iig`` with the frame refusal passes at ``c7233ac``, but its
+       testbench pops every token at once, so no gate-level run refuses a frame. The
        testbenches of the two halves of ``bs_desc_acc``, the other filter sizes, the
-       suppression queue and the scheduler's evaluators pass on the RTL, but
-       of their netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum``
-       and ``bs_nms_fifo`` and the layouts of ``bs_sched_eval0``, ``bs_sched_eval2``
-       and ``bs_sched_eval3`` have been simulated, and they pass. The sub-unit
-       testbenches compare the netlist with the RTL, so they find a netlist that
-       differs from the RTL and not an error that both share. No top-level test has run
-       on a netlist, because the layout build is far too large for an hour of Icarus.
+       suppression queue and the scheduler's evaluators pass on the RTL, but of their
+       netlists only the synthesized ``bs_det_filter15``, ``bs_desc_acc_sum`` and
+       ``bs_nms_fifo`` and the layouts of ``bs_nms_fifo`` and the four evaluators have
+       been simulated, and they pass. The layouts of ``bs_ori_weight`` and
+       ``bs_desc_addr`` pass too. ``tb_adm_gate`` fails on the ``bs_adm`` layout,
+       because at the layout-build sizes it expects a ``QUEUE_DEPTH`` of 16, while
+       ``bs_top`` and the layout use 64. It then expects a full queue at candidate 56,
+       which the netlist admits, and 22 errors follow. A copy with a depth of 64 passes
+       on the same netlist but fills no queue, so the testbench needs both the depth and
+       enough candidates to fill a queue of 64. The sub-unit testbenches compare the
+       netlist with the RTL, so they find a netlist that differs from the RTL and not an
+       error that both share. No top-level test has run on a netlist, because the
+       layout build is far too large for an hour of Icarus.
    * - Formal depth
      - Seven proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
