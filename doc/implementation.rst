@@ -1007,6 +1007,18 @@ were not kept, so they must be run again before their netlists can be used (by
      - 0:23 h
      - 2.0 GB
      - Passes every check, with its results kept
+   * - ``bs_nms_solve_cof``
+     - ``bs_nms_solve_cof``
+     - ``bb0e158``
+     - 34,458
+     - 0
+     - 12,404
+     - +31.2 / +871.6
+     - +28.8 / +9.0
+     - 0
+     - 1:40 h
+     - 6.4 GB
+     - Passes every check
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
@@ -1024,6 +1036,12 @@ macro. The hold repair after global routing reached its margin of 15 ps, but the
 incremental route that follows it left five endpoints with a worst hold slack of
 -7.1 ps in the metrics of that step, and detailed routing ended at +1.4 ps. The run
 passes, with little to spare at BC.
+
+The worst setup path of ``bs_nms_solve_cof`` at WC (+31.2 ps) runs from the entry port
+(``ent[272]``) to stage 1 (``mag1[9]``), the path that had +215.5 ps after floorplan.
+Its 706 ps input delay stands for the register that feeds the port inside ``bs_nms``.
+The worst path between registers, from ``mv[35]`` to the stage 4 product ``cp[2][95]``,
+has +461.0 ps.
 
 The ``bs_iig`` run of ``92bcfe4`` shows where its detailed route spends memory. The
 netlist grows from 13,121 cells at floorplan to 34,859 after global routing: 2,392
@@ -1073,7 +1091,7 @@ RTL:
    * - ``bs_msr``
      - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
    * - ``bs_nms``
-     - ``bs_nms_rows``, ``bs_nms_solve_cof``, ``bs_nms_solve_quot``
+     - ``bs_nms_rows``, ``bs_nms_solve_quot``
    * - ``bs_det``
      - ``bs_det_read``, ``bs_det_filter15``, ``bs_det_filter21``, ``bs_det_filter27``,
        ``bs_det_filter39``, ``bs_det_filter51``
@@ -1094,7 +1112,7 @@ per 15,000 cells after global routing on four cores (``bs_adm``, 30,807 cells, 1
 and its detailed routing needs 0.2 to 0.4 GB per 1,000 cells (``bs_adm`` 6.8 GB,
 ``bs_nms_fifo`` 5.7 GB for 14,864 cells with 28 macros). Beside the machine's other
 work, only one run of 20,000 cells or more is made at a time, with small runs next to
-it, so the scales, the halves of the solve and ``bs_nms_rows`` are laid out one after
+it, so the scales, ``bs_nms_solve_quot`` and ``bs_nms_rows`` are laid out one after
 another.
 
 Full-size synthesis
