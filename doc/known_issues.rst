@@ -31,13 +31,15 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Twelve runs pass every sign-off check. Ten are at the current RTL:
+     - Thirteen runs pass every sign-off check. Eleven are at the current RTL:
        ``bs_det_filter`` (L 9), ``bs_det_sched``, the four evaluators of ``bs_sched``,
-       ``bs_nms_fifo``, ``bs_adm`` (with its holding queue and ``QUEUE_DEPTH`` 64),
-       ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_regs`` and ``bs_wr`` passed at
+       ``bs_nms_fifo``, ``bs_nms_solve_cof``, ``bs_adm`` (with its holding queue and
+       ``QUEUE_DEPTH`` 64), ``bs_ori_weight`` and ``bs_desc_addr``. ``bs_regs`` and ``bs_wr`` passed at
        earlier commits whose RTL of those units is current, but their results were not
        kept, so they must be run again for their netlists. ``bs_nms_fifo`` ends with
-       1.4 ps of hold slack at BC, on a path from an input port to a bank macro.
+       1.4 ps of hold slack at BC, on a path from an input port to a bank macro, and
+       ``bs_nms_solve_cof`` with 31.2 ps of setup slack at WC, on a path from its
+       entry port.
        ``bs_iig`` has no finished layout after six attempts: with its macros in columns
        and the sparse rail vias it passes clock tree synthesis and global routing, and
        its detailed routing grows by about 0.7 GB for every 10 % of the first pass. The
@@ -46,7 +48,7 @@ Missed targets and missing features
        50,741 cells: 14 GB at 80 % of the first pass), so two runs of that size do not
        fit on the machine together, and ``bs_sched`` is laid out as four evaluator
        runs and a glue run. The remaining sub-units (the store scales at the RTL of
-       ``d127175``, the halves of the solve, ``bs_nms_rows``, ``bs_det_read``, the other
+       ``d127175``, ``bs_nms_solve_quot``, ``bs_nms_rows``, ``bs_det_read``, the other
        filter sizes and the engine's sub-units), ``bs_sri``, ``bs_iig``, and the glue
        runs of ``bs_msr``, ``bs_nms``, ``bs_det``, ``bs_sched`` and ``bs_engine``, have
        not been laid out at the current RTL. The figures are in Implementation, Layout.
@@ -71,7 +73,9 @@ Missed targets and missing features
        ``bs_top`` and the layout use 64. It then expects a full queue at candidate 56,
        which the netlist admits, and 22 errors follow. A copy with a depth of 64 passes
        on the same netlist but fills no queue, so the testbench needs both the depth and
-       enough candidates to fill a queue of 64. The sub-unit testbenches compare the
+       enough candidates to fill a queue of 64. The halves of the solve and
+       ``bs_nms_rows`` have no gate-level testbench, so the ``bs_nms_solve_cof`` layout
+       has not been simulated. The sub-unit testbenches compare the
        netlist with the RTL, so they find a netlist that differs from the RTL and not an
        error that both share. No top-level test has run on a netlist, because the
        layout build is far too large for an hour of Icarus.
