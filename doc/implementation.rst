@@ -83,8 +83,10 @@ constraints. Each unit gets the layout-build values of the parameters it declare
      - ``NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1``
    * - ``bs_det``, ``bs_nms``
      - ``NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1``
-   * - ``bs_iig``, ``bs_msr``, ``bs_adm``
+   * - ``bs_iig``, ``bs_msr``
      - ``MAX_WIDTH 320``
+   * - ``bs_adm``
+     - ``MAX_WIDTH 320 QUEUE_DEPTH 64``
    * - ``bs_sched``, ``bs_sri``, ``bs_wr``
      - ``NUM_STREAMS 2 NUM_ENGINES 1``
    * - ``bs_engine``
@@ -700,15 +702,17 @@ the end of ``make pnr``. Standard cells are counted after layout, with buffers, 
 tap cells, and without fill cells. The run time is the sum of the flow's steps and the
 peak memory that of the largest step. Every run shared the machine with one other
 layout run and several simulation and synthesis jobs, so the run times are long. The
-runs of ``02b41bd`` and later shared it with two other layout runs and with other
-work, and the load average of the eight cores stayed near 20.
+runs of ``02b41bd`` and ``415b7e2`` shared it with two other layout runs and with other
+work, and the load average of the eight cores stayed near 20. The runs of ``bb0e158``
+were made two at a time on four cores of their own (``taskset -c 4-7``), with test
+runs and builds on the other four.
 
 The first six rows passed every check at the commits given, before the flow recorded
 the core area, run time and peak memory. Their slack per corner was read from the final
 database with ``make pnr-corners`` where the flow had not printed it. Their results
 were not kept, so they must be run again before their netlists can be used (by
-``make gate``, for example). ``bs_det_sched`` has been run again at ``02b41bd``, in the
-rows after them.
+``make gate``, for example). ``bs_det_sched`` has been run again at ``02b41bd``, and
+``bs_adm``, ``bs_ori_weight`` and ``bs_desc_addr`` at ``bb0e158``, in the rows after them.
 
 .. list-table::
    :header-rows: 1
@@ -943,11 +947,101 @@ rows after them.
        attempt, after the machine's available memory had stayed under 3 GB for a
        minute. Of the two large runs it had the least progress (``bs_adm`` was at 90 %).
        Clock tree synthesis and global routing pass, with the sparse rail vias.
+   * - ``bs_nms_fifo``
+     - ``bs_nms_fifo``
+     - ``bb0e158``
+     - 14,864
+     - 28
+     - 24,540
+     - +514.3 / +983.7
+     - +48.3 / +1.4
+     - 0
+     - 1:54 h
+     - 5.7 GB
+     - Passes every check, second attempt
+   * - ``bs_adm``
+     - ``bs_adm``
+     - ``bb0e158``
+     - 30,807
+     - 8
+     - 17,233
+     - +156.9 / +979.6
+     - +48.3 / +6.2
+     - 0
+     - 1:58 h
+     - 6.8 GB
+     - Passes every check, with ``QUEUE_DEPTH`` 64
+   * - ``bs_sched_eval1``
+     - ``bs_sched_eval``
+     - ``bb0e158``
+     - 5,636
+     - 0
+     - 2,258
+     - +233.6 / +778.7
+     - +29.3 / +11.4
+     - 0
+     - 0:21 h
+     - 2.4 GB
+     - Passes every check, second attempt, with the die of the other evaluator runs
+   * - ``bs_ori_weight``
+     - ``bs_ori_weight``
+     - ``bb0e158``
+     - 7,255
+     - 0
+     - 2,394
+     - +218.7 / +942.4
+     - +77.0 / +22.4
+     - 0
+     - 0:19 h
+     - 2.0 GB
+     - Passes every check, with its results kept
+   * - ``bs_desc_addr``
+     - ``bs_desc_addr``
+     - ``bb0e158``
+     - 7,552
+     - 0
+     - 2,607
+     - +492.6 / +1,090.8
+     - +32.2 / +13.7
+     - 0
+     - 0:23 h
+     - 2.0 GB
+     - Passes every check, with its results kept
+   * - ``bs_nms_solve_cof``
+     - ``bs_nms_solve_cof``
+     - ``bb0e158``
+     - 34,458
+     - 0
+     - 12,404
+     - +31.2 / +871.6
+     - +28.8 / +9.0
+     - 0
+     - 1:40 h
+     - 6.4 GB
+     - Passes every check
 
 ``bs_adm`` of ``2df5429`` is the RTL before the holding queue and the grid by
 reciprocals, and ``bs_wr`` passed at its third attempt. The ``bs_regs`` RTL of
 ``2df5429`` and the ``bs_wr``, ``bs_det_sched``, ``bs_ori_weight`` and ``bs_desc_addr``
 RTL of ``6bbf34f`` are those of ``58cd209``.
+
+The ``bs_adm`` run of ``bb0e158`` has the holding queue and the grid by reciprocals,
+and it is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it. Its eight
+macros are six for the candidate queues and two for the cell counts. Its worst setup
+path at WC runs in the grid, from ``u_grid/step[0]`` to ``u_grid/prod[36]``, the same
+path as in its full-size synthesis, and its worst hold path at BC goes from a queue
+entry register into a queue macro. The worst hold path of ``bs_nms_fifo`` at BC, with
+1.4 ps, starts at an input port (``ent2[260]``) and ends at the write data of a bank
+macro. The hold repair after global routing reached its margin of 15 ps, but the
+incremental route that follows it left five endpoints with a worst hold slack of
+-7.1 ps in the metrics of that step, and detailed routing ended at +1.4 ps. The run
+passes, with little to spare at BC.
+
+The worst setup path of ``bs_nms_solve_cof`` at WC (+31.2 ps) runs from the entry port
+(``ent[272]``) to stage 1 (``mag1[9]``), the path that had +215.5 ps after floorplan.
+Its 706 ps input delay stands for the register that feeds the port inside ``bs_nms``.
+The worst path between registers, from ``mv[35]`` to the stage 4 product ``cp[2][95]``,
+has +461.0 ps.
 
 The ``bs_iig`` run of ``92bcfe4`` shows where its detailed route spends memory. The
 netlist grows from 13,121 cells at floorplan to 34,859 after global routing: 2,392
@@ -990,17 +1084,14 @@ RTL:
      - Runs not made at the current RTL
    * - ``bs_iig``
      - ``bs_iig`` (six attempts, the last stopped for memory in detailed routing)
-   * - ``bs_adm``
-     - ``bs_adm`` (the run that passes is of the RTL before the holding queue)
    * - ``bs_sched``
-     - ``bs_sched_eval1`` (stopped for memory in detailed routing) and the glue run
-       ``bs_sched_glue``
+     - The glue run ``bs_sched_glue``
    * - ``bs_sri``
      - ``bs_sri``
    * - ``bs_msr``
      - ``bs_msr_scale2``, ``bs_msr_scale3``, ``bs_msr_scale4``, ``bs_msr_scale5``
    * - ``bs_nms``
-     - ``bs_nms_rows``, ``bs_nms_fifo``, ``bs_nms_solve_cof``, ``bs_nms_solve_quot``
+     - ``bs_nms_rows``, ``bs_nms_solve_quot``
    * - ``bs_det``
      - ``bs_det_read``, ``bs_det_filter15``, ``bs_det_filter21``, ``bs_det_filter27``,
        ``bs_det_filter39``, ``bs_det_filter51``
@@ -1011,16 +1102,18 @@ RTL:
 The glue runs of ``bs_msr``, ``bs_nms``, ``bs_det``, ``bs_sched`` and ``bs_engine`` (which
 covers ``bs_ori`` and ``bs_desc``) have not been run either. Their mechanism was tried on
 ``bs_msr`` through placement only (199 cells, 5,150 ports), and on ``bs_sched`` through
-floorplan. ``bs_regs``, ``bs_wr``, ``bs_ori_weight`` and ``bs_desc_addr`` passed at
-earlier commits whose RTL of those units is current, but their results were not kept,
-so their layout netlists cannot be simulated until they are run again.
+floorplan. ``bs_regs`` and ``bs_wr`` passed at earlier commits whose RTL of those units
+is current, but their results were not kept, so their layout netlists cannot be
+simulated until they are run again.
 
-The store scales and the halves of the solve waited for the RTL of ``415b7e2`` and
-``6ac53b5``. They were not started at those commits, because each is over 20,000 cells
-and the ``bs_iig`` and ``bs_adm`` runs held the memory for large runs. On a machine this
-busy a run of that size takes about four hours (``bs_iig`` reached 80 % of its first
-detailed routing pass after 3:44 h), so only runs of a few thousand cells were started
-beside them.
+The store scales have not been laid out at ``d127175``, the commit that resets the
+frame table of a scale and the window of the Haar producer. A run takes about an hour
+per 15,000 cells after global routing on four cores (``bs_adm``, 30,807 cells, 1:58 h),
+and its detailed routing needs 0.2 to 0.4 GB per 1,000 cells (``bs_adm`` 6.8 GB,
+``bs_nms_fifo`` 5.7 GB for 14,864 cells with 28 macros). Beside the machine's other
+work, only one run of 20,000 cells or more is made at a time, with small runs next to
+it, so the scales, ``bs_nms_solve_quot`` and ``bs_nms_rows`` are laid out one after
+another.
 
 Full-size synthesis
 -------------------
@@ -1654,6 +1747,39 @@ reset.
      - 57 s
      - Pass. The testbench pops every token in the cycle after it arrives, so no frame
        is refused in this run.
+   * - ``bs_nms_fifo``
+     - Finished layout of run ``bs_nms_fifo`` in another checkout, ``bb0e158``
+     - 6,000
+     - 155 s
+     - Pass
+   * - ``bs_adm``
+     - Finished layout of run ``bs_adm`` in another checkout, ``bb0e158``
+     - 405
+     - 10 s
+     - Failed, 22 errors, because the testbench does not match the layout's queue
+       depth. At the layout-build sizes (``BS_GATE_LAYOUT``) it expects a
+       ``QUEUE_DEPTH`` of 16, while the run has the 64 of ``bs_top``. Candidates 56
+       to 59 are admitted where the testbench expects a full queue, and
+       every later error (frame caps, the next threshold, heads and the ledger count)
+       follows from those four admissions. A copy of the testbench with a depth of 64
+       passes on the same netlist (47 admitted, 21 over the cell cap, 8 over the frame
+       cap), but then no queue fills. The synthesis of the same run fails in the same
+       way, and the RTL at a depth of 16 passes (``make gate-rtl``, 40 s).
+   * - ``bs_sched_eval1``
+     - Finished layout of run ``bs_sched_eval1`` in another checkout, ``bb0e158``
+     - 5,000
+     - 29 s
+     - Pass
+   * - ``bs_ori_weight``
+     - Finished layout of run ``bs_ori_weight`` in another checkout, ``bb0e158``
+     - 2,000
+     - 25 s
+     - Pass
+   * - ``bs_desc_addr``
+     - Finished layout of run ``bs_desc_addr`` in another checkout, ``bb0e158``
+     - 4,200
+     - 4 s
+     - Pass
 
 The store of scale 3 failed for two reasons, both flops without reset, and both are
 fixed at ``7265d9f``. A start of frame sets the tag's ``fbase_valid`` three cycles
@@ -1668,21 +1794,23 @@ response adders, so the window flops, never loaded yet, made the sign bit X. The
 is now reset. Both fixes add 123 cells to the 24,473 of the scale 3 synthesis, and the
 17 store unit tests (``run_tests.py --filter '^msr_'``) pass at ``7265d9f``.
 
-Every netlist that passed left reset with every control output known, and the
-``bs_msr_scale2`` netlist of ``fd30933`` did too but lost them in traffic, as above. The
+Every netlist that passed left reset with every control output known, and so did the
+``bs_adm`` layout, whose errors are all of the queue depth. The ``bs_msr_scale2``
+netlist of ``fd30933`` did too but lost them in traffic, as above. The
 ``bs_det_read`` run first failed on a width in its own testbench: ``STIM_W`` was one
 ``POS_W`` too wide, so the reset bit it read back was always 0 and the netlist's valid
 outputs were reported as raised in reset. The RTL run now checks ``STIM_W`` and
-``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri``, ``bs_adm`` and
-``bs_regs``, which have no netlist of ``a501a23`` or later (the one full-size synthesis
-of ``bs_regs`` in progress elsewhere did not finish in time), ``bs_desc_acc_prod``, the
-filter sizes 21 to 51 and the evaluator of scale 1, whose netlists have not been
-made. ``make gate-rtl`` passed for all 19 runs of
+``RESULT_W`` against the ports. Not run: ``bs_nms``, ``bs_sri`` and ``bs_regs``, which
+have no netlist of ``a501a23`` or later (the one full-size synthesis of ``bs_regs`` in
+progress elsewhere did not finish in time), ``bs_desc_acc_prod`` and the filter sizes
+21 to 51, whose netlists have not been made. The halves of the solve and
+``bs_nms_rows`` have no gate-level testbench. ``make gate-rtl`` passed for all 19 runs of
 ``dv/gate/runs.txt`` on the RTL of ``791221d``, in 21 to 54 s each, and for the 15 runs
 added since (the two halves of ``bs_desc_acc``, the filter sizes 15 to 51, the store
 scales 3 to 5, ``bs_nms_fifo`` and the four evaluators) on the RTL of ``02b41bd``, in 67
 to 294 s each on the loaded machine. At ``7265d9f`` the RTL runs of the four stores passed
-within their ``make gate`` runs. No top-level test
+within their ``make gate`` runs, and at ``bb0e158`` those of ``bs_adm``, ``bs_nms_fifo``,
+``bs_sched_eval1``, ``bs_ori_weight`` and ``bs_desc_addr``, in 40 to 107 s each. No top-level test
 has run on a netlist, because the layout build, at over 700,000 cells, is far too large
 to simulate at gate level in about an hour.
 
@@ -1760,5 +1888,6 @@ Not run
 The following parts of sign-off have not been run: the layouts listed under Layout, Not
 laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
 gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
-``bs_adm``, ``bs_wr``, ``bs_det_sched`` and three of the evaluators, and a gate-level run of
+``bs_det_sched``, the four evaluators, ``bs_nms_fifo``, ``bs_adm``, ``bs_ori_weight``
+and ``bs_desc_addr``, and a gate-level run of
 ``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
