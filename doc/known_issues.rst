@@ -222,6 +222,7 @@ Engines and writer:
   takes over half an hour on a loaded machine.
 - The orientation of one or two points per generated set is up to 8 degrees off the
   float model, where a Haar sample near a bin edge falls in the other bin.
+
 Testbench:
 
 - In the standalone ``bs_msr_scale`` runs the Haar read port has the interface's default
