@@ -1157,7 +1157,7 @@ Bitwuzla.
 Mutation table
 --------------
 
-``dv/mutants/table.tsv`` holds 55 one-line faults in the RTL. These are deliberate test
+``dv/mutants/table.tsv`` holds 54 one-line faults in the RTL. These are deliberate test
 bugs: each is applied to a copy of the tree and run against the test named in its row,
 and the shipped RTL never contains them. A fault is caught when that test fails on a
 check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no
@@ -1245,3 +1245,116 @@ row. The test tree and the mutant copy keep their build folders at the same dept
 because Verilator's makefile names the source folders relative to the build folder. Run
 alone, without the objects of a test run, ``make mutants`` compiles each file list once
 and shares it between its rows in the same way.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the CI entry. It fails at once if a tool is missing, installs the
+Python packages of ``dv/requirements.txt`` and runs ``dv/scripts/ci.py`` with as many
+jobs as ``nproc`` reports. The script runs six make targets, keeps each target's output
+in ``build/ci`` and ends with one line ``N passed, N failed`` that adds up the targets'
+own counts. A failure of a test or target listed in the first table of Known issues is
+reported and not counted. A target that cannot finish fails, whether from a missing tool,
+a crash, an undecided proof or the end of the run's budget of 110 minutes
+(``ci.py --budget``). Such a target counts as one failure on top of the count it printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 62 22
+
+   * - Target
+     - What it runs
+     - Counts
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the four builds, with the waivers of
+       ``rtl/lint``
+     - One per build
+   * - ``make elab``
+     - Yosys reads every build and checks for latches, combinational loops, undriven and
+       multiply driven nets (``syn/elab.tcl``)
+     - One per build
+   * - ``make test``
+     - The tests of ``dv/tests.txt``, each Verilator build compiled once, the unit and
+       model builds and the default top-level build with line and user coverage
+     - One per test
+   * - ``make coverage``
+     - Merges the coverage files of the tests that passed: 90 % of lines and branches,
+       and every cover point of this plan
+     - One per figure and cover point
+   * - ``make formal``
+     - The SymbiYosys tasks of ``dv/formal/proofs.txt``, each in its own sby process,
+       with its mode, depth and processor time
+     - One per task
+   * - ``make mutants``
+     - The rows of ``dv/mutants/table.tsv``, each applied to a copy, built as in
+       ``make test`` and run against its catching test (Mutation table)
+     - One per row
+
+lint, elab and formal run one after another alongside ``make test``, lint and elab on one
+job and formal on half of the jobs, and the tests take every job. Once the tests are
+done, ``make coverage`` runs on one job and ``make mutants`` on all of them. A new test
+goes into the list of its testbench (``dv/unit/<unit>/tests.txt``, ``dv/tlm/tests.txt`` or
+``dv/top/tests.txt``) as a name, a file list, a top module and its plusargs, and a new
+proof into ``dv/formal/proofs.txt``. ``python3 dv/scripts/run_tests.py --jobs 2
+--filter <regex>`` runs the matching tests alone.
+
+Builds and their cost
+~~~~~~~~~~~~~~~~~~~~~
+
+Each file list is compiled once and every test of it runs on that build. A compile takes
+one job, so two builds share two cores. Verilator's C++ of the model is compiled with
+``-O1`` and its runtime with ``-O2``, and the run-once construction code without
+optimization, because its tests do not earn back what ``-O2`` costs in compile time. The other four top-level builds (``PLAIN_BUILDS`` in ``dv/scripts/run_tests.py``)
+are compiled without coverage, because they run the same RTL under other parameters and
+add nothing to the merged figure (Builds). The tests of the top-level testbench are
+static methods of one class, so that Verilator compiles each as a function of its own.
+Inlined into the test's initial block, they took gcc about 170 processor seconds to
+compile in every top-level build.
+
+Every file list that a row of the mutation table builds keeps its C++ in small files
+that are not grouped (``--output-groups 0``, ``--output-split 3000``). ``make mutants``
+builds each row as ``make test`` built its list and takes the objects of that build by
+the content they were compiled from, so a row compiles only the files that its fault
+changes. Run without the objects of a test run, it compiles each file list once and
+shares it among its rows.
+
+Time of a full run
+~~~~~~~~~~~~~~~~~~
+
+``taskset -c 0,1 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``d58147e``,
+with an empty ``HOME``, took 77.8 minutes and ended with 280 passed and 0 failed. The
+test stage took 67.3 minutes and coverage and mutants then 10.6. lint, elab and formal
+took 2.3, 7.2 and 9.1 minutes beside the tests. The other six cores ran layout runs,
+and gate-level runs in Icarus shared the two cores for about 40 processor minutes, so
+the run alone needs less. The test stage spent 53.6 processor minutes on compiles in 31
+builds and 63.5 on test runs, and coverage was 98.9 % of lines and 99.1 % of branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Build
+     - Coverage
+     - Compile, processor seconds
+   * - ``dv/top/tb_default.f``
+     - yes
+     - 392
+   * - ``dv/top/tb_one_engine.f``
+     - no
+     - 225
+   * - ``dv/top/tb_upright.f``
+     - no
+     - 249
+   * - ``dv/top/tb_octave1.f``
+     - no
+     - 233
+   * - ``dv/top/tb_layout.f``
+     - no
+     - 262
+   * - 26 unit and model builds
+     - yes
+     - 1,855
+
+A mutant row whose fault leaves Verilator's headers alone compiles one to four files in
+4 to 24 seconds. The nine rows that change a header, or build ``dv/mutants/sri_gate.f``
+for the first time, compile most of their build in 31 to 182 seconds.
