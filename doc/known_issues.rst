@@ -31,62 +31,35 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Twenty runs pass every sign-off check at the current RTL: ``bs_det_filter`` (L 9,
-       15, 21 and 27), ``bs_det_sched``, the four evaluators of ``bs_sched``,
-       ``bs_nms_fifo``, both halves of the solve (``bs_nms_solve_cof`` and
-       ``bs_nms_solve_quot``), ``bs_adm`` (with its holding queue and ``QUEUE_DEPTH``
-       64), ``bs_ori_weight``, both CORDICs of ``bs_ori``, ``bs_desc_addr``, ``bs_wr``,
-       the store scale ``bs_msr_scale5`` and the glue run of ``bs_msr``. ``bs_regs`` passed at an earlier commit
-       whose RTL is current, but with a ``QUEUE_DEPTH`` of 16 and without its results
-       kept. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at BC, on a path from an
-       input port to a bank macro, and both halves of the solve with about 30 ps of
-       setup slack at WC, on paths from their entry ports.
-       ``bs_msr_scale2`` has no finished layout after two attempts at ``a7c25d0``. At
-       35 % utilization six of its 4,365 hold buffers found no site, and at 30 % global
-       routing ended with 24 edges over capacity next to the read data pins of its 63
-       macros, its best figure. At 25 % with a 4 um macro halo ``bs_msr_scale5`` passes,
-       and scales 3 and 4 pass global routing but were stopped in detailed routing,
-       because beside ``bs_msr_scale5`` (8.7 GB) they would have run the machine out of
-       memory.
-       ``bs_iig`` has no finished layout after six attempts: with its macros in columns
-       and the sparse rail vias it passes clock tree synthesis and global routing, and
-       its detailed routing grows by about 0.7 GB for every 10 % of the first pass. The
-       sixth run was stopped at 80 % and 9.0 GB to keep 3 GB of the machine free. The
-       detailed router's memory grows with its progress on every run (``bs_sched``,
-       50,741 cells: 14 GB at 80 % of the first pass), so two runs of that size do not
-       fit on the machine together, and ``bs_sched`` is laid out as four evaluator
-       runs and a glue run. ``bs_regs``,
-       ``bs_sri``, ``bs_iig``, the store scales 2 to 4, ``bs_nms_rows``, ``bs_det_read``, the filters of L 39 and 51, the
-       engine's sub-units other than ``bs_ori_weight``, the two CORDICs and
-       ``bs_desc_addr``, and the glue runs of ``bs_nms``, ``bs_det``, ``bs_sched`` and
-       ``bs_engine`` have not been laid out at the current RTL. The figures are in Implementation, Layout.
+     - Twenty runs pass every sign-off check at the current RTL (Implementation, Layout
+       runs). These have no layout at the current RTL: ``bs_iig``, ``bs_regs``,
+       ``bs_sri``, the store scales 2 to 4, ``bs_nms_rows``, ``bs_det_read``, the filters
+       of L 39 and 51, ``bs_norm``, ``bs_ori_haar``, ``bs_ori_sector``, both halves of
+       ``bs_desc_acc``, and the glue runs of ``bs_det``, ``bs_nms``, ``bs_sched`` and
+       ``bs_engine``. ``bs_regs`` passed with a ``QUEUE_DEPTH`` of 16 at a commit with
+       the same RTL, and its results were not kept. ``bs_msr_scale2`` has no finished
+       layout after two attempts, and its best figure is 24 edges over capacity in
+       global routing at 30 % utilization. ``bs_iig`` has none after six, and its best
+       run reached 80 % of the first detailed routing pass with 1,718 violations at
+       9.0 GB before it was stopped for memory. The detailed router's memory grows with
+       its progress, so ``bs_iig`` and runs of its size must run with no other large
+       layout beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at BC, on a
+       path from an input port to a bank macro, and both halves of the solve with about
+       30 ps of setup slack at WC, on paths from their entry ports.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - The netlists simulated, with their commits and results, are listed in
-       Implementation, Gate-level simulation. These finished layouts at the current RTL
-       have been simulated and pass: ``bs_det_filter`` (L 15, 21 and 27), the four
-       evaluators, ``bs_nms_fifo``, both halves of the solve, ``bs_adm``,
-       ``bs_ori_weight``, both CORDICs of ``bs_ori``, ``bs_desc_addr``, ``bs_wr`` and
-       ``bs_msr_scale5``.
-       The layouts of ``bs_det_filter9`` and ``bs_det_sched`` were not kept, and the glue
-       run of ``bs_msr`` has no testbench of its own. The synthesized stores of scales 2 to 5 pass at ``7265d9f``, after two
-       flops without reset were fixed in the store. ``bs_sri`` and ``bs_regs`` have no
-       netlist of the current RTL, and ``bs_nms`` none as a whole. The synthesized
-       ``bs_iig`` and ``bs_sched`` pass at ``a7c25d0``, ``bs_iig`` with five frames
-       refused at ingress and ``bs_sched`` with two points in flight on its one engine.
-       A synthesis of ``bs_nms_rows`` on its own at ``a7c25d0`` passes
-       ``tb_nms_rows_gate``. The testbenches of the other filter sizes and of the other
-       engine sub-units pass on the RTL, but of their netlists only the synthesized ones
-       of earlier commits have been simulated. Of the eight testbenches whose stimulus
-       was moved clear of the checkers' clock edge, those of ``bs_adm``, ``bs_iig``,
-       ``bs_sched`` and ``bs_wr`` have been run on a netlist since, and pass. The
-       sub-unit testbenches compare the netlist with the RTL, so they find a netlist
-       that differs from the RTL and not an error that both share. No top-level test
-       has run on a netlist, because the layout build is far too large for an hour of
-       Icarus.
+     - No top-level test has run on a netlist, because the layout build is far too
+       large for Icarus. ``bs_nms`` as a whole, ``bs_sri`` and ``bs_regs`` have no
+       netlist of the current RTL, and the netlists of ``bs_det_filter39``,
+       ``bs_det_filter51`` and ``bs_desc_acc_prod`` have not been made, so these run on
+       the RTL only (``make gate-rtl``). The other runs pass, several of them on a
+       synthesis rather than a finished layout, and the layout of ``bs_det_filter9`` was
+       not kept (Implementation, Gate-level simulation). The glue run of ``bs_msr`` has
+       no testbench. The sub-unit testbenches compare the netlist with the RTL, so they
+       find a netlist that differs from the RTL and not an error that both share.
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
@@ -246,8 +219,8 @@ Store and dispatch:
 - The ledger counts by 2-bit frame tag, so a record held in ``bs_wr`` by a very long
   write stall across four 32-line frames shares its count with a later frame, and the
   two frames report done together. ``top_ledger_stall`` holds ``wready`` low for six
-  frame times over nine 32-line frames and passes since ``a199f10``. Before it,
-  ``STAT_FRAMES`` stayed at 7 of 9. The testbench's own ledger counts by frame number.
+  frame times over nine 32-line frames and passes. The testbench's own ledger counts by
+  frame number.
 
 Engines and writer:
 
@@ -334,18 +307,14 @@ Testbench:
   in a loop loses every set after the first. Every testbench has been searched, and
   each now makes at most one such assignment per variable and time step.
 - Icarus 13 can leave an ``always @(negedge clk)`` block in the middle, run another
-  process waiting on the same edge, and come back. In ``tb_sched_gate`` the initial
-  block asserted the second reset while the checker was part way through a cycle,
-  which then judged a pool-phase check against a unit not yet in reset. Every
-  gate-level testbench has since been searched. ``tb_adm_gate``, ``tb_iig_gate``,
-  ``tb_sri_gate``, ``tb_sched_gate`` and ``tb_sched_pool_gate`` changed reset, inputs
-  or reference state on the falling edge of a checker, and now do so 0.3 ns after it.
-  ``tb_wr_gate``, ``tb_nms_gate`` and ``tb_regs_gate`` read outputs at the rising edge
-  that moves them in the netlist, and now read them on the falling edge or 0.1 ns after
-  the edge before. The testbenches that compare with the RTL sample and drive in one
-  process and had neither race. The eight changed testbenches pass on the RTL
-  (``make gate-rtl``), and the counts that the documents give for ``bs_adm``,
-  ``bs_sched`` and ``bs_sched_e3`` are unchanged. None has been run on a netlist.
+  process waiting on the same edge, and come back. Every gate-level testbench therefore
+  changes reset, inputs and reference state 0.3 ns after a checker's falling edge and
+  reads outputs on the falling edge or 0.1 ns after the edge before, never at the
+  rising edge that moves them. The testbenches that compare with the RTL sample and
+  drive in one process. Of the eight testbenches changed to this rule, those of
+  ``bs_adm``, ``bs_iig``, ``bs_sched`` and ``bs_wr`` have been run on a netlist since and
+  pass. Those of ``bs_sched_e3``, ``bs_sri``, ``bs_nms`` and ``bs_regs`` pass on the RTL
+  (``make gate-rtl``) and have not been run on a netlist.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
-  arm. ``top_random_ring_2`` reproduced its original drain time-out only on a build with
-  another engine latency, so that path was not seen again after the fix.
+  arm. The drain time-out that led to this was reproduced only on a build with another
+  engine latency, so no test shows that the path now passes.
