@@ -295,7 +295,7 @@ Global registers:
    * - ``0x004``
      - ``VERSION``
      - RO
-     - ``0x00010000``
+     - [31:16] major version, [15:0] minor version. Reads ``0x00010000`` (release 1.0).
    * - ``0x008``
      - ``PARAM0``
      - RO

@@ -5,7 +5,10 @@
 #include <stdint.h>
 
 #define BS_ID_VALUE 0x42535246u
+/* Release 1.0 */
 #define BS_VERSION_VALUE 0x00010000u
+#define BS_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
+#define BS_VERSION_MINOR(v) ((v) & 0xFFFFu)
 
 /* Global registers */
 #define BS_REG_ID 0x000u
