@@ -294,7 +294,7 @@ Layout runs
 
 The table has one row per run of the layout build: the final run of every unit and
 sub-unit that passes every sign-off check at the current RTL, with the figures that
-``syn/pnr_check.py`` prints, and one row for each run not yet made. A new run replaces
+``syn/pnr_check.py`` prints at the end of ``make pnr``, and one row for each run not yet made. A new run replaces
 its row. Standard cells are counted after layout, with buffers, tie and tap cells and
 without fill cells. Slack is in ps. The run time is the sum of the flow's steps and the
 peak memory that of the largest step. Every run shared the machine with other layout
