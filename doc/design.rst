@@ -2,8 +2,8 @@ Balasore-SURF design
 ====================
 
 This document explains how the block is put together and why. The interface seen by
-software and the SoC is in ``interface.rst``. The bit-exact behaviour of each unit is
-in the ``spec`` folder, one file per unit.
+software and the SoC is in the Balasore-SURF interface. The bit-exact behaviour of each
+unit is given in its own unit specification.
 
 Where the cycles go
 -------------------

@@ -2,7 +2,7 @@ Reference models
 ================
 
 We check the engine against two models. The transaction-level model (``dv/tlm``) is a
-bit-exact copy of the algorithm as the unit sections of ``doc/spec`` state it, written in
+bit-exact copy of the algorithm as the unit specifications state it, written in
 SystemVerilog classes so that the top-level scoreboard can predict every record. The float
 model (``dv/model/surf_float.py``) runs the same algorithm in double precision with the
 same geometry, and ``dv/model/compare.py`` measures the requirements' accuracy and recall

@@ -5,7 +5,7 @@ The top-level testbench drives ``bs_top`` only through its ports, the way an SoC
 firmware would, and checks every record against the transaction-level model. It is a
 set of plain SystemVerilog classes in ``dv/top`` around one module, ``tb_top``, which
 instantiates the block with the parameters of the build. Expected values come from the
-model (``dv/tlm``) and from the rules of ``doc/interface.rst`` and ``doc/spec``, never
+model (``dv/tlm``) and from the rules of the Balasore-SURF interface and the unit specifications, never
 from the RTL. Besides the ports, the testbench watches a few interfaces between the units
 through probes bound into them (``bs_tb_probes.sv``): what reaches admission, what it
 queues and pops, what is dispatched to the engines and which record slots come back. It
@@ -1070,7 +1070,7 @@ fail on the same copies, because their induction also starts from any state in t
 reset cycle. What the reset tasks add is the proof under reset in mid-traffic, with
 the neighbours' assumptions written down. A bounded check to 24 cycles on a
 copy of ``fv_desc`` whose lane answers reads from before a reset fails at step 15 (see
-``doc/known_issues.rst``). A cover on a copy of ``fv_norm`` with reset forced in the
+Known issues, Formal depth). A cover on a copy of ``fv_norm`` with reset forced in the
 cycle of the first record beat reaches that beat in a reset cycle at step 171.
 
 The store proof takes the write side's behaviour as assumptions, which ``bs_msr_sva``

@@ -64,7 +64,7 @@ Record
 
 The record is nine 128-bit beats on ``bs_rec_if``, beat 0 first, on consecutive cycles,
 with ``slot``, ``stream``, ``frame`` and ``epoch`` of the point on every beat. Beat 0 is
-the header ``bs_rec_hdr_t`` (x in bits 15:0, see doc/interface.rst):
+the header ``bs_rec_hdr_t`` (x in bits 15:0, see the Balasore-SURF interface, Record layout):
 
 .. list-table::
    :header-rows: 1
