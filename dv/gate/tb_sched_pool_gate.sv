@@ -1,6 +1,4 @@
-// Dispatch unit with two streams on three engines, several points in flight. Every cycle's
-// dispatches, pops and drops are predicted from the dispatch rule and compared, on the RTL
-// and on the netlist.
+// Dispatch unit with two streams on three engines, predicted cycle by cycle from the dispatch rule
 `timescale 1ns / 1ps
 module tb_sched_pool_gate;
   import bs_pkg::*;
@@ -11,10 +9,14 @@ module tb_sched_pool_gate;
   localparam int HEADS_W = NUM_SCALES * POINT_W;
   localparam int MAX_POINTS = 128;
   localparam int NEWEST_ROW = 60;
-  localparam int LINE_PERIOD = 1000;
   localparam int CREDIT_POINTS = 8;
+  localparam int EVAL_LAT = 8;
+  localparam int T_ORI = 1576;
+  localparam int T_UPRIGHT = 1256;
   localparam int FLIGHT = 64;
   localparam int SLOTS = 4;
+  localparam int FRAME_POINTS = 60;
+  localparam int BLANKING = 6;
 
   typedef enum int {
     LIVE,
@@ -169,7 +171,6 @@ module tb_sched_pool_gate;
       .idle                    (idle)
   );
 
-
   int errors = 0;
   bit unknown_seen = 1'b0;
   int now = 0;
@@ -179,6 +180,18 @@ module tb_sched_pool_gate;
   task automatic fail(input string what);
     if (errors < 30) $display("ERROR cycle %0d: %s", now, what);
     errors++;
+  endtask
+
+  // A wrong prediction ends the run, because the reference state no longer follows the unit
+  bit stopped = 1'b0;
+
+  task automatic mismatch(input string expected, input string seen);
+    if (stopped) return;
+    stopped = 1'b1;
+    $display("ERROR cycle %0d (%0d after reset): expected %s", now, now - reset_end, expected);
+    $display("  seen %s", seen);
+    $display("FAIL tb_sched_pool_gate: first mismatch at cycle %0d", now);
+    $finish;
   endtask
 
   // Control outputs, which must be known whenever reset is not asserted
@@ -206,10 +219,41 @@ module tb_sched_pool_gate;
     return int'((random_state * 64'h2545_F491_4F6C_DD1D) >> 33) % limit;
   endfunction
 
+  // Configuration banks: bank 0 runs frame 1 and bank 1 frame 2
+  int bank_weight      [NUM_STREAMS][2];
+  int bank_line_period [NUM_STREAMS][2];
+  bit bank_upright     [NUM_STREAMS][2];
+
+  function automatic bs_cfg_t make_bank(input int k, input int b);
+    bs_cfg_t bank = '0;
+    bank.enable = 1'b1;
+    bank.upright = bank_upright[k][b];
+    bank.width = POS_W'(640);
+    bank.height = POS_W'(480);
+    bank.line_period = LINE_PERIOD_W'(bank_line_period[k][b]);
+    bank.weight = WEIGHT_W'(bank_weight[k][b]);
+    bank.ring_records = RING_IDX_W'(1024);
+    return bank;
+  endfunction
+
+  // Time left of a head. The watermarks stay fixed with no age, and every frame end lies
+  // beyond the reach of every head, so no fast rows are counted and T = rows * P.
+  function automatic int line_period_of(input int k, input int b);
+    if (!cfg[k][b].enable && cfg[k][1-b].enable) return int'(cfg[k][1-b].line_period);
+    return int'(cfg[k][b].line_period);
+  endfunction
+
+  function automatic int time_left(input int k, input int s, input int rows);
+    int shorter;
+    shorter = line_period_of(k, 0);
+    if (line_period_of(k, 1) < shorter) shorter = line_period_of(k, 1);
+    return (rows > 255 ? 255 : rows) * (s + 2) * shorter;
+  endfunction
+
   // Queues as bs_adm would present them
   bs_point_t queue_point  [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   kind_e     queue_kind   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
-  int        queue_rows   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
+  int        queue_time   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   int        show_cycle   [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   int        pop_cycle    [NUM_STREAMS][NUM_SCALES][MAX_POINTS];
   int        queue_length [NUM_STREAMS][NUM_SCALES];
@@ -217,20 +261,23 @@ module tb_sched_pool_gate;
   bit        shown        [NUM_STREAMS][NUM_SCALES];
   bit        popped       [NUM_STREAMS][NUM_SCALES];
   int        refill_wait  [NUM_STREAMS][NUM_SCALES];
+  int        stream_added [NUM_STREAMS];
   int        serial = 0;
   int        added = 0;
   int        total_live = 0;
+  int        short_dead = 0;
 
-  function automatic bs_point_t make_point(input int k, input int s, input int rows);
+  function automatic bs_point_t make_point(input int k, input int s, input int rows,
+                                           input int epoch);
     bs_point_t point;
     int        top;
     point = '0;
     top = NEWEST_ROW + rows - (HAAR_ROWS - 1);
     point.stream = STREAM_W'(k);
     point.scale = SCALE_W'(s);
-    point.epoch = '0;
-    point.frame = FTAG_W'(1);
-    point.frame_num = FRAME_NUM_W'(101);
+    point.epoch = EPOCH_W'(epoch);
+    point.frame = FTAG_W'(1 + epoch);
+    point.frame_num = FRAME_NUM_W'(101 + epoch);
     point.x = COORD_W'(16 * (20 + serial % 200));
     point.y = COORD_W'(16 * 200 + serial);
     point.sigma = SIGMA_W'(16'h0200 + s);
@@ -243,11 +290,6 @@ module tb_sched_pool_gate;
     return point;
   endfunction
 
-  // Time left of a queue entry: watermarks and configuration do not change, so it is fixed
-  function automatic int time_left(input int k, input int s, input int n);
-    return queue_rows[k][s][n] * (s + 2) * LINE_PERIOD;
-  endfunction
-
   function automatic bs_point_t current_head(input int k, input int s);
     return queue_point[k][s][queue_head[k][s]];
   endfunction
@@ -258,22 +300,26 @@ module tb_sched_pool_gate;
   bit slot_busy    [NUM_ENGINES][SLOTS];
   int in_flight    [NUM_ENGINES];
 
+  // Output epoch from the ledger of frame 1, and the weight it selects
+  int epoch_model    [NUM_STREAMS];
+  int epoch_due      [NUM_STREAMS];
+  int sof_cycle      [NUM_STREAMS];
+  int boundary_cycle [NUM_STREAMS];
+  int unresolved     [NUM_STREAMS];
+
   // What the unit could see in each of the last HISTORY cycles. The registered view of a
   // cycle holds every dispatch up to that cycle's pulse and the engine events before it.
   localparam int HISTORY = 16;
-  int shown_at        [HISTORY][NUM_STREAMS][NUM_SCALES];
-  bit ready_at        [HISTORY][NUM_ENGINES];
-  bit halt_at         [HISTORY];
-  bit done_at         [HISTORY][NUM_ENGINES];
-  int done_stream_at  [HISTORY][NUM_ENGINES];
-  int done_scale_at   [HISTORY][NUM_ENGINES];
-  bit release_at      [HISTORY][NUM_ENGINES];
-  int release_slot_at [HISTORY][NUM_ENGINES];
-  int pulse_at        [HISTORY];
-  int claims_at       [HISTORY][NUM_STREAMS][NUM_SCALES];
-  int owner_at        [HISTORY][NUM_STREAMS][NUM_SCALES];
-  int flight_at       [HISTORY][NUM_ENGINES];
-  bit busy_at         [HISTORY][NUM_ENGINES][SLOTS];
+  int shown_at  [HISTORY][NUM_STREAMS][NUM_SCALES];
+  bit ready_at  [HISTORY][NUM_ENGINES];
+  bit halt_at   [HISTORY];
+  int pulse_at  [HISTORY];
+  int claims_at [HISTORY][NUM_STREAMS][NUM_SCALES];
+  int owner_at  [HISTORY][NUM_STREAMS][NUM_SCALES];
+  int flight_at [HISTORY][NUM_ENGINES];
+  bit busy_at   [HISTORY][NUM_ENGINES][SLOTS];
+  int epoch_at  [HISTORY][NUM_STREAMS];
+  int weight_at [HISTORY][NUM_STREAMS];
 
   task automatic snapshot();
     int i;
@@ -297,121 +343,64 @@ module tb_sched_pool_gate;
       for (int s = 0; s < NUM_SCALES; s++) shown_at[i][k][s] = shown[k][s] ? queue_head[k][s] : -1;
     end
     halt_at[i] = halt;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      ready_at[i][e] = eng_ready[e];
-      done_at[i][e] = haar_done[e];
-      done_stream_at[i][e] = int'(haar_stream[e]);
-      done_scale_at[i][e] = int'(haar_scale[e]);
-      release_at[i][e] = release_valid[e];
-      release_slot_at[i][e] = int'(release_slot[e]);
+    for (int e = 0; e < NUM_ENGINES; e++) ready_at[i][e] = eng_ready[e];
+  endtask
+
+  task automatic update_epochs();
+    int i;
+    i = now % HISTORY;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (epoch_due[k] >= 0 && now >= epoch_due[k]) epoch_model[k] = 1;
+      epoch_at[i][k] = epoch_model[k];
+      weight_at[i][k] = bank_weight[k][epoch_model[k]] == 0 ? 1 : bank_weight[k][epoch_model[k]];
     end
   endtask
 
-  // The specification does not fix every cycle the rule samples, so each reading below is
-  // predicted in full, and a reading leaves the set at its first wrong prediction. The run
-  // passes only if at least one reading predicts every cycle.
-  //   flags: cycles from the first cycle a head is shown to the first cycle its flags are
-  //          used (SCHED_EVAL_LAT is 8)
-  //   phase: engine under the pointer in the first cycle out of reset
-  //   bit 0: ready is seen one cycle before the second stage, not in it
-  //   bit 1: halt is seen one cycle before the second stage, not in it
-  //   bit 2: haar_done counts in its own cycle for claims and points in flight
-  //   bit 3: a slot release counts in its own cycle
-  //   bit 4: the engine must also be open in the first stage
-  localparam int FLAG_FIRST = 7;
-  localparam int FLAG_CHOICES = 3;
-  localparam int CHOICE_BITS = 5;
-  localparam int READINGS = FLAG_CHOICES * NUM_ENGINES * (1 << CHOICE_BITS);
-  bit alive [READINGS];
-  int alive_count = READINGS;
-  int predicted_cycles = 0;
-
-  function automatic int flags_delay(input int h);
-    return FLAG_FIRST + h % FLAG_CHOICES;
-  endfunction
-
-  function automatic int pointer_phase(input int h);
-    return (h / FLAG_CHOICES) % NUM_ENGINES;
-  endfunction
-
-  function automatic bit reading_bit(input int h, input int index);
-    return 1'(((h / (FLAG_CHOICES * NUM_ENGINES)) >> index) & 1);
-  endfunction
-
-  function automatic string describe(input int h);
-    string text;
-    text = $sformatf("flags after %0d cycles, engine %0d first", flags_delay(h), pointer_phase(h));
-    if (reading_bit(h, 0)) text = {text, ", ready of the cycle before"};
-    else text = {text, ", ready of the decision cycle"};
-    if (reading_bit(h, 1)) text = {text, ", halt of the cycle before"};
-    else text = {text, ", halt of the decision cycle"};
-    if (reading_bit(h, 2)) text = {text, ", haar_done in its own cycle"};
-    else text = {text, ", haar_done from the next cycle"};
-    if (reading_bit(h, 3)) text = {text, ", release in its own cycle"};
-    else text = {text, ", release from the next cycle"};
-    if (reading_bit(h, 4)) text = {text, ", open in both stages"};
-    else text = {text, ", open in the second stage"};
-    return text;
-  endfunction
-
-  function automatic bit flags_valid(input int k, input int s, input int c, input int h);
+  // Dispatch rule: flags used from EVAL_LAT cycles after a head is first shown, the pointer
+  // at engine 0 in the first cycle out of reset, ready and halt read in the cycle of each
+  // stage, engine events counted from the cycle after them, and the engine open in both
+  // stages
+  function automatic bit flags_valid(input int k, input int s, input int c);
     int n;
     n = shown_at[c % HISTORY][k][s];
     if (n < 0) return 1'b0;
-    if (c < show_cycle[k][s][n] + flags_delay(h)) return 1'b0;
+    if (c < show_cycle[k][s][n] + EVAL_LAT) return 1'b0;
     return pop_cycle[k][s][n] < 0 || pop_cycle[k][s][n] > c;
   endfunction
 
-  function automatic bit claim_open(input int k, input int s, input int e, input int c, input int h);
-    int i;
-    int count;
-    i = c % HISTORY;
-    count = claims_at[i][k][s];
-    if (reading_bit(h, 2)) begin
-      for (int o = 0; o < NUM_ENGINES; o++) begin
-        if (done_at[i][o] && done_stream_at[i][o] == k && done_scale_at[i][o] == s) count--;
-      end
-    end
-    return count == 0 || owner_at[i][k][s] == e;
+  function automatic bit claim_open(input int k, input int s, input int e, input int c);
+    return claims_at[c % HISTORY][k][s] == 0 || owner_at[c % HISTORY][k][s] == e;
   endfunction
 
   // Lowest free record slot of engine e in cycle c, or -1
-  function automatic int free_slot(input int e, input int c, input int h);
-    int i;
-    i = c % HISTORY;
+  function automatic int free_slot(input int e, input int c);
     for (int j = 0; j < SLOTS; j++) begin
-      if (!busy_at[i][e][j]) return j;
-      if (reading_bit(h, 3) && release_at[i][e] && release_slot_at[i][e] == j) return j;
+      if (!busy_at[c % HISTORY][e][j]) return j;
     end
     return -1;
   endfunction
 
-  function automatic bit engine_open(input int e, input int c, input int h);
-    int flight;
-    flight = flight_at[c % HISTORY][e];
-    if (reading_bit(h, 2) && done_at[c % HISTORY][e]) flight--;
-    return ready_at[(c - int'(reading_bit(h, 0))) % HISTORY][e]
-        && !halt_at[(c - int'(reading_bit(h, 1))) % HISTORY] && flight < 2
-        && free_slot(e, c, h) >= 0 && pulse_at[(c - 1) % HISTORY] != e;
-  endfunction
-
-  function automatic int engine_at(input int c, input int h);
-    return (c - reset_end + pointer_phase(h)) % NUM_ENGINES;
+  function automatic bit engine_open(input int e, input int c);
+    return ready_at[c % HISTORY][e] && !halt_at[c % HISTORY] && flight_at[c % HISTORY][e] < 2
+        && free_slot(e, c) >= 0 && pulse_at[(c - 1) % HISTORY] != e;
   endfunction
 
   // First stage: the eligible head of stream k with the least time left, lowest scale on a tie
-  function automatic int stage_one(input int k, input int e, input int c, input int h);
+  function automatic int stage_one(input int k, input int e, input int c);
     int best;
     int best_time;
     best = -1;
     best_time = 0;
     for (int s = 0; s < NUM_SCALES; s++) begin
-      int n;
+      int        n;
+      bs_point_t point;
       n = shown_at[c % HISTORY][k][s];
-      if (flags_valid(k, s, c, h) && queue_kind[k][s][n] == LIVE && claim_open(k, s, e, c, h)) begin
-        if (best < 0 || time_left(k, s, n) < best_time) begin
+      if (n >= 0) point = queue_point[k][s][n];
+      if (flags_valid(k, s, c) && queue_kind[k][s][n] == LIVE
+          && int'(point.epoch) == epoch_at[c % HISTORY][k] && claim_open(k, s, e, c)) begin
+        if (best < 0 || queue_time[k][s][n] < best_time) begin
           best = s;
-          best_time = time_left(k, s, n);
+          best_time = queue_time[k][s][n];
         end
       end
     end
@@ -422,12 +411,13 @@ module tb_sched_pool_gate;
   logic [23:0] vtime       [NUM_STREAMS];
   logic [23:0] sys_time;
   int          last_served [NUM_STREAMS];
-  int          weight      [NUM_STREAMS];
   int          dispatches = 0;
   int          drops = 0;
+  int          contests = 0;
+  int          ties = 0;
 
-  function automatic int increment(input int k);
-    return 65536 / (weight[k] == 0 ? 1 : weight[k]);
+  function automatic int increment(input int k, input int c);
+    return 65536 / weight_at[c % HISTORY][k];
   endfunction
 
   function automatic bit vt_less(input logic [23:0] a, input logic [23:0] b);
@@ -442,20 +432,21 @@ module tb_sched_pool_gate;
         || (vtime[a] == vtime[b] && last_served[a] < last_served[b]);
   endfunction
 
+  // Floors of this cycle, from the system time and the weights of the cycle before
   task automatic apply_floor();
     for (int j = 0; j < NUM_STREAMS; j++) begin
       logic [23:0] floor_time;
-      floor_time = sys_time - 24'(CREDIT_POINTS * increment(j));
+      floor_time = sys_time - 24'(CREDIT_POINTS * increment(j, now - 2));
       if (vt_less(vtime[j], floor_time)) vtime[j] = floor_time;
     end
   endtask
 
-  // Outputs of cycle t under reading h: the dispatch decided in t - 1 from the first stage
-  // in t - 2, and the drop each stream decided in t - 1
-  task automatic predict(input int t, input int h, output int engine, output int stream,
-                         output int scale, output int slot,
-                         output logic [NUM_STREAMS*NUM_SCALES-1:0] drop_pops);
+  // Outputs of cycle t: the dispatch decided in t - 1 from the first stage in t - 2, and
+  // the drop each stream decided in t - 1
+  task automatic predict(input int t, output int engine, output int stream, output int scale,
+                         output int slot, output logic [NUM_STREAMS*NUM_SCALES-1:0] drop_pops);
     int pick [NUM_STREAMS];
+    int e;
     engine = -1;
     stream = -1;
     scale = -1;
@@ -463,93 +454,98 @@ module tb_sched_pool_gate;
     drop_pops = '0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       for (int s = 0; s < NUM_SCALES; s++) begin
-        if (t - 1 >= reset_end && drop_pops[k*NUM_SCALES+:NUM_SCALES] == '0
-            && flags_valid(k, s, t - 1, h)
+        if (t - 1 >= reset_end && drop_pops[k*NUM_SCALES+:NUM_SCALES] == '0 && flags_valid(k, s, t - 1)
             && queue_kind[k][s][shown_at[(t - 1) % HISTORY][k][s]] == DEAD) begin
           drop_pops[k*NUM_SCALES+s] = 1'b1;
         end
       end
     end
+
     if (t - 2 < reset_end) return;
     if (pulse_at[(t - 1) % HISTORY] >= 0 || pulse_at[(t - 2) % HISTORY] >= 0) return;
-    begin
-      int e;
-      e = engine_at(t - 2, h);
-      if (!engine_open(e, t - 1, h)) return;
-      if (reading_bit(h, 4) && !engine_open(e, t - 2, h)) return;
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        pick[k] = stage_one(k, e, t - 2, h);
-        if (pick[k] >= 0 && (stream < 0 || stream_wins(k, stream))) stream = k;
-      end
-      if (stream < 0) return;
-      engine = e;
-      scale = pick[stream];
-      slot = free_slot(e, t - 1, h);
+    e = (t - 2 - reset_end) % NUM_ENGINES;
+    if (!engine_open(e, t - 2) || !engine_open(e, t - 1)) return;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      pick[k] = stage_one(k, e, t - 2);
+      if (pick[k] >= 0 && (stream < 0 || stream_wins(k, stream))) stream = k;
     end
+    if (stream < 0) return;
+    if (pick[0] >= 0 && pick[1] >= 0) begin
+      contests++;
+      if (vtime[0] == vtime[1]) ties++;
+    end
+    engine = e;
+    scale = pick[stream];
+    slot = free_slot(e, t - 1);
   endtask
 
-  // Compare this cycle's outputs with every reading still in the set
+  function automatic string describe_outputs(input int engine, input int stream, input int scale,
+                                             input int slot, input bit upright,
+                                             input logic [NUM_STREAMS*NUM_SCALES-1:0] pops,
+                                             input logic [NUM_STREAMS-1:0] drops_seen);
+    string text;
+    if (engine < 0) text = "no dispatch";
+    else text = $sformatf("engine %0d gets stream %0d scale %0d slot %0d upright %0d", engine, stream,
+                          scale, slot, upright);
+    return {text, $sformatf(", pop %b, resolve valid %b", pops, drops_seen)};
+  endfunction
+
+  // Compare this cycle's dispatch, pops and drops with the prediction
   task automatic check_predictions();
-    int    count_before;
-    string seen;
-    string lost;
-    int    lost_count;
-    if (alive_count == 0) return;
-    count_before = alive_count;
-    lost = "";
-    lost_count = 0;
-    seen = $sformatf("disp.valid %b, pop %b, resolve valid %b%b", disp_valid, pop,
-                     resolve[1].valid, resolve[0].valid);
+    int                                engine;
+    int                                stream;
+    int                                scale;
+    int                                slot;
+    bit                                upright;
+    logic [NUM_STREAMS*NUM_SCALES-1:0] drop_pops;
+    logic [NUM_STREAMS*NUM_SCALES-1:0] pops;
+    logic [NUM_STREAMS-1:0]            drop_streams;
+    logic [NUM_STREAMS-1:0]            drops_seen;
+    int                                seen_engine;
+    bit                                match;
+    if (stopped) return;
+    predict(now, engine, stream, scale, slot, drop_pops);
+    pops = drop_pops;
+    upright = 1'b0;
+    match = 1'b1;
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (disp_valid[e] === 1'b1) begin
-        bs_point_t point;
-        point = disp_point[e];
-        seen = {seen, $sformatf(", engine %0d gets stream %0d scale %0d slot %0d", e,
-                                point.stream, point.scale, disp_slot[e])};
+      if (disp_valid[e] !== (engine == e)) match = 1'b0;
+    end
+    if (engine >= 0) begin
+      bs_point_t point;
+      point = queue_point[stream][scale][shown_at[(now-2)%HISTORY][stream][scale]];
+      pops[stream*NUM_SCALES+scale] = 1'b1;
+      upright = cfg[stream][point.epoch[0]].upright;
+      if (disp_point[engine] !== point || disp_slot[engine] !== SLOT_W'(slot)
+          || disp_upright[engine] !== upright) begin
+        match = 1'b0;
       end
     end
-    for (int h = 0; h < READINGS; h++) begin
-      int engine;
-      int stream;
-      int scale;
-      int slot;
-      logic [NUM_STREAMS*NUM_SCALES-1:0] drop_pops;
-      logic [NUM_STREAMS*NUM_SCALES-1:0] pops;
-      bit match;
-      if (!alive[h]) continue;
-      predict(now, h, engine, stream, scale, slot, drop_pops);
-      pops = drop_pops;
-      match = 1'b1;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      drop_streams[k] = drop_pops[k*NUM_SCALES+:NUM_SCALES] != '0;
+      drops_seen[k] = resolve[k].valid;
+    end
+    if (drops_seen !== drop_streams || pop !== pops) match = 1'b0;
+    if (!match) begin
+      bs_point_t point;
+      seen_engine = -1;
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (disp_valid[e] !== (engine == e)) match = 1'b0;
+        if (disp_valid[e] === 1'b1) seen_engine = e;
       end
-      if (engine >= 0) begin
-        pops[stream*NUM_SCALES+scale] = 1'b1;
-        if (disp_point[engine] !== queue_point[stream][scale][shown_at[(now - 2) % HISTORY][stream][scale]]
-            || disp_slot[engine] !== SLOT_W'(slot) || disp_upright[engine] !== cfg[stream][0].upright) begin
-          match = 1'b0;
-        end
-      end
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (resolve[k].valid !== (drop_pops[k*NUM_SCALES+:NUM_SCALES] != '0)) match = 1'b0;
-      end
-      if (pop !== pops) match = 1'b0;
-      if (!match) begin
-        alive[h] = 1'b0;
-        alive_count--;
-        if (lost_count < 4) begin
-          lost = {lost, $sformatf("\n  reading (%s) expected engine %0d stream %0d scale %0d slot %0d, pop %b",
-                                  describe(h), engine, stream, scale, slot, pops)};
-        end
-        lost_count++;
+      if (seen_engine >= 0) point = disp_point[seen_engine];
+      else point = '0;
+      mismatch(describe_outputs(engine, stream, scale, slot, upright, pops, drop_streams),
+               describe_outputs(seen_engine, int'(point.stream), int'(point.scale),
+                                seen_engine >= 0 ? int'(disp_slot[seen_engine]) : -1,
+                                seen_engine >= 0 ? disp_upright[seen_engine] : 1'b0, pop, drops_seen));
+    end
+
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (out_epoch[k] !== EPOCH_W'(epoch_model[k])) begin
+        mismatch($sformatf("out_epoch[%0d] %0d", k, epoch_model[k]),
+                 $sformatf("out_epoch[%0d] %0d", k, out_epoch[k]));
       end
     end
-    if (alive_count == 0) begin
-      fail({"no reading of the dispatch rule predicts this cycle: ", seen, lost});
-    end else if (alive_count < count_before && alive_count <= 4) begin
-      $display("cycle %0d: %0d readings left", now, alive_count);
-    end
-    predicted_cycles++;
   endtask
 
   task automatic apply_dispatch(input int e);
@@ -559,17 +555,8 @@ module tb_sched_pool_gate;
     point = disp_point[e];
     k = int'(point.stream);
     s = int'(point.scale);
-    if (k >= NUM_STREAMS || !shown[k][s] || point !== current_head(k, s)) begin
-      fail($sformatf("engine %0d: dispatch of %h, which is no head", e, point));
-      return;
-    end
-    if (slot_busy[e][disp_slot[e]]) fail($sformatf("engine %0d: slot %0d is busy", e, disp_slot[e]));
-    if (claim_count[k][s] != 0 && claim_engine[k][s] != e) begin
-      fail($sformatf("engine %0d: stream %0d scale %0d is claimed by engine %0d", e, k, s,
-                     claim_engine[k][s]));
-    end
     if (vt_less(sys_time, vtime[k])) sys_time = vtime[k];
-    vtime[k] = vtime[k] + 24'(increment(k));
+    vtime[k] = vtime[k] + 24'(increment(k, now - 1));
     last_served[k] = dispatches;
     dispatches++;
     claim_count[k][s]++;
@@ -599,11 +586,11 @@ module tb_sched_pool_gate;
     wr_resolve = '0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       // Points in order, one haar_done a cycle
-      if (flight_out[e] < flight_in[e] && flight_done[e][flight_out[e] % FLIGHT] <= cycle) begin
+      if (flight_out[e] < flight_in[e] && flight_done[e][flight_out[e]%FLIGHT] <= cycle) begin
         bs_point_t point;
         int        k;
         int        s;
-        point = flight_point[e][flight_out[e] % FLIGHT];
+        point = flight_point[e][flight_out[e]%FLIGHT];
         k = int'(point.stream);
         s = int'(point.scale);
         haar_done[e] = 1'b1;
@@ -611,9 +598,9 @@ module tb_sched_pool_gate;
         haar_scale[e] = point.scale;
         in_flight[e]--;
         claim_count[k][s]--;
-        emit_point[emit_in % 256] = point;
+        emit_point[emit_in%256] = point;
         emit_in++;
-        release_due[e][flight_slot[e][flight_out[e] % FLIGHT]] = cycle + 6 + random_below(10);
+        release_due[e][flight_slot[e][flight_out[e]%FLIGHT]] = cycle + 6 + random_below(10);
         flight_out[e]++;
       end
 
@@ -642,12 +629,13 @@ module tb_sched_pool_gate;
     // Records, one a cycle
     if (emit_out < emit_in) begin
       bs_point_t point;
-      point = emit_point[emit_out % 256];
+      point = emit_point[emit_out%256];
       wr_resolve.valid = 1'b1;
       wr_resolve.stream = point.stream;
       wr_resolve.frame = point.frame;
       wr_resolve.epoch = point.epoch;
       wr_resolve.reason = RSN_EMITTED;
+      if (point.epoch == '0) unresolved[point.stream]--;
       emit_out++;
       emitted++;
     end
@@ -661,16 +649,20 @@ module tb_sched_pool_gate;
   endtask
 
   // Queue side: a popped head leaves one cycle after its pop, the next one shows 2 cycles
-  // later
+  // later. A head of frame 2 is held back until its epoch is the output epoch, as bs_adm
+  // may do, so that no head waits on the epoch flag.
   task automatic run_queues();
+    bs_point_t head;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       for (int s = 0; s < NUM_SCALES; s++) begin
+        head = current_head(k, s);
         if (popped[k][s]) begin
           popped[k][s] = 1'b0;
           queue_head[k][s]++;
           show_head(k, s, 1'b0);
           refill_wait[k][s] = 2;
-        end else if (!shown[k][s] && queue_head[k][s] < queue_length[k][s]) begin
+        end else if (!shown[k][s] && queue_head[k][s] < queue_length[k][s]
+                     && int'(head.epoch) == epoch_model[k]) begin
           if (refill_wait[k][s] > 0) refill_wait[k][s]--;
           else show_head(k, s, 1'b1);
         end
@@ -679,24 +671,34 @@ module tb_sched_pool_gate;
   endtask
 
   // A point of stream k at a random scale, skewed for stream 0 towards scale 2 so that
-  // its claim keeps it off the other engines, with 1 to 8 rows left, or dead
-  task automatic add_point(input int k, input bit dead);
+  // its claim keeps it off the other engines, with 1 to 6 rows left, or none. With a
+  // row period under T_ORI (or T_UPRIGHT), one row left is dead too.
+  task automatic add_point(input int k, input int epoch, input bit may_die);
     int s;
     int n;
+    int rows;
+    bit upright;
     if (k == 0) s = random_below(10) < 6 ? 2 : random_below(NUM_SCALES);
     else s = random_below(NUM_SCALES);
     n = queue_length[k][s];
     if (n == MAX_POINTS) return;
-    queue_rows[k][s][n] = dead ? 0 : 1 + random_below(8);
-    queue_point[k][s][n] = make_point(k, s, queue_rows[k][s][n]);
-    queue_kind[k][s][n] = dead ? DEAD : LIVE;
+    rows = random_below(25) == 0 ? 0 : 1 + random_below(6);
+    if (!may_die && rows < 2) rows = 2;
+    upright = cfg[k][epoch].upright;
+    queue_point[k][s][n] = make_point(k, s, rows, epoch);
+    queue_time[k][s][n] = time_left(k, s, rows);
+    queue_kind[k][s][n] = queue_time[k][s][n] < (upright ? T_UPRIGHT : T_ORI) ? DEAD : LIVE;
+    pop_cycle[k][s][n] = -1;
     queue_length[k][s]++;
     serial++;
     added++;
-    if (!dead) total_live++;
+    stream_added[k]++;
+    if (queue_kind[k][s][n] == LIVE) total_live++;
+    else if (rows > 0) short_dead++;
+    if (epoch == 0) unresolved[k]++;
     admit[k] = 1'b1;
-    admit_frame[k*FTAG_W+:FTAG_W] = FTAG_W'(1);
-    admit_epoch[k*EPOCH_W+:EPOCH_W] = '0;
+    admit_frame[k*FTAG_W+:FTAG_W] = FTAG_W'(1 + epoch);
+    admit_epoch[k*EPOCH_W+:EPOCH_W] = EPOCH_W'(epoch);
   endtask
 
   // Pops, dispatches and drops, sampled on the falling edge before new inputs are driven
@@ -720,46 +722,37 @@ module tb_sched_pool_gate;
         flight_slot[e][flight_in[e]%FLIGHT] = int'(disp_slot[e]);
         flight_done[e][flight_in[e]%FLIGHT] = cycle + 20 + random_below(100);
         if (flight_in[e] > flight_out[e]
-            && flight_done[e][(flight_in[e] - 1) % FLIGHT] >= flight_done[e][flight_in[e] % FLIGHT]) begin
-          flight_done[e][flight_in[e] % FLIGHT] = flight_done[e][(flight_in[e] - 1) % FLIGHT] + 1;
+            && flight_done[e][(flight_in[e]-1)%FLIGHT] >= flight_done[e][flight_in[e]%FLIGHT]) begin
+          flight_done[e][flight_in[e]%FLIGHT] = flight_done[e][(flight_in[e]-1)%FLIGHT] + 1;
         end
         flight_in[e]++;
         ready_drop[e] = 2;
         ready_wait[e] = random_below(8);
       end
     end
-    if (dispatched > 1) fail($sformatf("%0d dispatches in one cycle", dispatched));
 
-    // Every pop is one dispatch or one drop with its reason
+    // Drops carry the reason and the point's frame and epoch
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      int pops;
-      pops = 0;
       for (int s = 0; s < NUM_SCALES; s++) begin
         if (pop[k*NUM_SCALES+s] === 1'b1) begin
-          bit by_dispatch;
-          pops++;
+          bs_point_t head;
+          bit        by_dispatch;
+          head = current_head(k, s);
           by_dispatch = 1'b0;
           for (int e = 0; e < NUM_ENGINES; e++) begin
-            if (disp_valid[e] === 1'b1 && disp_point[e] === current_head(k, s)) by_dispatch = 1'b1;
+            if (disp_valid[e] === 1'b1 && disp_point[e] === head) by_dispatch = 1'b1;
           end
-          if (!shown[k][s] || popped[k][s]) begin
-            fail($sformatf("pop of stream %0d scale %0d without a head", k, s));
-          end else begin
-            if (!by_dispatch) begin
-              if (queue_kind[k][s][queue_head[k][s]] != DEAD || resolve[k].valid !== 1'b1
-                  || resolve[k].reason !== RSN_DEADLINE || resolve[k].stream !== STREAM_W'(k)
-                  || resolve[k].frame !== FTAG_W'(1) || resolve[k].epoch !== EPOCH_W'(0)) begin
-                fail($sformatf("drop of stream %0d scale %0d: resolve %h", k, s, resolve[k]));
-              end
-              drops++;
+          if (!by_dispatch) begin
+            if (resolve[k].reason !== RSN_DEADLINE || resolve[k].stream !== STREAM_W'(k)
+                || resolve[k].frame !== head.frame || resolve[k].epoch !== head.epoch) begin
+              fail($sformatf("drop of stream %0d scale %0d: resolve %h", k, s, resolve[k]));
             end
-            pop_cycle[k][s][queue_head[k][s]] = now;
-            popped[k][s] = 1'b1;
+            drops++;
+            if (head.epoch == '0) unresolved[k]--;
           end
+          pop_cycle[k][s][queue_head[k][s]] = now;
+          popped[k][s] = 1'b1;
         end
-      end
-      if (resolve[k].valid === 1'b1 && pops == 0) begin
-        fail($sformatf("resolve on stream %0d without a pop", k));
       end
     end
 
@@ -780,18 +773,6 @@ module tb_sched_pool_gate;
     end
   endtask
 
-  function automatic bs_cfg_t make_bank(input int bank_weight, input bit upright);
-    bs_cfg_t bank = '0;
-    bank.enable = 1'b1;
-    bank.upright = upright;
-    bank.width = POS_W'(640);
-    bank.height = POS_W'(480);
-    bank.line_period = LINE_PERIOD_W'(LINE_PERIOD);
-    bank.weight = WEIGHT_W'(bank_weight);
-    bank.ring_records = RING_IDX_W'(1024);
-    return bank;
-  endfunction
-
   // Inputs change only in the falling-edge process below, so that both simulators see the
   // same sequence
   // The initial block acts 0.3 ns after the falling edge, so that end_cycle is set and the
@@ -807,36 +788,60 @@ module tb_sched_pool_gate;
   int end_cycle = -1;
   int frames_done [NUM_STREAMS];
 
-  // Per-cycle stimulus: 120 points a stream, arriving in bursts, a few of them dead, and
-  // a halt of 100 cycles in the middle. Stream 0 starts one burst later than stream 1,
-  // because the order of service after reset is not specified and equal virtual times
-  // would leave the first contest open.
+  // Per-cycle stimulus: 60 points a stream and frame, arriving in bursts, a few of them
+  // dead, and a halt of 100 cycles. Both streams start in the same cycle, so the first
+  // decision is a tie of virtual times. Frame 2 of each stream starts when its frame 1 has
+  // been admitted, under epoch 1 and bank 1, and its last points of frame 1 are live, so
+  // that the output epoch moves on a record and not on a drop.
   always @(negedge clk) begin
     now++;
+    update_epochs();
     if (rst_n) begin
       run_queues();
       check_outputs();
       snapshot();
       admit = '0;
-      sof = {NUM_STREAMS{cycle == 0}};
-      sof_frame = {NUM_STREAMS{FTAG_W'(1)}};
+      sof = '0;
       eof = {NUM_STREAMS{cycle == end_cycle}};
-      eof_frame = {NUM_STREAMS{FTAG_W'(1)}};
+      eof_frame = {NUM_STREAMS{FTAG_W'(2)}};
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (frame_done[k] === 1'b1) frames_done[k]++;
       end
       run_engines();
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (cycle >= TRAFFIC_START + 150 * (1 - k) && added < 240 && (cycle % 150 < 40)
-            && random_below(3) == 0) begin
-          add_point(k, random_below(25) == 0);
+        bit burst;
+        burst = cycle == TRAFFIC_START
+            || (cycle > TRAFFIC_START && cycle % 150 < 40 && random_below(3) == 0);
+        if (cycle == 0) begin
+          sof[k] = 1'b1;
+          sof_frame[k*FTAG_W+:FTAG_W] = FTAG_W'(1);
+          sof_epoch[k*EPOCH_W+:EPOCH_W] = '0;
+        end else if (boundary_cycle[k] < 0 && stream_added[k] == FRAME_POINTS) begin
+          eof[k] = 1'b1;
+          eof_frame[k*FTAG_W+:FTAG_W] = FTAG_W'(1);
+          boundary_cycle[k] = cycle;
+        end else if (boundary_cycle[k] >= 0 && cycle == boundary_cycle[k] + BLANKING) begin
+          sof[k] = 1'b1;
+          sof_frame[k*FTAG_W+:FTAG_W] = FTAG_W'(2);
+          sof_epoch[k*EPOCH_W+:EPOCH_W] = EPOCH_W'(1);
+          sof_cycle[k] = now;
+        end else if (boundary_cycle[k] < 0 && burst) begin
+          add_point(k, 0, stream_added[k] < FRAME_POINTS - 8);
+        end else if (sof_cycle[k] >= 0 && stream_added[k] < 2 * FRAME_POINTS && burst) begin
+          add_point(k, 1, 1'b1);
         end
       end
-      halt = cycle >= 1500 && cycle < 1600;
+      halt = cycle >= 1200 && cycle < 1300;
       cycle++;
     end else begin
       pulse_at[now%HISTORY] = -1;
       snapshot();
+    end
+
+    // The ledger counts from the cycle after an admission or a resolution, and the
+    // output epoch moves in the cycle after that
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (sof_cycle[k] >= 0 && unresolved[k] == 0 && epoch_due[k] < 0) epoch_due[k] = now + 2;
     end
     record_inputs();
     ticks++;
@@ -862,13 +867,18 @@ module tb_sched_pool_gate;
     release_slot = '0;
     ring_fill = '0;
     wr_resolve = '0;
-    cfg = '0;
     sys_time = '0;
-    for (int h = 0; h < READINGS; h++) alive[h] = 1'b1;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       heads[k] = '0;
       vtime[k] = '0;
       last_served[k] = -2 + k;
+      stream_added[k] = 0;
+      frames_done[k] = 0;
+      epoch_model[k] = 0;
+      epoch_due[k] = -1;
+      sof_cycle[k] = -1;
+      boundary_cycle[k] = -1;
+      unresolved[k] = 0;
       for (int s = 0; s < NUM_SCALES; s++) begin
         queue_length[k][s] = 0;
         queue_head[k][s] = 0;
@@ -877,7 +887,6 @@ module tb_sched_pool_gate;
         refill_wait[k][s] = 0;
         claim_count[k][s] = 0;
         claim_engine[k][s] = 0;
-        for (int n = 0; n < MAX_POINTS; n++) pop_cycle[k][s][n] = -1;
       end
     end
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -894,15 +903,26 @@ module tb_sched_pool_gate;
       end
     end
 
-    // Stream 0 oriented at weight 1, stream 1 upright at weight 3
-    frames_done[0] = 0;
-    frames_done[1] = 0;
-    weight[0] = 1;
-    weight[1] = 3;
-    cfg[0][0] = make_bank(1, 1'b0);
-    cfg[0][1] = make_bank(1, 1'b0);
-    cfg[1][0] = make_bank(3, 1'b1);
-    cfg[1][1] = make_bank(3, 1'b1);
+    // Banks of frame 1 and frame 2. Weights 2 and 1 bring equal virtual times often, and
+    // the swap in frame 2 makes the other stream the one served last before a tie. Bank 1
+    // has the longer line period, so one row left at scale index 0 is dead in both frames
+    // although it would live under bank 1 alone.
+    bank_weight[0][0] = 2;
+    bank_weight[0][1] = 1;
+    bank_weight[1][0] = 1;
+    bank_weight[1][1] = 2;
+    bank_line_period[0][0] = 700;
+    bank_line_period[0][1] = 1000;
+    bank_line_period[1][0] = 600;
+    bank_line_period[1][1] = 900;
+    bank_upright[0][0] = 1'b0;
+    bank_upright[0][1] = 1'b0;
+    bank_upright[1][0] = 1'b1;
+    bank_upright[1][1] = 1'b0;
+    cfg[0][0] = make_bank(0, 0);
+    cfg[0][1] = make_bank(0, 1);
+    cfg[1][0] = make_bank(1, 0);
+    cfg[1][1] = make_bank(1, 1);
 
     // Reset from X
     repeat (10) next_cycle();
@@ -920,7 +940,7 @@ module tb_sched_pool_gate;
       fail("not idle, epoch 0 and unclaimed after reset");
     end
 
-    while (cycle < 12000 && (added < 240 || dispatches + drops < added || emitted < dispatches)) begin
+    while (cycle < 12000 && (added < 4 * FRAME_POINTS || dispatches + drops < added || emitted < dispatches)) begin
       next_cycle();
     end
     repeat (40) next_cycle();
@@ -932,17 +952,16 @@ module tb_sched_pool_gate;
     end
     if (dispatches != total_live) fail($sformatf("%0d dispatches of %0d live points", dispatches, total_live));
     if (idle !== 1'b1 || claim_valid !== '0) fail("not idle and unclaimed at the end");
-    if (frames_done[0] != 1 || frames_done[1] != 1) begin
-      fail($sformatf("frames done: %0d and %0d, expected one each", frames_done[0], frames_done[1]));
+    if (frames_done[0] != 2 || frames_done[1] != 2) begin
+      fail($sformatf("frames done: %0d and %0d, expected two each", frames_done[0], frames_done[1]));
     end
+    if (epoch_model[0] != 1 || epoch_model[1] != 1) fail("epoch 1 not reached on both streams");
     if (unknown_outputs() != "") fail({"unknown at the end:", unknown_outputs()});
 
-    $display("%0d dispatches, %0d drops, %0d cycles, every output predicted in %0d cycles",
-             dispatches, drops, cycle, predicted_cycles);
-    for (int h = 0; h < READINGS; h++) begin
-      if (alive[h]) $display("reading that predicts every cycle: %s", describe(h));
-    end
-    if (alive_count == 0) fail("no reading of the dispatch rule predicts the whole run");
+    $display("%0d dispatches, %0d drops (%0d with one row left), %0d contests, %0d ties, %0d cycles",
+             dispatches, drops, short_dead, contests, ties, cycle);
+    $display("epoch 1 from cycle %0d on stream 0 and %0d on stream 1", epoch_due[0] - reset_end,
+             epoch_due[1] - reset_end);
     if (errors == 0) $display("PASS tb_sched_pool_gate");
     else $display("FAIL tb_sched_pool_gate: %0d errors", errors);
     $finish;
