@@ -1614,23 +1614,23 @@ or 0.1 ns after the edge before).
        time.
    * - ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES
        3``, testbench ``tb_sched_pool_gate``)
-     - The same watermarks, with 240 points in bursts (stream 0 oriented at weight 1,
-       seven in ten of its points at scale 2, stream 1 upright at weight 3 and one burst
-       ahead of stream 0, one point in 25 dead) and a halt of 100 cycles. Each engine
-       model holds up to two points, each for 20 to 120 cycles, lowers ``ready`` after
-       the dispatch pulse and raises it 0 to 7 cycles later, returns each point's slot 6
-       to 15 cycles after its ``haar_done``, and a shared writer model resolves one
-       record a cycle. The testbench keeps the last 16 cycles of what the unit can see:
-       the heads shown and since when, ``ready``, ``halt``, ``haar_done`` and slot
-       releases, and the claims, slots and points in flight as registered after each
-       dispatch pulse. From these it predicts the outputs of every cycle with the
-       dispatch specification: whether a dispatch leaves and to which engine, with which
-       head (fair share with the credit floor, then least time left), slot and upright
-       flag, which heads are popped, and which are dropped as ``DEADLINE``. Where the
-       specification leaves the cycle of an input open (Test plan, Assumptions), every
-       reading is predicted, a reading leaves the set at its first wrong prediction, and
-       the run fails if none is left. The claim table is compared in every cycle, and
-       the run ends idle and unclaimed with both frames done.
+     - The same watermarks, with 60 points a stream and frame in bursts, seven in ten of
+       stream 0's points at scale 2, one point in 25 with no rows left and a halt of
+       100 cycles. Both streams start in the same cycle. Frame 1 runs on bank 0 (stream
+       0 oriented at weight 2 and a line period of 700 cycles, stream 1 upright at weight
+       1 and 600 cycles), and once a stream's frame 1 is admitted, its frame 2 starts
+       under epoch 1 on bank 1 (stream 0 at weight 1 and 1,000 cycles, stream 1 oriented
+       at weight 2 and 900 cycles). A head with one row left at scale index 0 is then
+       dead by the shorter line period. Each engine model holds up to two points, each
+       for 20 to 120 cycles, lowers ``ready`` after the dispatch pulse and raises it 0 to
+       7 cycles later, returns each point's slot 6 to 15 cycles after its
+       ``haar_done``, and a shared writer model resolves one record a cycle. The
+       testbench keeps the last 16 cycles of what the unit can see and predicts every
+       cycle's dispatch (engine, head, slot and upright flag), pops, drops and
+       ``out_epoch`` from the timing that the dispatch specification gives (Test plan,
+       Assumptions). The first mismatch ends the run. The claim table is compared in
+       every cycle, and the run ends idle and unclaimed at epoch 1 with both frames of
+       each stream done.
    * - ``bs_sri``
      - Layout build only. Engine 0 holds six of the eight stores; one store is free
        and one belongs to another engine, and those two and the absent stores of stream
@@ -1810,8 +1810,8 @@ the whole units only the ledger of ``bs_sched`` has changed, so the ``bs_msr_sca
 ``bs_sched`` and ``bs_sched_e3`` netlists are older than that commit's RTL. A netlist
 named as a synthesis comes from ``syn/unit.sh <module> synth`` with the parameters of
 its row in Sub-units for layout (``NUM_STREAMS 2 NUM_ENGINES 3`` for ``bs_sched_e3``).
-The ``bs_sched_e3`` run was made again at ``02b41bd``, with its netlist synthesized there
-and the testbench that predicts every cycle.
+The ``bs_sched_e3`` run was made again with the testbench that checks the one dispatch
+reading of the specification, on a netlist synthesized from the RTL of ``02a3c75``.
 The store runs of ``bb0e158`` and ``7265d9f`` and the ``bs_iig`` run of ``c7233ac`` were
 made with the testbench and RTL of their own commit, each netlist synthesized there into
 a folder outside the checkout (``BS_WORK`` and ``GATE_PNR_DIR``). The ``bs_iig`` synthesis
@@ -1922,12 +1922,11 @@ reset.
        Either way the netlist does not keep its control outputs known after reset from
        X.
    * - ``bs_sched_e3``
-     - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``02b41bd``
-     - 4,657
-     - 113 s
-     - Pass with the testbench that predicts every cycle: 233 dispatches and 7 drops,
-       all 4,657 cycles predicted by one reading of 288, the same on the RTL
-       (``make gate-rtl``, 47 s)
+     - Synthesis of run ``bs_sched_e3`` (``syn/unit.sh``), ``02a3c75``
+     - 3,981
+     - 18 s
+     - Pass with the testbench of the one dispatch reading: 224 dispatches and 16
+       drops, 19 ties of virtual time, the same on the RTL (``make gate-rtl``, 14 s)
    * - ``bs_sched``
      - Synthesis of the layout run ``bs_sched`` in another checkout (``GATE_PNR_DIR``),
        ``a501a23``

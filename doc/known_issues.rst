@@ -308,21 +308,18 @@ Testbench:
   netlist (``make synth``, 4 streams and 3 engines) its pool traffic uses engine 0
   only and accepts any position of the engine pointer after reset. That case has not
   been run, because there is no full-size ``bs_sched`` netlist of the current RTL.
-- ``tb_sched_pool_gate`` predicts each cycle under 288 readings of the cycles in which
-  the dispatch rule reads its inputs and passes when one of them predicts the whole run
-  (Test plan, Assumptions). It does not require the reading that the dispatch
-  specification gives, although that is the one that holds. Its watermarks,
-  ring space and epoch stay fixed and no engine aborts a point. ``tb_sched_gate`` has a
-  full ring, a stale head and two new epochs with one engine, and no gate-level run has
-  watermarks that move, so a time left that changes while a head waits is not checked
-  at gate level. No gate-level run of ``bs_sched`` aborts a point.
-  Run on the RTL against the six scheduler rows of the mutation table (each row's test
-  set to this testbench for the probe), ``tb_sched_pool_gate`` catches rows 7, 31, 54
-  and 55, as the earlier version of the testbench did. Row 37 needs banks that differ
-  and row 38 a tie of virtual times, and it has neither. ``tb_sched_gate`` has both
-  in its pool traffic, and the same probe on the RTL at ``54d55d9`` catches all six
-  rows: 7 and 54 by the bound checker, 31 by the check of ``idle``, ``out_epoch`` and
-  the claims after reset, and 37, 38 and 55 by the predicted dispatches.
+- ``tb_sched_pool_gate`` checks the one reading of the dispatch rule that the
+  specification gives (Test plan, Assumptions). Its watermarks and ring space stay
+  fixed, both banks stay enabled, no head goes stale and no engine aborts a point.
+  Heads of a new epoch are shown only once ``out_epoch`` has moved, so the epoch flag
+  and the cycle in which a new weight applies are not seen by a decision at gate level.
+  ``tb_sched_gate`` has a full ring, a stale head and two new epochs with one engine,
+  and no gate-level run has watermarks that move, so a time left that changes while a
+  head waits is not checked at gate level. No gate-level run of ``bs_sched`` aborts a
+  point. Run on the RTL of ``02a3c75`` against the six scheduler rows of the mutation
+  table, each applied to a copy, ``tb_sched_pool_gate`` catches all six: rows 37 and 38
+  by a predicted dispatch or drop, 7, 54 and 55 by the bound checker, and 31 by the
+  check after reset. The table still names the unit tests that catch each row.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
@@ -344,8 +341,10 @@ Testbench:
   that moves them in the netlist, and now read them on the falling edge or 0.1 ns after
   the edge before. The testbenches that compare with the RTL sample and drive in one
   process and had neither race. The eight changed testbenches pass on the RTL
-  (``make gate-rtl``), and the counts that the documents give for ``bs_adm``,
-  ``bs_sched`` and ``bs_sched_e3`` are unchanged. None has been run on a netlist.
+  (``make gate-rtl``), and the counts that the documents give for ``bs_adm`` and
+  ``bs_sched`` are unchanged. None was run on a netlist with that change.
+  ``tb_sched_pool_gate`` has since been rewritten, and the new one passes on a
+  ``bs_sched_e3`` netlist.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. ``top_random_ring_2`` reproduced its original drain time-out only on a build with
   another engine latency, so that path was not seen again after the fix.

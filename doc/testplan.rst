@@ -559,14 +559,42 @@ Where the specification leaves a point open, the testbench assumes the following
   samples the last line received, and the store's flushed Haar row of the cut frame is
   the last Haar row of that whole frame. ``top_cut_frames`` relies on this to use the
   model of whole frames.
-- ``tb_sched_pool_gate`` was written before the dispatch specification gave every cycle
-  in which the rule reads its inputs (the flag latency, the pointer after reset, the
-  cycle of ``ready`` and ``halt``, when a ``haar_done`` or a release counts, and an engine
-  open in both stages). It predicts every cycle under each of 288 readings of those
-  points and needs one that holds for the whole run. On the RTL and the netlist exactly
-  one holds, and it is the one the specification now gives. The testbench starts stream
-  0 one burst after stream 1, so its first contest is no tie and the service order after
-  reset is not exercised by it.
+- ``tb_sched_pool_gate`` (run ``bs_sched_e3``) predicts the pool from the one reading
+  of the dispatch rule that the specification gives. A head's flags are used from 8
+  cycles after it is first shown, the pointer is at engine 0 in the first cycle out of
+  reset, ``ready`` and ``halt`` are read in the cycle of each stage, the engine must be
+  open in both stages, and a ``haar_done`` or a slot release counts from the cycle after
+  it. Every cycle's dispatch (engine, head, slot and upright flag), pops, drops and
+  ``out_epoch`` are compared, and the first mismatch ends the run with its cycle and the
+  expected and seen outputs. The testbench assumes that ``out_epoch`` moves two cycles
+  after the writer resolves the last point of the old epoch, because the count is 0
+  from the cycle after the resolution and the epoch moves in the cycle after that. It
+  makes the last points of frame 1 live, so that the move follows a record and not a
+  drop.
+
+  Each stream runs frame 1 on bank 0 and frame 2 on bank 1. The weights are 2 and 1 in
+  frame 1 and swapped in frame 2, and bank 1 has the longer line period, so a head with
+  one row left at scale index 0 is dead only under the shorter period of the two banks.
+  Both streams start in the same cycle. The first decision is then a tie that the reset
+  order settles, and later ties come in both orders. On the RTL (``make gate-rtl
+  GATE_RTL_UNITS=bs_sched_e3``) the run has 224 dispatches and 16 drops in 3,981 cycles,
+  with 92 decisions contested by both streams and 19 ties among them.
+
+  The watermarks stay fixed, so no head's time left changes while it waits, no frame end
+  is in reach and every window is ready. The ring never fills, both banks stay enabled,
+  and no engine aborts a point or reports a lost row. Heads of frame 2 are held back
+  until ``out_epoch`` has moved, so no decision sees the epoch flag hold a head back or
+  the cycle in which the new weight applies. ``frame_done`` is counted and ``idle``
+  checked only after reset and at the end.
+
+  With each of the six scheduler rows of the mutation table applied to a copy of the
+  RTL of ``02a3c75``, ``make gate-rtl GATE_RTL_UNITS=bs_sched_e3`` fails every row and
+  passes on the unchanged RTL. Rows 37 (the bank choice of the evaluator) and 38 (the
+  service order) fail by a mismatch. Under row 37 a head of stream 0 with one row left
+  at scale index 0 is not dropped 474 cycles after reset, and under row 38 stream 0 is
+  dispatched on a tie that stream 1 must win, 46 cycles after reset. Rows 7, 54 and 55
+  stop at an assertion of the bound checker, and row 31 fails the check of ``idle``,
+  ``out_epoch`` and the claims after reset.
 
 Formal proofs
 -------------
