@@ -578,7 +578,10 @@ Where the specification leaves a point open, the testbench assumes the following
   Both streams start in the same cycle. The first decision is then a tie that the reset
   order settles, and later ties come in both orders. On the RTL (``make gate-rtl
   GATE_RTL_UNITS=bs_sched_e3``) the run has 224 dispatches and 16 drops in 3,981 cycles,
-  with 92 decisions contested by both streams and 19 ties among them.
+  with 92 decisions contested by both streams and 19 ties among them. The same run
+  with the testbench changed to another reading (flags after 7 or 9 cycles, the pointer
+  one engine ahead, or the engine open in the second stage only) fails within 45 cycles
+  of reset each time.
 
   The watermarks stay fixed, so no head's time left changes while it waits, no frame end
   is in reach and every window is ready. The ring never fills, both banks stay enabled,
