@@ -530,7 +530,7 @@ unit's specification:
    ``tb_adm_gate`` | Queues of 64 and five frames with caps, cell bounds, frame borders and a new epoch, one queue filled to 64 and popped, every outcome, head, ledger pulse and threshold compared: 156 candidates, 115 admitted, 21 over the cell cap, 8 over the frame cap, 12 to a full queue
    ``tb_iig_gate`` | Frames with timing and ingress errors, stray beats, wrapped line buffer slots and a disabled frame with an arm, then the detector's pops held so that frames are refused at each count of held tokens. Every integral, token, progress output and line buffer word is compared
    ``tb_sched_gate`` | 24 points on two streams and one engine in the order of a reference of the fair-share rule, drops as ``DEADLINE`` and ``RING_FULL``, a stale head and new epochs, then after a second reset pool traffic of 160 points with every cycle's dispatch, pop and drop predicted from the dispatch specification
-   ``tb_sched_pool_gate`` | ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES 3``), 240 points in bursts, every cycle predicted, the claim table compared in every cycle
+   ``tb_sched_pool_gate`` | ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES 3``), 60 points a stream and frame in bursts, both streams started in the same cycle, frame 2 of each stream on the other configuration bank with other weights and line periods, every cycle's dispatch, pops, drops and ``out_epoch`` predicted from the one reading of the dispatch specification, the claim table compared in every cycle
    ``tb_sri_gate`` | Engine 0 holding six of eight stores, two lanes requesting in 4 cycles of 5 for 600 cycles. Every store request is compared when due and every response ``SRI_LAT`` (11) cycles after its request
 
 The sub-units and the evaluators are compared with the RTL instead. On the RTL
@@ -561,7 +561,7 @@ writes the vectors where they were out of date.
    ``bs_adm`` | Finished layout | ``bb0e158`` | 1,149 | 140 s | Pass with the testbench of ``d792355``: 156 candidates, 115 admitted, 12 to a full queue
    ``bs_iig`` | Synthesis of the layout run | ``a7c25d0`` | 13,708 | 107 s | Pass with the testbench of ``d792355``: five frames refused (11 ingress errors, 1 timing error)
    ``bs_sched`` | Synthesis of the layout run, 40,693 cells | ``a7c25d0`` | 7,858 | 88 s | Pass with the testbench of ``d792355``: 12 drops in the pool traffic, every output predicted in 6,263 cycles
-   ``bs_sched_e3`` | Synthesis, three engines | ``02b41bd`` | 4,657 | 113 s | Pass: 233 dispatches and 7 drops, every cycle predicted by one reading of 288, the same on the RTL
+   ``bs_sched_e3`` | Synthesis, three engines | ``02a3c75`` | 3,981 | 18 s | Pass: 224 dispatches and 16 drops, 19 ties of virtual time, every cycle predicted by the one reading of the dispatch specification, the same on the RTL
    ``bs_det_sched`` | Finished layout | ``02b41bd`` | 8,000 | 108 s | Pass
    ``bs_det_read`` | Synthesis | ``fd30933`` | 4,000 | 279 s | Pass
    ``bs_det_filter9`` | Synthesis | ``a501a23`` | 3,000 | 265 s | Pass
