@@ -152,7 +152,11 @@ or the rows held for the replay fill the store's queue (frames of fewer than 32 
 do that), the running replay stops and no replay starts while that lasts. The points of
 a frame that is not replayed are dropped as ``ROW_LOST`` where their window reaches its
 last kept row. A frame end that comes while four wait makes the newest waiting frame
-close at once in the same way. Every frame is still done once its points are emitted or
+close at once in the same way. A frame that starts while four frame ends wait at a cell
+size is refused at that cell size (the store specification gives the exact count, Full
+queue, Refused frames). Nothing of it is stored there, and its points of that cell size
+are dropped as ``ROW_LOST``. Other cell sizes store it as usual, and so does every cell
+size for a frame that starts once fewer than four ends wait. Every frame is still done once its points are emitted or
 dropped, and it raises ``FRAME_DONE`` and counts in ``STAT_FRAMES`` and the drop counters
 like any frame that ends early. For example, when three frames of a few pixels and a
 64-pixel frame cut at its line 6 all end while a 1280-pixel frame is replayed, and one

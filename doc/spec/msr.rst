@@ -343,12 +343,28 @@ two apart by sequence number: the closing frame's lower margin row lies before t
 in the example, where the full-width frame closes after the 64-pixel frame, which has
 the same tag, has started and has been closed.
 
-The displacing frame has sent no Haar event, which the checker asserts. A frame with
-events lasts at least 64 beats, and when no events wait before the oldest waiting end,
-the Haar side takes it at most 14 cycles after the queue became full. If events of the
-waiting frames do wait before it, a frame with a sampled line can end while four ends
-still wait, and the rows of that frame are then not stored in step. This needs five
-frames with sampled lines ending during one replay.
+Refused frames
+^^^^^^^^^^^^^^
+
+A scale refuses a frame whose start of frame finds four frame ends of earlier frames
+waiting. Here an end waits from the cycle after its end-of-frame token until the cycle
+in which the Haar side takes it or it is displaced, and the count is taken in cycle +1 of
+the start-of-frame token, so an end taken in that cycle still counts. The scale ignores
+every beat of a refused frame. The frame therefore sends no Haar event, starts no row and
+ends with ``Rf`` = 0 like a frame cut before its first sampled line. Its end waits and is
+taken (or displaced) like any other, it closes with ``last_seq = fbase - 1``, the next
+frame's ``fbase`` is its own plus 2, and every needed row of it reads as lost, so the
+engine drops its points as ``ROW_LOST``. Each scale decides on its own, and a frame that
+starts while fewer than four ends wait is stored as usual.
+
+Because a stream's frames reach the scale in order, an end that arrives while four ends
+wait always belongs to a refused frame. The displacing end has therefore no event
+between it and the end it displaces, and the checker asserts both facts. Within the
+ingress contract at most the previous frame's end waits at a start of frame, so no frame
+is refused. In the example above the last two-beat frame is refused at s0 = 2, which
+changes nothing because it has no sampled line. With a fifth frame that has a sampled
+line instead, for example when the first waiting frame's events keep the Haar side from
+taking its end, that frame is refused and its points are dropped as ``ROW_LOST``.
 
 Deadline contract
 -----------------
