@@ -92,8 +92,8 @@ module bs_msr_hold #(
   // With every place for an end taken the Haar side stops its replays, so it takes the
   // next end within 14 cycles. An end that comes before that takes the place of the last
   // end, and its end rows reach past that frame's rows. The displaced frame is closed at
-  // once by the scale logic. A frame with events lasts at least 64 beats, so no event lies
-  // between the two ends.
+  // once by the scale logic. The scale refuses every frame that starts while four ends
+  // wait, so the displacing frame has sent no event and none lies between the two ends.
   assign full = (wr_ptr - rd_ptr) >= (ADDR_W + 1)'(DEPTH - SPARE) || end_busy[end_tail];
   assign overflow = push && (wr_ptr - rd_ptr) == (ADDR_W + 1)'(DEPTH);
   assign end_merge_late = end_merge && (end_pos[end_last] != wr_ptr + (ADDR_W + 1)'(push));

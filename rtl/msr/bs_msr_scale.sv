@@ -1,9 +1,9 @@
 // Store of one scale: samples the integral stream on the s0 grid, runs the Haar producer
-// and keeps the frame table and row numbering of both rings. At the end of a frame it
-// passes the clamp and gap rows through the SII ring, waits for the last Haar writes,
-// closes the frame and passes the lower margin row through the Haar ring. A frame cut
-// short first replays its last complete row through the Haar producer, which writes that
-// row's flushed Haar row, and the next frame's Haar rows wait in bs_msr_hold meanwhile.
+// and keeps the row numbering of both rings. At the end of a frame it passes the clamp and
+// gap rows through the SII ring, and bs_msr_haar_end closes the frame after the last Haar
+// writes, or after replaying the last complete row of a frame cut short. The next frame's
+// Haar events wait in bs_msr_hold meanwhile, and a frame that starts while four frame ends
+// wait there is refused and stores nothing.
 module bs_msr_scale
   import bs_pkg::*;
   import bs_msr_pkg::*;
@@ -48,11 +48,9 @@ module bs_msr_scale
   localparam int SII_COL_W = $clog2(COLS + 1);
   localparam int SII_SLOT_W = $clog2(SII_ROWS);
   localparam int HAAR_SLOT_W = $clog2(HAAR_ROWS);
-  localparam int RECIP = msr_recip(S0);
-  localparam int PROD_W = POS_W + 1 + MSR_RECIP_SHIFT;
   localparam int WAIT_W = $clog2(MSR_EOF_WAIT + 1);
-  localparam int REPLAY_WAIT_W = $clog2(MSR_REPLAY_DELAY + 1);
   localparam int HOLD_DEPTH = msr_hold_depth(COLS, S0);
+  localparam int PENDING_W = $clog2(MSR_HOLD_ENDS + 3);
 
   function automatic logic [SII_SLOT_W-1:0] sii_slot_next(input logic [SII_SLOT_W-1:0] slot);
     return (slot == SII_SLOT_W'(SII_ROWS - 1)) ? '0 : slot + 1'b1;
@@ -86,6 +84,8 @@ module bs_msr_scale
   logic [            1:0] lane;
   logic                   line_open;
   logic                   whole;
+  logic                   refused;
+  logic [  PENDING_W-1:0] ends_pending;
   logic [   ROWSEQ_W-1:0] end_seq;
   logic [   ROWSEQ_W-1:0] next_fbase;
   logic [ SII_SLOT_W-1:0] sii_line_slot;
@@ -99,6 +99,7 @@ module bs_msr_scale
   logic [            1:0] cur_lane;
   logic [   ROWSEQ_W-1:0] cur_end_seq;
   logic                   cur_open;
+  logic                   cur_refused;
   logic                   beat;
   logic                   line_sampled;
   logic                   col_sampled;
@@ -117,7 +118,8 @@ module bs_msr_scale
     cur_lane = in_sof ? '0 : lane;
     cur_end_seq = in_sof ? next_fbase : end_seq;
     cur_open = in_sof || open;
-    beat = in_valid && cur_open && (in_x < width) && (in_y < height);
+    cur_refused = in_sof ? ends_pending >= PENDING_W'(MSR_HOLD_ENDS) : refused;
+    beat = in_valid && cur_open && !cur_refused && (in_x < width) && (in_y < height);
     last_line = in_y == height - 1'b1;
     line_sampled = (in_y == cur_next_y) || last_line;
     col_sampled = (in_x == cur_next_x) || (in_x == width - 1'b1);
@@ -132,6 +134,7 @@ module bs_msr_scale
     if (!rst_n) begin
       open <= 1'b0;
       whole <= 1'b0;
+      refused <= 1'b0;
       line_open <= 1'b0;
       next_fbase <= ROWSEQ_W'(MSR_SEQ_FIRST);
     end else begin
@@ -141,8 +144,9 @@ module bs_msr_scale
         line_open <= 1'b0;
       end
       if (in_sof) begin
-        open  <= 1'b1;
+        open <= 1'b1;
         whole <= 1'b0;
+        refused <= cur_refused;
       end
       if (line_end && last_line) begin
         whole <= 1'b1;
@@ -232,16 +236,6 @@ module bs_msr_scale
     sii_slot_q <= cur_sii_slot;
   end
 
-  // Column count of the new frame
-  logic [   POS_W:0] cols_sum;
-  logic [PROD_W-1:0] cols_prod;
-  logic [COL_W-1:0]  open_cols;
-
-  always_ff @(posedge clk) begin
-    cols_sum  <= (POS_W + 1)'(width) + (POS_W + 1)'(S0 - 1);
-    cols_prod <= PROD_W'(cols_sum) * PROD_W'(RECIP);
-  end
-
   // End of frame, sampling side. The end fields are kept from the end-of-frame token to
   // the Haar side, which takes them two cycles later, after a flushed row start of a last
   // line that ended with the frame.
@@ -255,6 +249,8 @@ module bs_msr_scale
   logic [ ROWSEQ_W-1:0] end_seq_q;
   logic [   FTAG_W-1:0] end_frame;
   logic [    COL_W-1:0] end_cols;
+  logic                 end_refused;
+  logic [    COL_W-1:0] open_cols;
   logic                 cut_end;
   logic                 line_started;
 
@@ -281,6 +277,7 @@ module bs_msr_scale
       end_seq_q <= line_end ? cur_end_seq + 1'b1 : cur_end_seq;
       end_frame <= frame;
       end_cols <= open_cols;
+      end_refused <= refused;
     end
   end
 
@@ -409,6 +406,18 @@ module bs_msr_scale
       .end_merge_late (hold_merge_late)
   );
 
+  // Frame ends from their token until the Haar side takes them. A frame that starts while
+  // four wait is refused and stores nothing, so an end that finds the four places of the
+  // queue taken never has events of its own frame between it and the end it displaces.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ends_pending <= '0;
+    end else begin
+      ends_pending <= ends_pending + PENDING_W'(frame_end) - PENDING_W'(ev_end_valid)
+          - PENDING_W'(displaced_valid);
+    end
+  end
+
   // Haar slots. A row start takes the slot after the ring's top, and a flushed row start
   // the one after that, one event later.
   logic                   ev_adv;
@@ -440,184 +449,100 @@ module bs_msr_scale
   end
 
   // End of frame, Haar side
-  logic [   WAIT_W-1:0] eof_wait;
-  logic                 closing;
-  logic [   FTAG_W-1:0] close_frame;
-  logic [ ROWSEQ_W-1:0] close_end_seq;
-  logic [MSR_IDX_W-1:0] close_rows;
-  logic                 close_whole;
-  logic                 haar_seq_active;
-  logic [ ROWSEQ_W-1:0] haar_target;
-  logic                 haar_seq_go;
-  logic                 haar_seq_adv;
+  logic                   closing;
+  logic [     FTAG_W-1:0] close_frame;
+  logic [   ROWSEQ_W-1:0] close_end_seq;
+  logic [  MSR_IDX_W-1:0] close_rows;
+  logic                   close_whole;
+  logic                   haar_seq_active;
+  logic                   haar_seq_go;
+  logic                   haar_seq_adv;
+  logic                   replay_run;
+  logic                   replay_adv;
+  logic                   replay_last;
+  logic [      COL_W-1:0] replay_col;
+  logic [  MSR_IDX_W-1:0] replay_row;
+  logic [            1:0] replay_lane;
+  logic [     FTAG_W-1:0] replay_frame;
+  logic [HAAR_SLOT_W-1:0] replay_slot;
 
-  assign closing = eof_wait == WAIT_W'(1);
-
-  // Replay of a cut frame's last complete row. It starts a few cycles after the frame's
-  // last event, so that it follows the clamp column of a line that ended with the frame,
-  // and the frame closes after it. A full queue, which the ingress contract rules out,
-  // stops the replay and skips those of waiting frames, whose flushed rows then pass
-  // without a tag like the other end rows.
-  logic                     replay_cut;
-  logic                     replay_stop;
-  logic [REPLAY_WAIT_W-1:0] replay_wait;
-  logic                     replay_run;
-  logic                     replay_start;
-  logic                     replay_last;
-  logic                     replay_adv;
-  logic                     replay_adv_need;
-  logic [        COL_W-1:0] replay_col;
-  logic [        COL_W-1:0] replay_col_last;
-  logic [    MSR_IDX_W-1:0] replay_row;
-  logic [              1:0] replay_lane;
-  logic [       FTAG_W-1:0] replay_frame;
-  logic [  HAAR_SLOT_W-1:0] replay_slot;
-
-  assign replay_cut = ev_end_valid && ev_end.cut && !hold_full;
-  assign replay_stop = hold_full && (replay_wait != '0 || replay_run);
-  assign replay_start = replay_wait == REPLAY_WAIT_W'(1);
-  assign replay_last = replay_run && replay_col == replay_col_last;
-  assign replay_adv = replay_start && replay_adv_need;
-  assign haar_busy = replay_wait != '0 || replay_run || eof_wait != '0 || haar_seq_active;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      replay_wait <= '0;
-      replay_run  <= 1'b0;
-    end else begin
-      if (replay_cut) begin
-        replay_wait <= REPLAY_WAIT_W'(MSR_REPLAY_DELAY - MSR_END_LAG);
-      end else if (replay_stop) begin
-        replay_wait <= '0;
-      end else if (replay_wait != '0) begin
-        replay_wait <= replay_wait - 1'b1;
-      end
-      if (replay_last || replay_stop) begin
-        replay_run <= 1'b0;
-      end else if (replay_start) begin
-        replay_run <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (replay_cut) begin
-      replay_row <= ev_end.rows - 1'b1;
-      replay_lane <= ev_end.lane;
-      replay_frame <= ev_end.frame;
-      replay_adv_need <= !ev_end.started;
-      replay_slot <= ev_end.started ? ev_line_slot : haar_slot_next(haar_top_slot);
-      replay_col_last <= ev_end.cols - 1'b1;
-    end
-    if (replay_start) begin
-      replay_col <= '0;
-    end else if (replay_run) begin
-      replay_col <= replay_col + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eof_wait <= '0;
-      haar_seq_active <= 1'b0;
-    end else begin
-      if (ev_end_valid && !replay_cut) begin
-        eof_wait <= WAIT_W'(MSR_EOF_WAIT - MSR_END_LAG);
-      end else if (replay_last || replay_stop) begin
-        eof_wait <= WAIT_W'(MSR_EOF_WAIT);
-      end else if (eof_wait != '0) begin
-        eof_wait <= eof_wait - 1'b1;
-      end
-      if (closing) begin
-        haar_seq_active <= 1'b1;
-      end else if (!haar_seq_go) begin
-        haar_seq_active <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ev_end_valid) begin
-      close_frame <= ev_end.frame;
-      close_end_seq <= ev_end.end_seq;
-      close_rows <= ev_end.rows;
-      close_whole <= ev_end.whole;
-    end
-    if (closing) begin
-      haar_target <= close_end_seq;
-    end
-  end
-
-  // Rows that are never written pass through the Haar ring one per cycle.
-  assign haar_seq_go  = haar_seq_active && (haar_newest != haar_target);
-  assign haar_seq_adv = haar_seq_go && (haar_top_seq == haar_newest);
+  bs_msr_haar_end #(
+      .COL_W      (COL_W),
+      .RING_SLOT_W(HAAR_SLOT_W)
+  ) u_haar_end (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .end_valid    (ev_end_valid),
+      .end_cut      (ev_end.cut),
+      .end_whole    (ev_end.whole),
+      .end_started  (ev_end.started),
+      .end_lane     (ev_end.lane),
+      .end_rows     (ev_end.rows),
+      .end_seq      (ev_end.end_seq),
+      .end_frame    (ev_end.frame),
+      .end_cols     (ev_end.cols),
+      .hold_full    (hold_full),
+      .line_slot    (ev_line_slot),
+      .next_slot    (haar_slot_next(haar_top_slot)),
+      .top_seq      (haar_top_seq),
+      .newest_seq   (haar_newest),
+      .busy         (haar_busy),
+      .seq_active   (haar_seq_active),
+      .seq_go       (haar_seq_go),
+      .seq_adv      (haar_seq_adv),
+      .closing      (closing),
+      .close_frame  (close_frame),
+      .close_end_seq(close_end_seq),
+      .close_rows   (close_rows),
+      .close_whole  (close_whole),
+      .replay_run   (replay_run),
+      .replay_adv   (replay_adv),
+      .replay_last  (replay_last),
+      .replay_col   (replay_col),
+      .replay_row   (replay_row),
+      .replay_lane  (replay_lane),
+      .replay_frame (replay_frame),
+      .replay_slot  (replay_slot)
+  );
 
   // Frame table
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] frame_cols;
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] sii_last;
   logic [NUM_FRAMES-1:0][MSR_IDX_W-1:0] haar_last;
   logic [NUM_FRAMES-1:0]                frame_whole;
-  logic [  ROWSEQ_W-1:0]                close_span;
-  logic                                 close_write;
 
-  // A frame whose tag a later frame has taken during a long replay closes without touching
-  // the table. Its lower margin row then lies before the later frame's fbase.
-  assign close_span  = close_end_seq - fbase[close_frame];
-  assign close_write = closing && !close_span[ROWSEQ_W-1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fbase_valid <= '0;
-      fbase <= '0;
-      closed <= '0;
-      last_seq <= '0;
-    end else begin
-      if (close_write) begin
-        closed[close_frame]   <= 1'b1;
-        last_seq[close_frame] <= close_end_seq - 1'b1;
-      end
-      if (displaced_valid) begin
-        closed[displaced.frame]   <= 1'b1;
-        last_seq[displaced.frame] <= displaced.end_seq - 1'b1;
-      end
-      if (in_sof) begin
-        fbase_valid[in_frame] <= 1'b1;
-        fbase[in_frame] <= next_fbase;
-        closed[in_frame] <= 1'b0;
-      end
-    end
-  end
-
-  // A new tag's fbase_valid reaches the read ports three cycles before its column count
-  // does. The table is reset so that a read in those cycles after reset sees zero.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_cols <= '0;
-      sii_last <= '0;
-      haar_last <= '0;
-      frame_whole <= '0;
-    end else begin
-      if (close_write) begin
-        sii_last[close_frame] <= close_rows - 1'b1;
-        haar_last[close_frame] <= close_rows - 1'b1;
-        frame_whole[close_frame] <= close_whole;
-      end
-      if (displaced_valid) begin
-        sii_last[displaced.frame] <= displaced.rows - 1'b1;
-        haar_last[displaced.frame] <= displaced.rows - 1'b1;
-        frame_whole[displaced.frame] <= displaced.whole;
-      end
-      if (sof_d[1]) begin
-        frame_cols[frame] <= MSR_IDX_W'(cols_prod >> MSR_RECIP_SHIFT);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sof_d[1]) begin
-      open_cols <= COL_W'(cols_prod >> MSR_RECIP_SHIFT);
-    end
-  end
+  bs_msr_frames #(
+      .S0       (S0),
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_frames (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sof              (in_sof),
+      .sof_frame        (in_frame),
+      .sof_fbase        (next_fbase),
+      .width            (width),
+      .cols_valid       (sof_d[1]),
+      .cols_frame       (frame),
+      .open_cols        (open_cols),
+      .close            (closing),
+      .close_frame      (close_frame),
+      .close_end_seq    (close_end_seq),
+      .close_rows       (close_rows),
+      .close_whole      (close_whole),
+      .displaced        (displaced_valid),
+      .displaced_frame  (displaced.frame),
+      .displaced_end_seq(displaced.end_seq),
+      .displaced_rows   (displaced.rows),
+      .displaced_whole  (displaced.whole),
+      .fbase_valid      (fbase_valid),
+      .fbase            (fbase),
+      .closed           (closed),
+      .last_seq         (last_seq),
+      .frame_cols       (frame_cols),
+      .sii_last         (sii_last),
+      .haar_last        (haar_last),
+      .frame_whole      (frame_whole)
+  );
 
   // Rings
   logic                                  haar_done;

@@ -1,7 +1,12 @@
 // Checker of the write side of one scale: the end-of-frame rows never meet the rows of a
 // line, the replay of a cut frame never meets a line, the Haar producer's clamp column
-// never meets a sample, and the queue in front of the Haar side never overflows.
-module bs_msr_scale_sva (
+// never meets a sample, the queue in front of the Haar side never overflows, and only a
+// refused frame, which stores nothing, can displace a waiting frame end.
+module bs_msr_scale_sva
+  import bs_msr_pkg::*;
+#(
+    parameter int PENDING_W = 3
+) (
     input logic clk,
     input logic rst_n,
     input logic sii_seq_active,
@@ -24,7 +29,14 @@ module bs_msr_scale_sva (
     input logic hold_merge_late,
     input logic in_sof,
     input logic in_eof,
-    input logic open
+    input logic open,
+    input logic [PENDING_W-1:0] ends_pending,
+    input logic refused,
+    input logic line_first,
+    input logic line_end,
+    input logic sample,
+    input logic displaced,
+    input logic end_refused
 );
 
   a_sii_end_rows_alone :
@@ -76,5 +88,25 @@ module bs_msr_scale_sva (
   a_tokens_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_sof && in_eof))
   else $error("start and end of frame in one cycle");
+
+  // Refused frames
+  a_refuse_at_four :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_sof |-> refused == (ends_pending >= PENDING_W'(MSR_HOLD_ENDS)))
+  else $error("frame refusal does not follow the count of waiting frame ends");
+
+  a_refused_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refused |-> !line_first && !line_end && !sample)
+  else $error("refused frame stored a row or sent a Haar event");
+
+  a_displacing_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) displaced |-> end_refused)
+  else $error("frame end of a frame that was not refused displaced a waiting end");
+
+  a_ends_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ends_pending <= PENDING_W'(MSR_HOLD_ENDS + 2))
+  else $error("count of waiting frame ends out of range");
 
 endmodule

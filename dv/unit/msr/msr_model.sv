@@ -37,6 +37,7 @@ package msr_model_pkg;
     int fbase[NUM_SCALES];
     int rows[NUM_SCALES];
     bit whole;
+    bit refused[NUM_SCALES];
     longint close_cycle[NUM_SCALES];
     bit close_final[NUM_SCALES];
 
@@ -71,6 +72,16 @@ package msr_model_pkg;
       for (int s = 0; s < NUM_SCALES; s++) begin
         rows[s] = whole ? (height + s + 1) / (s + 2) : cut_line / (s + 2);
       end
+    endfunction
+
+    // A scale that refuses the frame stores none of its rows
+    function void refuse(int s);
+      refused[s] = 1'b1;
+      rows[s] = 0;
+    endfunction
+
+    function bit whole_at(int s);
+      return whole && !refused[s];
     endfunction
 
     function int cols(int s);
@@ -152,6 +163,7 @@ package msr_model_pkg;
     int stops = 0;
     int skips = 0;
     int displacements = 0;
+    int refusals = 0;
     int stale_closures = 0;
     msr_frame closed_frames[$];
     longint closed_at[$];
@@ -187,13 +199,20 @@ package msr_model_pkg;
       end_in.push_back(e);
     endfunction
 
+    // Frame ends from their token until the Haar side takes them or they are displaced, as
+    // counted in cycle t. Every cycle before t must have been simulated.
+    function int ends_waiting(longint t);
+      run_to(t);
+      return waiting.size() + end_in.size();
+    endfunction
+
     function bit busy(longint c);
       return cur != null && c > cur_take && (cur_free < 0 || c < cur_free);
     endfunction
 
     // Newest Haar row once the rows of this frame that come from its events are complete
     function void rows_done(msr_frame f, bit replayed);
-      if (f.whole) newest = f.fbase[s] + f.rows[s] - 1;
+      if (f.whole_at(s)) newest = f.fbase[s] + f.rows[s] - 1;
       else if (f.rows[s] > 0) newest = f.fbase[s] + f.rows[s] - (replayed ? 1 : 2);
     endfunction
 
@@ -201,10 +220,10 @@ package msr_model_pkg;
       msr_frame f = e.f;
       cur = e;
       cur_take = c;
-      cur_replay = !f.whole && f.rows[s] > 0 && !full;
+      cur_replay = !f.whole_at(s) && f.rows[s] > 0 && !full;
       cur_replayed = 1'b0;
       cur_free = -1;
-      if (!f.whole && f.rows[s] > 0 && full) skips++;
+      if (!f.whole_at(s) && f.rows[s] > 0 && full) skips++;
       cur_close = cur_replay ? c + f.cols(s) + 11 : c + 8;
     endfunction
 
@@ -361,8 +380,14 @@ package msr_model_pkg;
       return (ring == RING_SII) ? SII_ROWS : HAAR_ROWS;
     endfunction
 
-    function void add_frame(msr_frame f);
+    // A scale refuses a frame whose start of frame at cycle t finds four frame ends waiting,
+    // counted in the cycle after it
+    function void add_frame(msr_frame f, longint t);
       for (int s = 0; s < NUM_SCALES; s++) begin
+        if (sides[s].ends_waiting(t + 1) >= 4) begin
+          f.refuse(s);
+          sides[s].refusals++;
+        end
         f.fbase[s] = next_fbase[s];
         next_fbase[s] = next_fbase[s] + f.rows[s] + 2;
         sides[s].frames_seen.push_back(f);
@@ -405,6 +430,7 @@ package msr_model_pkg;
         int s0 = s + 2;
         int v = y / s0;
         bit sampled_col = (x % s0 == s0 - 1) || x == f.width - 1;
+        if (f.refused[s]) continue;
         if (y % s0 == s0 - 1 || y == f.height - 1) begin
           if (x == 0) begin
             sides[s].add_event(t + 2);
@@ -454,7 +480,7 @@ package msr_model_pkg;
         longint taken = t + END_TAKEN;
         if (haar_take[s] > taken) taken = haar_take[s];
         if (haar_free[s] > taken) taken = haar_free[s];
-        if (f.whole || f.rows[s] == 0) begin
+        if (f.whole_at(s) || f.rows[s] == 0) begin
           end_rows(f, s, t + EOF_ROWS, taken + END_CLOSE);
         end else begin
           int seq = f.fbase[s] + f.rows[s] - 1;

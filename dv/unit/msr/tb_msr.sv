@@ -131,7 +131,7 @@ module tb_msr #(
     cols = f.cols(s);
     for (int i = 0; i < 2; i++) begin
       int r = rq.row + i;
-      bit whole = closed && f.whole;
+      bit whole = closed && f.whole_at(s);
       bit lost;
       bit outside;
       bit needed;
@@ -140,7 +140,7 @@ module tb_msr #(
       row_state_e state;
       logic [1:0][2*HAAR_W-1:0] expect_value;
       // Rows past the last stored row of a cut frame were never written and must be lost
-      lost = closed && !f.whole && r > last;
+      lost = closed && !f.whole_at(s) && r > last;
       if (ring == RING_SII) begin
         outside = r < 0 || (whole && last < 0);
         phys = (whole && r > last) ? last : r;
@@ -189,7 +189,8 @@ module tb_msr #(
         open_rule_rows++;
         if (state != ROW_LIVE) open_rule_lost++;
       end
-      if (needed && state == ROW_LIVE && ring == RING_HAAR && closed && !f.whole && r == last)
+      if (needed && state == ROW_LIVE && ring == RING_HAAR && closed && !f.whole_at(s)
+          && r == last)
         cut_flush_rows++;
       if (needed && state != ROW_LIVE) lost_rows++;
       for (int j = 0; j < 2; j++) begin
@@ -267,7 +268,7 @@ module tb_msr #(
     longint line_start;
     cfg[0].width  = 12'(f.width);
     cfg[0].height = 12'(f.height);
-    model.add_frame(f);
+    model.add_frame(f, cycle);
     for (int y = 0; y < f.height; y++) begin
       int len = (y == f.cut_line) ? f.cut_len : f.width;
       line_start = cycle;
