@@ -177,6 +177,13 @@ displaces the newest waiting end, whose frame closes at cycle +4 of the displaci
 A closure that comes after a later frame with the same tag has started is marked as not
 visible, because the tag then names the later frame.
 
+A frame whose start token finds four ends of earlier frames waiting at a scale is refused
+there. For this count an end waits from the cycle after its own token until it is taken
+or displaced, and the count is taken in cycle +1 of the start token. The refused frame
+sends no Haar event, ends with ``Rf`` = 0 and closes with ``last_seq = fbase - 1``, and the
+frames after it take their ``fbase`` from that. The testbench expects every admitted point
+of a refused frame at that scale to be dropped as ``ROW_LOST``.
+
 The model does not time the Haar events of the rows that wait in the queue. It runs the
 Haar side twice, once without them and once with every event that can have arrived while
 the side was busy queued just before its frame's end, and gives each closure as a range of

@@ -881,6 +881,9 @@ package bs_tlm_pkg;
     // Clear where the untimed events could change the outcome
     bit kind_certain[4];
     bit visible_certain[4];
+    // Refused at a scale: it started while four ends of earlier frames waited there
+    bit refused[4];
+    bit refused_certain[4];
 
     function int cols(int sc);
       return (width + sc + 1) / (sc + 2);
@@ -972,12 +975,21 @@ package bs_tlm_pkg;
         longint last[$];
         int kinds[$];
         int kinds_late[$];
-        simulate(sc, 1'b0, first, kinds);
-        simulate(sc, 1'b1, last, kinds_late);
+        bit refusals[$];
+        bit refusals_late[$];
+        simulate(sc, 1'b0, first, kinds, refusals);
+        simulate(sc, 1'b1, last, kinds_late, refusals_late);
         foreach (frames[i]) begin
           bs_tlm_store_frame frame = frames[i];
           frame.kind[sc] = kinds[i];
           frame.kind_certain[sc] = kinds[i] == kinds_late[i];
+          frame.refused[sc] = refusals[i];
+          frame.refused_certain[sc] = refusals[i] == refusals_late[i];
+
+          // A refused frame keeps no row, and the frames after it move up
+          if (i > 0) frame.fbase[sc] = (frames[i-1].fbase[sc] + frames[i-1].rf[sc] + 2) & 16'hffff;
+          if (frame.refused[sc]) frame.rf[sc] = 0;
+          if (frame.ended) frame.last_seq[sc] = (frame.fbase[sc] + frame.rf[sc] - 1) & 16'hffff;
           frame.close_first[sc] = first[i] < last[i] ? first[i] : last[i];
           frame.close_last[sc] = first[i] < last[i] ? last[i] : first[i];
 
@@ -996,9 +1008,13 @@ package bs_tlm_pkg;
 
     // Cycle by cycle from the first end. An end arrives at the Haar side at +3 of its
     // token and counts as waiting from the next cycle to the cycle in which it is taken.
+    // For the refusal of a frame, counted in cycle +1 of its start token, an end waits from
+    // the cycle after its own token instead.
     protected function void simulate(int sc, bit with_events, ref longint close[$],
-                                     ref int kinds[$]);
+                                     ref int kinds[$], ref bit refusals[$]);
       int waiting[$];
+      int rows[$];
+      int next_start = 0;
       longint arrival[int];
       int events_left[int];
       int next_end = 0;
@@ -1010,9 +1026,12 @@ package bs_tlm_pkg;
       longint stop_after;
       close.delete();
       kinds.delete();
+      refusals.delete();
       foreach (frames[i]) begin
         close.push_back(-1);
         kinds.push_back(CLOSE_WHOLE);
+        refusals.push_back(1'b0);
+        rows.push_back(frames[i].rf[sc]);
       end
       while (next_end < frames.size() && !frames[next_end].ended) next_end++;
       if (next_end >= frames.size()) return;
@@ -1025,6 +1044,20 @@ package bs_tlm_pkg;
         // Ends counted in this cycle, the one taken in it included
         foreach (waiting[w]) if (arrival[waiting[w]] < cycle) counted++;
         full = counted >= END_PLACES;
+
+        // Starts decided in this cycle. Starts passed over while nothing waited are stored.
+        while (next_start < frames.size() && frames[next_start].sof_cycle + 1 <= cycle) begin
+          if (frames[next_start].sof_cycle + 1 == cycle) begin
+            int held = waiting.size();
+            for (int j = next_end; j < next_start; j++)
+              if (frames[j].ended && frames[j].eof_cycle + 1 <= cycle) held++;
+            if (held >= END_PLACES) begin
+              refusals[next_start] = 1'b1;
+              rows[next_start] = 0;
+            end
+          end
+          next_start++;
+        end
 
         // A replay stops in the first full cycle and closes 11 cycles later
         if (replaying >= 0 && full) begin
@@ -1045,8 +1078,10 @@ package bs_tlm_pkg;
             close[newest] = cycle + 1;
             events_left[next_end] += events_left[newest];
           end
-          // Only events that came while the Haar side was busy can wait before the end
-          if (with_events && (waiting.size() > 0 || replaying >= 0 || cycle < free_from)) begin
+          // Only events that came while the Haar side was busy can wait before the end, and a
+          // refused frame sends none
+          if (with_events && !refusals[next_end] &&
+              (waiting.size() > 0 || replaying >= 0 || cycle < free_from)) begin
             bs_tlm_store_frame frame = frames[next_end];
             longint since = frame.sof_cycle > busy_since ? frame.sof_cycle : busy_since;
             longint span = frame.eof_cycle + 3 - since;
@@ -1069,13 +1104,13 @@ package bs_tlm_pkg;
             bs_tlm_store_frame frame = frames[head];
             void'(waiting.pop_front());
             busy_since = cycle;
-            if (frame.cut && frame.rf[sc] >= 1 && !full) begin
+            if (frame.cut && rows[head] >= 1 && !full) begin
               replaying   = head;
               kinds[head] = CLOSE_REPLAYED;
               close[head] = cycle + frame.cols(sc) + 12;
               free_from   = cycle + frame.cols(sc) + 14;
             end else begin
-              kinds[head] = frame.cut && frame.rf[sc] >= 1 ? CLOSE_UNREPLAYED : CLOSE_WHOLE;
+              kinds[head] = frame.cut && rows[head] >= 1 ? CLOSE_UNREPLAYED : CLOSE_WHOLE;
               close[head] = cycle + 9;
               free_from   = cycle + 11;
             end
