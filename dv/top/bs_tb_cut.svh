@@ -745,3 +745,248 @@ static task automatic test_cut_displace_store(bs_tb_env env);
 `endif
   env.end_test();
 endtask
+
+// Expected points of a stream's frame at one scale that admission keeps
+static function automatic int admitted_points(bs_tb_env env, int stream, int frame_num, int scale);
+  int count = 0;
+  foreach (env.scoreboard.expected[key]) begin
+    bs_tb_expect point = env.scoreboard.expected[key];
+    if (point.stream == stream && point.frame_num == frame_num && point.scale == scale &&
+        !point.capped)
+      count++;
+  end
+  return count;
+endfunction
+
+// Stream 0 cuts a 1,280-pixel frame after 20 lines with the tuser of a 64-pixel frame of
+// six lines, whose three sampled lines at s0 = 2 queue about 100 Haar events behind the
+// replay. Three frames of a few beats follow one line period apart, the last one without
+// tlast, so its end comes with the tuser of a fifth frame that has two complete lines and
+// a short third. That start finds four ends waiting at s0 = 2, and the scale refuses the
+// fifth frame there. Every line start keeps the line period, and only the blanking and the
+// frame height rules are broken. The other streams run whole frames throughout, and two
+// whole frames of stream 0 follow once its queue has drained.
+static task automatic test_cut_displace_events(bs_tb_env env);
+  int width = 1280;
+  int cut = 20;
+  int first_lines = 6;
+  int refused_num = 5;
+  int whole_frames = 2;
+  bs_tb_stream_cfg wide;
+  bs_tb_stream_cfg narrow;
+  bs_tb_stream_cfg relaxed;
+  bs_tb_camera_job cut_job;
+  bs_tb_camera_job jobs[$];
+  bs_tb_run_flag others = new();
+  bs_tb_stats stats;
+  int whole_first;
+`ifdef BS_TB_TLM
+  bs_tlm_pkg::bs_tlm_point cut_points[$];
+  bs_tlm_pkg::bs_tlm_store_ends ends = new(0);
+`endif
+  env.reset_dut();
+  bs_tb_store_log::clear();
+  env.irq_monitor.check_on_frame_done = 1'b1;
+  env.allow_drop[0][DROP_ROW_LOST] = 1'b1;
+  if (!env.model.enabled) bs_tb_log::fatal("top_cut_displace_events needs +tlm");
+  if (env.build.max_width < width)
+    bs_tb_log::fatal($sformatf("top_cut_displace_events needs MAX_WIDTH %0d, the build has %0d",
+                               width, env.build.max_width));
+  if (!bs_tb_store_log::has("int_if", 0) || !bs_tb_store_log::has("wm_if", 0))
+    bs_tb_log::fatal("no probe on int_if[0] or wm_if[0] of bs_top");
+  for (int e = 0; e < env.build.num_engines; e++)
+    if (!bs_tb_store_log::has("disp_if", e))
+      bs_tb_log::fatal($sformatf("no probe on disp_if[%0d] of bs_top", e));
+
+  // Settings of stream 0 on one ring
+  wide = std_cfg(env, 0, width, 64, 1);
+  wide.line_period = width;
+  wide.ring_size = 256;
+  wide.fit_window();
+  narrow = std_cfg(env, 0, 64, 32, 1);
+  narrow.line_period = 64;
+  narrow.ring_size = 256;
+  narrow.fit_window();
+  relaxed = narrow.copy();
+  relaxed.line_period = line_period_for(env, 64, env.build.num_streams);
+  relaxed.max_pts = max_pts_for(env, relaxed, env.build.num_streams);
+
+  // The other streams at 64 pixels, so that a token of stream 0 waits at most one short
+  // detector row, and at twice their usual line period
+  for (int k = 1; k < env.build.num_streams; k++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, k, 64, 96, 4);
+    cfg.line_period = 2 * cfg.line_period;
+    cfg.max_pts = max_pts_for(env, cfg, 4);
+    env.configure(k, cfg);
+  end
+  env.configure(0, wide);
+  for (int k = 1; k < env.build.num_streams; k++) begin
+    fork
+      automatic int stream = k;
+      automatic bs_tb_run_flag flag = others;
+      begin
+        while (flag.running) begin
+          int w = env.cfg[stream].width;
+          env.send_frame(stream, bs_tb_frame::blobs(w, 96, w * 96 / 200),
+                         frame_gap(env.cfg[stream]));
+          env.cameras[stream].wait_idle();
+        end
+        flag.stopped++;
+      end
+    join_none
+  end
+
+  // The cut frame, ended by the next frame's tuser
+  begin
+    bs_tb_frame frame = bs_tb_frame::blobs(width, wide.height, width * wide.height / 200);
+    bs_tb_camera_job part;
+    cut_job = env.make_job(0, frame);
+    part = new(frame_top(frame, cut), cut_job.line_period);
+    cut_job.gap_before = 4000;
+    cut_job.last_row = cut - 1;
+    env.frames_expected[0]++;
+    env.model.run(0, part);
+`ifdef BS_TB_TLM
+    cut_points = env.model.models[0].last_points;
+`endif
+    env.cameras[0].send(cut_job);
+  end
+  env.configure(0, narrow);
+
+  // The first frame after the cut: six complete lines, ended by the next tuser
+  begin
+    bs_tb_camera_job job = env.make_job(0, bs_tb_frame::blobs(64, narrow.height, 12),
+                                        narrow.line_period);
+    job.gap_before = 8;
+    job.last_row = first_lines - 1;
+    env.frames_expected[0]++;
+    env.model.run_empty(0);
+    env.cameras[0].send(job);
+    jobs.push_back(job);
+  end
+
+  // Three frames of a few beats, the last one open, then the frame that is refused
+  send_few_beats(env, narrow, 1, 1'b0, 0, jobs);
+  send_few_beats(env, narrow, 1, 1'b0, 0, jobs);
+  send_few_beats(env, narrow, 1, 1'b1, 0, jobs);
+  begin
+    bs_tb_camera_job job = env.make_job(0, bs_tb_frame::flat(64, 3), narrow.line_period);
+    job.gap_before = 0;
+    job.short_line_row = 2;
+    job.last_row = 2;
+    env.frames_expected[0]++;
+    env.model.run_empty(0);
+    env.cameras[0].send(job);
+    jobs.push_back(job);
+  end
+  env.cameras[0].wait_idle();
+
+  // Whole frames once the queue has drained
+  env.configure(0, relaxed);
+  whole_first = 2 + jobs.size() - 1;
+  for (int i = 0; i < whole_frames; i++)
+    env.send_frame(0, bs_tb_frame::blobs(64, relaxed.height, 40), frame_gap(relaxed));
+  env.cameras[0].wait_idle();
+  others.running = 1'b0;
+  while (others.stopped < env.build.num_streams - 1) env.wait_cycles(1000);
+  env.finish_checks();
+
+  // Stimulus: line starts at least one line period apart, and the schedule relative to the cut
+  for (int i = 1; i < jobs.size(); i++) begin
+    longint unsigned spacing = jobs[i].first_line_cycle - jobs[i-1].first_line_cycle;
+    if (i > 1 && spacing < 64'(narrow.line_period))
+      bs_tb_log::error($sformatf("stimulus: frame %0d starts %0d cycles after the one before",
+                                 i + 1, spacing));
+  end
+  bs_tb_log::info($sformatf(
+                  "CUT frames 2 to 5 start %0d, %0d, %0d and %0d cycles after the first, which cut the frame in cycle %0d",
+                  jobs[1].first_line_cycle - jobs[0].first_line_cycle,
+                  jobs[2].first_line_cycle - jobs[0].first_line_cycle,
+                  jobs[3].first_line_cycle - jobs[0].first_line_cycle,
+                  jobs[4].first_line_cycle - jobs[0].first_line_cycle,
+                  jobs[0].first_line_cycle
+                  ));
+
+  // Ingress counts: one error for the cut and one for each frame after it, no refusal by
+  // the detector's token places and no early line
+  stats = env.last_stats[0];
+  if (stats != null) begin
+    if (stats.ingress_err != 1 + jobs.size())
+      bs_tb_log::error($sformatf("stream 0 counted %0d ingress errors, expected %0d",
+                                 stats.ingress_err, 1 + jobs.size()));
+    if (stats.timing_err != 0)
+      bs_tb_log::error($sformatf("stream 0 counted %0d line period violations, expected none",
+                                 stats.timing_err));
+    if (stats.overrun_err != 0)
+      bs_tb_log::error($sformatf("stream 0 counted %0d detector overruns, expected none",
+                                 stats.overrun_err));
+  end
+  for (int k = 1; k < env.build.num_streams; k++) begin
+    if (env.last_stats[k] != null && (env.last_stats[k].rej_queue != 0 ||
+                                      env.last_stats[k].dropped() != 0))
+      bs_tb_log::error($sformatf("stream %0d lost points: %s", k, env.last_stats[k].sprint()));
+  end
+
+  // The first whole frame after the burst has every record the model admits
+  begin
+    int expected = 0;
+    int seen = 0;
+    int scales = env.build.octave2_en ? 4 : 2;
+    for (int sc = 0; sc < scales; sc++) expected += admitted_points(env, 0, whole_first, sc);
+    foreach (env.scoreboard.records[i])
+      if (env.scoreboard.records[i].stream == 0 &&
+          env.scoreboard.records[i].frame_num() == whole_first)
+        seen++;
+    bs_tb_log::info($sformatf("CUT stream 0 frame %0d, the first whole frame: %0d records, model %0d",
+                              whole_first, seen, expected));
+    if (expected == 0)
+      bs_tb_log::error("stimulus: the model admits no point in the first whole frame");
+    else if (seen != expected)
+      bs_tb_log::error($sformatf("stream 0 frame %0d: %0d records, the model admits %0d",
+                                 whole_first, seen, expected));
+  end
+
+`ifdef BS_TB_TLM
+  check_store_ends(env, ends, relaxed.height);
+  check_cut_points(env, ends, cut_points);
+  begin
+    bs_tb_store_token_t tokens[$] = bs_tb_store_log::tokens[0];
+    int starts = 0;
+    int row_lost = 0;
+    int scales = env.build.octave2_en ? 4 : 2;
+    foreach (tokens[i]) if (!tokens[i].tok.eof) starts++;
+    if (starts != 2 + jobs.size() - 1 + whole_frames)
+      bs_tb_log::error($sformatf("stream 0: %0d start tokens at the store, expected %0d",
+                                 starts, 2 + jobs.size() - 1 + whole_frames));
+
+    // Refusals of the model: the fifth frame at s0 = 2 and nothing else
+    foreach (ends.frames[i]) begin
+      bs_tlm_pkg::bs_tlm_store_frame frame = ends.frames[i];
+      for (int sc = 0; sc < scales; sc++) begin
+        bit wanted = frame.frame_num == refused_num && sc == 0;
+        if (!frame.refused_certain[sc])
+          bs_tb_log::error($sformatf("stimulus: the model cannot tell whether frame %0d is refused at scale %0d",
+                                     frame.frame_num, sc));
+        else if (frame.refused[sc] != wanted)
+          bs_tb_log::error($sformatf("stimulus: the model %s frame %0d at scale %0d",
+                                     frame.refused[sc] ? "refuses" : "stores", frame.frame_num, sc));
+        if (frame.refused[sc]) begin
+          row_lost += admitted_points(env, 0, frame.frame_num, sc);
+          bs_tb_log::info($sformatf("ENDS frame %0d refused at scale %0d: fbase %0d, last_seq %0d",
+                                    frame.frame_num, sc, frame.fbase[sc], frame.last_seq[sc]));
+        end
+      end
+    end
+
+    // Drops per reason against the model: the refused points as ROW_LOST, nothing else
+    if (stats != null) begin
+      bs_tb_log::info($sformatf("CUT stream 0 drops: ROW_LOST %0d, model %0d; %s",
+                                stats.drop[DROP_ROW_LOST], row_lost, stats.sprint()));
+      if (stats.drop[DROP_ROW_LOST] != row_lost)
+        bs_tb_log::error($sformatf("stream 0 dropped %0d points as ROW_LOST, the model %0d",
+                                   stats.drop[DROP_ROW_LOST], row_lost));
+    end
+  end
+`endif
+  env.end_test();
+endtask

@@ -43,6 +43,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_ledger_stall": test_ledger_stall(env);
     "top_cut_displaced": test_cut_displaced(env);
     "top_cut_displace_store": test_cut_displace_store(env);
+    "top_cut_displace_events": test_cut_displace_events(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
