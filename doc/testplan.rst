@@ -411,6 +411,31 @@ reach the block whole.
        specification gives 4). Frame bases and closures match the model at every scale,
        the model predicts candidates in the whole frame, and its records match the model
        with nothing dropped.
+   * - A 1,280-pixel frame cut after 20 lines by the ``tuser`` of a 64-pixel frame of six
+       complete lines, whose sampled lines 1, 3 and 5 queue about 100 Haar events at
+       s0 = 2 behind the replay. Three frames of a few beats follow one line period
+       (64 cycles) apart, the third without ``tlast``, so that its end comes with the
+       ``tuser`` of a fifth frame of two complete 64-pixel lines and a short third. That
+       start finds four ends waiting at s0 = 2 and none at the other scales. Every line
+       start keeps the line period, and only the blanking and frame height rules are
+       broken. The other three streams send whole 64-pixel frames throughout, and two
+       whole 64 x 32 frames of blobs follow on stream 0 at a relaxed line period. The
+       store probes are those of ``top_cut_displaced``.
+     - ``top_cut_displace_events``
+     - The model of the end places refuses the fifth frame at s0 = 2 and no frame anywhere
+       else, in both of its event runs. Frame bases and closures match the model at every
+       scale, so the store keeps no row of the refused frame at s0 = 2 and the next frame's
+       ``fbase`` follows from ``Rf`` = 0. Eight start tokens at the store, ``STAT_FRAMES``
+       8, six ingress errors, no line period violation and no overrun. ``ROW_LOST`` equals
+       the model's admitted points of refused frames at their scale (none here, because
+       frames of fewer than 22 lines have no detector row), and no other drop reason
+       counts. The first whole frame has every record the model admits, records match the
+       model, the other streams drop and reject nothing, and no assertion fires. The
+       refused frame's own end arrives after the first waiting end is taken, so it
+       displaces nothing. For its end to come while four wait, the fifth frame has to end
+       within about 115 cycles of the fourth one's end, which needs the short frames
+       closer than one line period and then depends on the detector's token places
+       taking them. This test does not try it.
    * - A disabled frame refused at ingress, in the front-end testbench (``fe_tb``). A
        320-pixel frame cut at line 60 leaves its end token waiting for its last detector
        rows, and a two-beat frame brings the stream's held tokens to three. A disabled
