@@ -419,7 +419,7 @@ reach the block whole.
        start finds four ends waiting at s0 = 2 and none at the other scales. Every line
        start keeps the line period, and only the blanking and frame height rules are
        broken. The other three streams send whole 64-pixel frames throughout, and two
-       whole 64 x 32 frames of blobs follow on stream 0 at a relaxed line period. The
+       whole 64 x 64 frames of blobs follow on stream 0 at a relaxed line period. The
        store probes are those of ``top_cut_displaced``.
      - ``top_cut_displace_events``
      - The model of the end places refuses the fifth frame at s0 = 2 and no frame anywhere

@@ -803,7 +803,7 @@ static task automatic test_cut_displace_events(bs_tb_env env);
   wide.line_period = width;
   wide.ring_size = 256;
   wide.fit_window();
-  narrow = std_cfg(env, 0, 64, 32, 1);
+  narrow = std_cfg(env, 0, 64, 64, 1);
   narrow.line_period = 64;
   narrow.ring_size = 256;
   narrow.fit_window();
