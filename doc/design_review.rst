@@ -299,7 +299,7 @@ named here that does not pass yet is listed in the known issues.
        the displacing end's rows pass. A closure that comes after a later frame with the
        same tag has started leaves the frame table as it is.
      - ``msr_cut_displace``, ``msr_cut_displace_drain``, ``msr_cut_fill``,
-       ``msr_cut_overfill``, ``top_cut_displace_store``
+       ``msr_cut_overfill``, ``msr_cut_refuse``, ``top_cut_displace_store``
    * - S16
      - A 1280-pixel frame is cut at line 60, and five frames of a few beats start while
        the detector still has its rows 35 to 49 to do. The cut frame's end token waits in

@@ -215,12 +215,13 @@ Store and dispatch:
   displaces the same end at s0 = 2, 3 and 4 and matches the model. At s0 = 5 the replay
   is over before the fifth end, because the second short frame waits for the arm of the
   64-cycle line period and starts 106 cycles after the first, not 64.
-- The displacing end must come from a frame that has sent no Haar event. If a frame with
-  a sampled line ends while four ends still wait, which needs five such frames ending
-  during one replay with their events queued before the oldest waiting end, its end
-  still takes the newest place. Its rows then pass before they are written, the Haar
-  ring's rows are no longer in step with the sequence numbers, and the checker stops the
-  simulation (``a_end_merge_adjacent``). No test drives this case.
+- A frame that starts at a store scale while four frame ends wait there is refused by
+  that scale, so that a frame end that displaces another never follows events of its own
+  frame (store specification, Full queue, Refused frames). The scale stores nothing of
+  it, and its points of that scale are dropped as ``ROW_LOST``. This needs four frames
+  ending during one replay and a fifth one starting before the Haar side takes the first
+  of their ends. ``msr_cut_refuse`` refuses a 64-pixel frame with a sampled line at
+  s0 = 2 in this way. No top-level test refuses a frame with a sampled line.
 - In ``top_cut_replay`` a 640-pixel frame cut at line 60 by a 64-pixel frame at the
   smallest legal line period keeps 31 of the 44 records that the same cut frame has when
   a whole frame of its own width follows. The other 13 are dropped as ``DEADLINE``,

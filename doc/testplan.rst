@@ -411,6 +411,21 @@ reach the block whole.
        specification gives 4). Frame bases and closures match the model at every scale,
        the model predicts candidates in the whole frame, and its records match the model
        with nothing dropped.
+   * - A frame refused by a store scale, in the store testbench (``tb_msr``). A
+       1,280-pixel frame cut at line 51 replays its last row at s0 = 2 while a 160-pixel
+       frame of two lines (81 events of s0 = 2 wait before its end) and four 64-pixel
+       frames cut two beats into their line 1 end. The fourth of these ends stops the
+       replay, and the last one starts while four ends wait and ends before the Haar side
+       has taken the 160-pixel frame's events. Three whole frames of 64 to 128 pixels
+       follow after a pause.
+     - ``msr_cut_refuse``
+     - The model (``msr_model.sv``) refuses the last short frame at s0 = 2 and no frame
+       elsewhere, and the store's refusal of each frame matches it. Its end displaces the
+       newest waiting end at s0 = 2, no assertion fires (``a_end_merge_adjacent`` and
+       ``a_displacing_refused`` among them), every closure and every row read matches the
+       model, and every point of the burst is resolved within 2,000 cycles of the last
+       end, those of the refused frame at s0 = 2 as ``ROW_LOST``. Every point of the whole
+       frames is emitted.
    * - A disabled frame refused at ingress, in the front-end testbench (``fe_tb``). A
        320-pixel frame cut at line 60 leaves its end token waiting for its last detector
        rows, and a two-beat frame brings the stream's held tokens to three. A disabled

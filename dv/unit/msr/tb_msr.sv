@@ -783,9 +783,10 @@ module tb_msr #(
     wait_reads();
     model.settle(cycle);
     for (int s = 0; s < NUM_SCALES; s++) begin
-      $display("scale %0d: replays stopped %0d, skipped %0d, ends displaced %0d, stale closures %0d, events held at most %0d (store %0d)",
+      $display("scale %0d: replays stopped %0d, skipped %0d, ends displaced %0d, frames refused %0d, stale closures %0d, events held at most %0d (store %0d)",
                s, model.sides[s].stops, model.sides[s].skips, model.sides[s].displacements,
-               model.sides[s].stale_closures, model.sides[s].held_max, hold_peak[s]);
+               model.sides[s].refusals, model.sides[s].stale_closures, model.sides[s].held_max,
+               hold_peak[s]);
     end
     if (model.sides[0].displacements == 0) fail("no frame end was displaced at s0 = 2");
     check_model_closures(all);
@@ -853,6 +854,28 @@ module tb_msr #(
           end
         end
       end
+    end
+  endtask
+
+  // The store's refusal of a frame against the model's, once its start of frame has
+  // passed and while it is still open
+  int refusals_checked = 0;
+
+  task automatic check_refusal(msr_frame f);
+    logic [NUM_SCALES-1:0] refused;
+    while (f.sof_cycle < 0) @(negedge clk);
+    idle_until(f.sof_cycle + 3);
+    refused = {
+      dut.g_scale[3].g_on.u_scale.refused,
+      dut.g_scale[2].g_on.u_scale.refused,
+      dut.g_scale[1].g_on.u_scale.refused,
+      dut.g_scale[0].g_on.u_scale.refused
+    };
+    for (int s = 0; s < NUM_SCALES; s++) begin
+      if (refused[s] != f.refused[s])
+        fail($sformatf("frame %0d scale %0d: refused %0d, model %0d", f.num, s, refused[s],
+                       f.refused[s]));
+      if (f.refused[s]) refusals_checked++;
     end
   endtask
 
@@ -1170,6 +1193,86 @@ module tb_msr #(
         bound = last.eof_cycle + 2000;
         idle_until(last.eof_cycle + 4 * 40 * 64);
         check_displaced(all, late, bound);
+      end
+      "cut_refuse": begin
+        msr_frame cut;
+        msr_frame wide;
+        msr_frame short_frames[4];
+        msr_frame later[3];
+        msr_frame all[$];
+        longint bound;
+        int later_emitted = 0;
+        // A full-width cut frame, then during its replay a 160-pixel frame of two lines,
+        // whose 81 events of s0 = 2 wait before its end, and four 64-pixel frames cut two
+        // beats into their line 1, which is sampled at s0 = 2. The fourth end to wait stops
+        // the replay, and the Haar side still takes the 160-pixel frame's events when the
+        // last of these frames ends. That frame started while four ends waited, so s0 = 2
+        // refuses it, and its end displaces the newest waiting end. After a pause, whole
+        // frames must be stored as usual.
+        model.exact_ends = 1'b1;
+        set_period(64);
+        cut  = new_frame(MAX_W, 100, MAX_W, 51, 0);
+        wide = new_frame(160, 40, 160, 2, 0);
+        foreach (short_frames[k]) short_frames[k] = new_frame(64, 40, 64, 1, 2);
+        all.push_back(cut);
+        all.push_back(wide);
+        foreach (short_frames[k]) all.push_back(short_frames[k]);
+        frame_points(cut, 2);
+        frame_points(wide, 1);
+        foreach (short_frames[k]) frame_points(short_frames[k], 1);
+        fork
+          begin
+            drive_frame(cut, 0);
+            drive_frame(wide, 0);
+            foreach (short_frames[k]) drive_frame(short_frames[k], 0);
+          end
+          watch_closure(wide);
+          watch_closure(short_frames[2]);
+          watch_closure(short_frames[3]);
+          check_refusal(wide);
+          foreach (short_frames[k]) check_refusal(short_frames[k]);
+        join
+        bound = short_frames[3].eof_cycle + 2000;
+        idle_until(short_frames[3].eof_cycle + 4 * 40 * 64);
+        check_displaced(all, short_frames[2], bound);
+        if (!short_frames[3].refused[0]) fail("model: the last short frame was not refused");
+        for (int s = 0; s < NUM_SCALES; s++) begin
+          if (model.sides[s].refusals != ((s == 0) ? 1 : 0))
+            fail($sformatf("model: %0d frames refused at scale %0d", model.sides[s].refusals, s));
+        end
+        foreach (pt_frame[i]) begin
+          if (pt_frame[i] == short_frames[3].num && pt_scale[i] == 0 && pt_result[i] != PT_ROW_LOST)
+            fail($sformatf("point %0d of the refused frame ended as %0s", i,
+                           pt_result[i].name()));
+        end
+        read_all(short_frames[3]);
+
+        // Whole frames after the event
+        foreach (later[k]) begin
+          later[k] = new_frame(64 + 32 * k, 40, 64 + 32 * k, -1, 0);
+          frame_points(later[k], 1);
+          drive_frame(later[k], 40);
+          read_all(later[k]);
+        end
+        idle_until(cycle + 4 * 40 * 128);
+        wait_reads();
+        foreach (pt_frame[i]) begin
+          foreach (later[k]) begin
+            if (pt_frame[i] == later[k].num && pt_result[i] == PT_EMITTED) later_emitted++;
+            if (pt_frame[i] == later[k].num && pt_result[i] != PT_EMITTED)
+              fail($sformatf("point %0d of whole frame %0d scale %0d ended as %0s", i,
+                             pt_frame[i], pt_scale[i], pt_result[i].name()));
+          end
+        end
+        foreach (later[k]) begin
+          for (int s = 0; s < NUM_SCALES; s++) begin
+            if (later[k].refused[s]) fail($sformatf("whole frame %0d refused", later[k].num));
+          end
+        end
+        $display("refusals checked against the store %0d, points of the whole frames emitted %0d",
+                 refusals_checked, later_emitted);
+        if (refusals_checked == 0) fail("no refusal was checked against the store");
+        if (later_emitted == 0) fail("no point of the whole frames was emitted");
       end
       "cut_fill": begin
         msr_frame cut;
