@@ -630,6 +630,7 @@ module tb_msr #(
     int bot_seq;
     int period;
     int first_id;
+    int last_id;
     bit all_ok;
     if (top < -1) top = -1;
     if (bot > nrows) bot = nrows;
@@ -656,9 +657,11 @@ module tb_msr #(
         plan(NUM_SCALES + s, cycle + (r - top), f.tag, r, 0, 1'b0, 1'b0, next_read_id);
         next_read_id++;
       end
+      // Points that run at once take ids in between, so keep this point's own range
+      last_id = next_read_id;
       wait_reads();
       all_ok = 1'b1;
-      for (int id = first_id; id < next_read_id; id++) begin
+      for (int id = first_id; id < last_id; id++) begin
         if (!read_ok.exists(id)) fail($sformatf("read %0d of a point has no response", id));
         else if (read_ok[id] != 2'b11) all_ok = 1'b0;
       end
