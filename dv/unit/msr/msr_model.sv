@@ -210,6 +210,13 @@ package msr_model_pkg;
       return cur != null && c > cur_take && (cur_free < 0 || c < cur_free);
     endfunction
 
+    // True when cycle c takes the oldest waiting end. Every cycle before c must have been
+    // simulated.
+    function bit takes_end(longint c);
+      run_to(c);
+      return !busy(c) && waiting.size() != 0 && waiting[0].pos == issued;
+    endfunction
+
     // Newest Haar row once the rows of this frame that come from its events are complete
     function void rows_done(msr_frame f, bit replayed);
       if (f.whole_at(s)) newest = f.fbase[s] + f.rows[s] - 1;

@@ -597,6 +597,22 @@ module tb_msr #(
     end
   end
 
+  // Frame ends counted for refusal against the queue's own count: the ends that wait in
+  // bs_msr_hold and the one still on its way there, two cycles from its token
+  int ends_count_errors = 0;
+
+  for (genvar s = 0; s < NUM_SCALES; s++) begin : g_ends_probe
+    always @(negedge clk) begin
+      automatic int queued = $countones(dut.g_scale[s].g_on.u_scale.u_hold.end_busy)
+          + int'(dut.g_scale[s].g_on.u_scale.frame_end_q) + int'(dut.g_scale[s].g_on.u_scale.end_q);
+      if (rst_n && int'(dut.g_scale[s].g_on.u_scale.ends_pending) != queued) begin
+        ends_count_errors++;
+        fail($sformatf("scale %0d counts %0d frame ends, queue %0d (cycle %0d)", s,
+                       dut.g_scale[s].g_on.u_scale.ends_pending, queued, cycle));
+      end
+    end
+  end
+
   // Points that go out as soon as the scheduler's readiness rule lets them, read their whole
   // Haar window and end as emitted or with a drop reason. A point whose frame is two frames
   // old at a start of frame is stale.
@@ -880,6 +896,61 @@ module tb_msr #(
                        f.refused[s]));
       if (f.refused[s]) refusals_checked++;
     end
+  endtask
+
+  // A full-width cut frame, then during its replay a 160-pixel frame of two lines, whose
+  // 81 events of s0 = 2 wait before its end, and three 64-pixel frames cut two beats into
+  // their line 1. Their ends and the 160-pixel frame's end wait at s0 = 2, and the fourth
+  // stops the replay. The frames go into all.
+  task automatic four_ends(ref msr_frame all[$]);
+    msr_frame cut;
+    msr_frame wide;
+    msr_frame short_frames[3];
+    set_period(64);
+    cut  = new_frame(MAX_W, 100, MAX_W, 51, 0);
+    wide = new_frame(160, 40, 160, 2, 0);
+    foreach (short_frames[k]) short_frames[k] = new_frame(64, 40, 64, 1, 2);
+    all.push_back(cut);
+    all.push_back(wide);
+    foreach (short_frames[k]) all.push_back(short_frames[k]);
+    drive_frame(cut, 0);
+    drive_frame(wide, 0);
+    foreach (short_frames[k]) drive_frame(short_frames[k], 0);
+  endtask
+
+  // Waits until the model's Haar side of s0 = 2 takes the oldest of four waiting ends in the
+  // next cycle, so that a start of frame driven now is counted in the cycle of the take
+  task automatic wait_for_take();
+    longint start = cycle;
+    while (!model.sides[0].takes_end(cycle + 1)) begin
+      if (cycle > start + 4000) begin
+        fail("model: no frame end taken at s0 = 2 within 4000 cycles");
+        return;
+      end
+      @(negedge clk);
+    end
+    if (model.sides[0].ends_waiting(cycle + 1) != 4)
+      fail($sformatf("model: %0d frame ends wait at s0 = 2 when the oldest is taken",
+                     model.sides[0].ends_waiting(cycle + 1)));
+    $display("oldest of the waiting frame ends at s0 = 2 taken at cycle %0d", cycle + 1);
+  endtask
+
+  // Points of one frame against the outcome given for s0 = 2 and, unless only_first is
+  // set, for the other scales
+  task automatic expect_points(msr_frame f, point_e first_scale, point_e other_scales,
+                               bit only_first = 1'b0);
+    int counts[point_e];
+    foreach (pt_frame[i]) begin
+      point_e want = (pt_scale[i] == 0) ? first_scale : other_scales;
+      if (pt_frame[i] != f.num) continue;
+      counts[pt_result[i]]++;
+      if (only_first && pt_scale[i] != 0) continue;
+      if (pt_result[i] != want)
+        fail($sformatf("point %0d of frame %0d scale %0d ended as %0s, expected %0s", i, f.num,
+                       pt_scale[i], pt_result[i].name(), want.name()));
+    end
+    $display("frame %0d points: emitted %0d, ROW_LOST %0d, DEADLINE %0d, STALE %0d", f.num,
+             counts[PT_EMITTED], counts[PT_ROW_LOST], counts[PT_DEADLINE], counts[PT_STALE]);
   endtask
 
   function automatic msr_frame new_frame(int width, int height, int line_period, int cut_line,
@@ -1276,6 +1347,129 @@ module tb_msr #(
                  refusals_checked, later_emitted);
         if (refusals_checked == 0) fail("no refusal was checked against the store");
         if (later_emitted == 0) fail("no point of the whole frames was emitted");
+      end
+      "refuse_take": begin
+        msr_frame all[$];
+        msr_frame probe;
+        int late = 0;
+        // Four frame ends wait at s0 = 2, and a whole 64-pixel frame starts so that its
+        // count falls in the cycle in which the Haar side takes the oldest of them (+late=0),
+        // or one cycle later (+late=1). The end taken in that cycle still counts, so the frame
+        // is refused at s0 = 2 in the first case and stored in the second.
+        void'($value$plusargs("late=%d", late));
+        model.exact_ends = 1'b1;
+        four_ends(all);
+        wait_for_take();
+        repeat (late) @(negedge clk);
+        probe = new_frame(64, 40, 64, -1, 0);
+        all.push_back(probe);
+        frame_points(probe, 1);
+        fork
+          drive_frame(probe, 0);
+          check_refusal(probe);
+          watch_closure(probe);
+        join
+        idle_until(probe.eof_cycle + 4 * 40 * 64);
+        wait_reads();
+        model.settle(cycle);
+        if (probe.refused[0] != (late == 0))
+          fail($sformatf("model: frame refused %0d at s0 = 2 with late = %0d", probe.refused[0],
+                         late));
+        for (int s = 1; s < NUM_SCALES; s++) begin
+          if (probe.refused[s]) fail($sformatf("model: frame refused at scale %0d", s));
+        end
+        check_model_closures(all);
+        expect_points(probe, (late == 0) ? PT_ROW_LOST : PT_EMITTED, PT_EMITTED);
+        read_all(probe);
+        if (refusals_checked != ((late == 0) ? 1 : 0)) fail("refusal not checked against the store");
+      end
+      "refuse_reset": begin
+        msr_frame all[$];
+        msr_frame refused_frame;
+        msr_frame first;
+        // Four frame ends wait at s0 = 2 and a whole 64-pixel frame is refused there. Reset
+        // comes in its line 10. The next frame starts in the first cycle after reset and
+        // must be stored at every scale, read as in a new model and have every point
+        // emitted.
+        model.exact_ends = 1'b1;
+        four_ends(all);
+        refused_frame = new_frame(64, 40, 64, -1, 0);
+        abort_cycle = cycle + 10 * 64 + 20;
+        fork
+          drive_frame(refused_frame, 0);
+          check_refusal(refused_frame);
+        join
+        if (!refused_frame.refused[0]) fail("model: the frame before reset was not refused");
+        rst_n = 1'b0;
+        int_if.valid = 1'b0;
+        int_if.tok_valid = 1'b0;
+        repeat (3) @(negedge clk);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          planned[p].delete();
+          pending[p].delete();
+          req_valid[p] = 1'b0;
+        end
+        model = new(GUARD, MAX_W);
+        model.exact_ends = 1'b1;
+        abort_cycle = -1;
+        all.delete();
+        rst_n = 1'b1;
+        first = new_frame(64, 40, 64, -1, 0);
+        all.push_back(first);
+        frame_points(first, 1);
+        fork
+          drive_frame(first, 40);
+          check_refusal(first);
+          watch_closure(first);
+        join
+        idle_until(first.eof_cycle + 4 * 40 * 64);
+        wait_reads();
+        model.settle(cycle);
+        check_model_closures(all);
+        expect_points(first, PT_EMITTED, PT_EMITTED);
+        read_all(first);
+      end
+      "refuse_displaced": begin
+        msr_frame all[$];
+        msr_frame refused_frames[2];
+        longint bound;
+        // Four frame ends wait at s0 = 2. A 64-pixel frame cut two beats into its line 1
+        // follows and is refused, and its end displaces the newest waiting end. A frame of
+        // two beats starts so that its count falls in the cycle of that displacement. It is
+        // refused too, and its end displaces the end of the first refused frame.
+        model.exact_ends = 1'b1;
+        four_ends(all);
+        foreach (refused_frames[k]) begin
+          refused_frames[k] = new_frame(64, 40, 64, 1 - k, 2);
+          all.push_back(refused_frames[k]);
+          frame_points(refused_frames[k], 1);
+        end
+        fork
+          begin
+            drive_frame(refused_frames[0], 1);
+            drive_frame(refused_frames[1], 0);
+          end
+          check_refusal(refused_frames[0]);
+          check_refusal(refused_frames[1]);
+          watch_closure(refused_frames[0]);
+          watch_closure(refused_frames[1]);
+        join
+        if (refused_frames[1].sof_cycle + 1 != refused_frames[0].eof_cycle + END_TAKEN)
+          fail("the second start of frame is not counted in the cycle of the displacement");
+        bound = refused_frames[1].eof_cycle + 2000;
+        idle_until(refused_frames[1].eof_cycle + 4 * 40 * 64);
+        check_displaced(all, refused_frames[0], bound);
+        if (model.sides[0].displacements != 2)
+          fail($sformatf("model: %0d frame ends displaced at s0 = 2, expected 2",
+                         model.sides[0].displacements));
+        foreach (refused_frames[k]) begin
+          if (!refused_frames[k].refused[0])
+            fail($sformatf("model: frame %0d not refused at s0 = 2", refused_frames[k].num));
+          expect_points(refused_frames[k], PT_ROW_LOST, PT_ROW_LOST, 1'b1);
+        end
+        if (refusals_checked != 2) fail("the two refusals were not checked against the store");
+        read_all(refused_frames[0]);
+        read_all(refused_frames[1]);
       end
       "cut_fill": begin
         msr_frame cut;
