@@ -248,6 +248,16 @@ Testbench:
   width of 28 bits a value, and the four 32-bit values of a response are cut to their
   low 112 bits, so ``tb_msr_scale_gate`` never compares HY of value (1, 1) of a Haar
   read, on the netlist or on the RTL.
+- In the checker of a store scale (``bs_msr_scale_sva``), ``a_refuse_at_four`` and
+  ``a_refused_silent`` are bound to the refusal of the same cycle (``cur_refused``), so
+  they restate the two lines that set and apply it and cannot fire on a wrong count of
+  waiting frame ends. A copy of the RTL without the decrement for a displaced end passes
+  ``msr_cut_refuse``, ``msr_cut_displace`` and ``msr_cut_displace_drain`` with the
+  testbench of ``8d1d31d``, and ``a_ends_bound`` does not fire. The store testbench
+  now compares the count in every cycle with the ends waiting in ``bs_msr_hold`` and
+  the one on its way there, and fails that copy in ``msr_cut_refuse`` and
+  ``msr_refuse_displaced``. ``msr_refuse_take`` passes on it, because no end is
+  displaced there.
 - The top-level model does not time the detector, so it predicts a frame refused at
   ingress only from the points a test gives it (Reference models, Frames refused at
   ingress). Only ``top_cut_displaced`` refuses frames at the top level, only

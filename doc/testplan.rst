@@ -426,6 +426,34 @@ reach the block whole.
        model, and every point of the burst is resolved within 2,000 cycles of the last
        end, those of the refused frame at s0 = 2 as ``ROW_LOST``. Every point of the whole
        frames is emitted.
+   * - The refusal count at the cycle of a take, in ``tb_msr``. The cut frame, the
+       160-pixel frame and three of the short frames of ``msr_cut_refuse`` leave four ends
+       waiting at s0 = 2. A whole 64 x 40 frame then starts so that its count falls in the
+       cycle in which the model's Haar side takes the oldest of them (``+late=0``), or one
+       cycle later (``+late=1``).
+     - ``msr_refuse_take``, ``msr_refuse_take_late``
+     - The model refuses the frame at s0 = 2 in the first test, because the end taken in
+       that cycle still counts, and at no scale in the second. The store's refusal
+       matches at every scale, every closure and row read matches the model, and the
+       frame's points are emitted except those of s0 = 2 in the first test, which are
+       dropped as ``ROW_LOST``. In this test and every other one of ``tb_msr``, each
+       scale's count of waiting frame ends equals, in every cycle, the ends waiting in
+       ``bs_msr_hold`` and the one on its way there.
+   * - Reset while a frame is refused, in ``tb_msr``. Four ends wait at s0 = 2 as in
+       ``msr_refuse_take``, a whole 64-pixel frame is refused there, and reset comes in its
+       line 10. The next frame starts in the first cycle after reset.
+     - ``msr_refuse_reset``
+     - That frame is stored at every scale, its closure and row reads match a new model,
+       and every point of it is emitted.
+   * - A refused frame whose end is displaced, in ``tb_msr``. Four ends wait at s0 = 2 as
+       in ``msr_refuse_take``. A 64-pixel frame cut two beats into its line 1 is refused
+       and its end displaces the newest waiting end. A two-beat frame starts so that its
+       count falls in the cycle of that displacement.
+     - ``msr_refuse_displaced``
+     - The model refuses both frames at s0 = 2 and displaces two ends there, the second
+       being the end of the first refused frame. The store's refusals, closures and row
+       reads match the model, and the points of both frames at s0 = 2 are dropped as
+       ``ROW_LOST``.
    * - A 1,280-pixel frame cut after 20 lines by the ``tuser`` of a 64-pixel frame of six
        complete lines, whose sampled lines 1, 3 and 5 queue about 100 Haar events at
        s0 = 2 behind the replay. Three frames of a few beats follow one line period
