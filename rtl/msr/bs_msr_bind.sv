@@ -60,6 +60,8 @@ bind bs_msr_scale bs_msr_scale_sva #(
     .in_eof         (in_eof),
     .open           (open),
     .ends_pending   (ends_pending),
+    .hold_ends      (u_hold.end_busy),
+    .end_next       (frame_end_q),
     .refused        (cur_refused),
     .line_first     (line_first),
     .line_end       (line_end),

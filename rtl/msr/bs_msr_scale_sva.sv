@@ -31,6 +31,8 @@ module bs_msr_scale_sva
     input logic in_eof,
     input logic open,
     input logic [PENDING_W-1:0] ends_pending,
+    input logic [MSR_HOLD_ENDS-1:0] hold_ends,
+    input logic end_next,
     input logic refused,
     input logic line_first,
     input logic line_end,
@@ -103,6 +105,14 @@ module bs_msr_scale_sva
   a_displacing_refused :
   assert property (@(posedge clk) disable iff (!rst_n) displaced |-> end_refused)
   else $error("frame end of a frame that was not refused displaced a waiting end");
+
+  // The refusal reads its own count, so the count is checked against the queue's places
+  // and the two ends on their way there.
+  a_ends_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ends_pending == PENDING_W'($countones(hold_ends)) + PENDING_W'(end_next)
+          + PENDING_W'(end_in))
+  else $error("count of waiting frame ends differs from the queue");
 
   a_ends_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
