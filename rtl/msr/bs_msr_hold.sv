@@ -89,9 +89,9 @@ module bs_msr_hold #(
   assign displaced_valid = end_merge;
   assign displaced_data = end_store[end_last];
 
-  // With every place for an end taken the Haar side stops its replays, so it takes the
-  // next end within 14 cycles. An end that comes before that takes the place of the last
-  // end, and its end rows reach past that frame's rows. The displaced frame is closed at
+  // With every place for an end taken the Haar side stops its replays and takes the next
+  // end once the events queued before it have left. An end that comes before that takes
+  // the place of the last end, and its end rows reach past that frame's rows. The displaced frame is closed at
   // once by the scale logic. The scale refuses every frame that starts while four ends
   // wait, so the displacing frame has sent no event and none lies between the two ends.
   assign full = (wr_ptr - rd_ptr) >= (ADDR_W + 1)'(DEPTH - SPARE) || end_busy[end_tail];
