@@ -325,7 +325,7 @@ the run times are long.
    ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, a miss (below)
    ``bs_msr_scale3`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
    ``bs_msr_scale4`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
-   ``bs_msr_scale5`` | ``bs_msr_scale`` | ``a7c25d0`` | 39,252 | 31 | 45,554 | +399.3 | +1,024.5 | +39.4 | +11.1 | 0 | 2:27 h | 8.7 GB | Passes
+   ``bs_msr_scale5`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out at the current RTL (below)
    ``bs_msr_glue`` | ``bs_msr`` | ``a7c25d0`` | 3,022 | 0 | 18,518 | +1,168.2 | +1,402.3 | +9.2 | +5.9 | 0 | 0:14 h | 2.4 GB | Passes
    ``bs_sched_eval0`` | ``bs_sched_eval`` | ``415b7e2`` | 4,501 | 0 | 2,258 | +682.2 | +792.8 | +30.6 | +11.2 | 0 | 0:20 h | 1.7 GB | Passes
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
@@ -343,17 +343,14 @@ the run times are long.
    ``bs_norm`` | ``bs_norm`` | | | | | | | | | | | | Not laid out
    ``bs_engine_glue`` | ``bs_engine`` | | | | | | | | | | | | Not laid out
    ``bs_iig`` | ``bs_iig`` | | | | | | | | | | | | Not laid out, a miss (below)
-   ``bs_regs`` | ``bs_regs`` | | | | | | | | | | | | Not laid out with ``QUEUE_DEPTH`` 64 (below)
+   ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
    ``bs_sri`` | ``bs_sri`` | | | | | | | | | | | | Not laid out
 
 The RTL of every passing run is that of the current design. The glue runs not yet made
 are named here as ``<unit>_glue``. The ``bs_det_filter9`` run was made before the flow
 kept its results, so its netlist has to be made again before ``make gate`` can use it.
-``bs_regs`` passed every check at ``2df5429``, whose ``bs_regs`` RTL is the current one,
-with 26,036 cells, +492.5 / +772.5 ps of setup and +53.2 / +26.2 ps of hold slack at WC
-and BC and no DRC. That run had the default ``QUEUE_DEPTH`` of 16, which only sets a
-constant of ``PARAM0``, and its results were not kept. ``syn/unit.sh`` now gives
-``bs_regs`` and ``bs_adm`` the 64 of the layout build.
+``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
+only sets a constant of ``PARAM0``.
 
 ``bs_adm`` has the holding queue and the grid by reciprocals. Its eight macros are six
 for the candidate queues and two for the cell counts. Its worst setup path at WC runs in
@@ -372,9 +369,12 @@ The 706 ps input delay stands for the register that feeds each port inside ``bs_
 Between registers the worst paths have +461.0 ps (``mv[35]`` to ``cp[2][95]``) and
 +563.6 ps (``rcp19[0]`` to ``q20[8]``).
 
-``bs_msr_scale5`` passed clock tree synthesis with 3,666 hold buffers and global routing
+``bs_msr_scale5`` passed every check at ``a7c25d0`` (39,252 cells, 31 macros, +399.3 /
++1,024.5 ps of setup and +39.4 / +11.1 ps of hold slack at WC and BC, 0 DRC, 2:27 h,
+8.7 GB). The refusal of frames has changed ``bs_msr_scale`` since, so that run no
+longer stands. It passed clock tree synthesis with 3,666 hold buffers and global routing
 without overflow, and detailed routing reached 0 DRC after five repair passes (5,831
-violations after the first, 592 after the second). Its 39,252 cells are about twice its
+violations after the first, 592 after the second). Its cells are about twice its
 synthesis, chiefly buffers on the long nets between the macros and hold buffers.
 ``bs_msr_glue`` holds the 199 cells that ``bs_msr`` keeps outside its scales, buffered
 to 3,022 cells for its 5,150 port bits.
