@@ -119,6 +119,15 @@ gate-rtl:
 	  VERILATOR=$(VERILATOR) dv/gate/gate.sh rtl $$run || fail=1; \
 	done; exit $$fail
 
+# The synthesized bs_top of the layout build (BS_NAME=bs_top_gate syn/unit.sh bs_top synth
+# with the layout parameters): top_streams in Verilator, then reset from X in Icarus.
+# Each step runs under a memory cap of GATE_TOP_MEM_KB.
+GATE_TOP_MEM_KB ?= 8000000
+.PHONY: gate-top
+gate-top:
+	GATE_PNR_DIR=$(GATE_PNR_DIR) GATE_TOP_MEM_KB=$(GATE_TOP_MEM_KB) FLOW_HOME=$(FLOW_HOME) \
+	  VERILATOR=$(VERILATOR) dv/gate/gate_top.sh both
+
 .PHONY: pnr-synth
 pnr-synth:
 	$(ORFS) BS_TOP=bs_top BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" synth

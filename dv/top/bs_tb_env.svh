@@ -70,6 +70,12 @@ class bs_tb_env;
     model = new(build, scoreboard, $test$plusargs("tlm"));
     admission = new(build, scoreboard, model);
     scoreboard.admission = admission;
+`ifdef BS_TB_NETLIST
+    foreach (admission.streams[k]) begin
+      admission.streams[k].exact = 1'b0;
+      admission.streams[k].inexact_reason = "no probes in a netlist build";
+    end
+`endif
     mem.aw_ready_pct = 80;
     mem.w_ready_pct = 80;
     mem.b_lat_min = 1;
@@ -113,6 +119,10 @@ class bs_tb_env;
     int found = 0;
     int wanted = 2 * build.num_streams + build.num_engines + 1;
     @(negedge sys.clk);
+`ifdef BS_TB_NETLIST
+    bs_tb_log::info("netlist build: no probes, admission is judged against the model only");
+    return;
+`endif
     foreach (probe_paths[i]) begin
       bs_tb_log::debug({"probe ", probe_paths[i]});
       if (probe_paths[i].substr(probe_paths[i].len() - 2, probe_paths[i].len() - 1) != "-1")
@@ -287,7 +297,9 @@ class bs_tb_env;
                        bound,
                        stats.sprint()
                        ));
+`ifndef BS_TB_NETLIST
     admission.check_frames_done(stream, stats.frames);
+`endif
     if (stats.drop[DROP_ROW_LOST] != 0 && !allow_drop[stream][DROP_ROW_LOST])
       bs_tb_log::error($sformatf(
                        "stream %0d dropped %0d points as ROW_LOST in traffic inside the ingress contract",

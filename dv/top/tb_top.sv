@@ -50,6 +50,10 @@ module tb_top #(
   assign axi_if.awid   = 2'(awid);
   assign axi_if.awaddr = 40'(awaddr);
 
+  // A netlist has its parameters built in
+`ifdef BS_TB_NETLIST
+  bs_top u_dut (
+`else
   bs_top #(
       .NUM_STREAMS(NUM_STREAMS),
       .NUM_ENGINES(NUM_ENGINES),
@@ -62,6 +66,7 @@ module tb_top #(
       .AXI_ADDR_W (AXI_ADDR_W),
       .AXI_ID_W   (AXI_ID_W)
   ) u_dut (
+`endif
       .clk          (clk),
       .rst_n        (sys_if.rst_n),
       .psel         (apb_if.psel),
