@@ -28,25 +28,28 @@ resources() {
 }
 
 # Verilator cannot read the sequential cells' UDP tables, so the flops come from the
-# platform's own dff.v and the other cells from the combinational models.
+# platform's dff.v and syn/models, and the other cells from the combinational models
 run_verilator() {
   local mdir=$out/verilator
   local log=$out/verilator.log
   local cell_models="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
     $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-    $cells/dff.v $cells/empty.v"
+    $cells/dff.v $cells/empty.v syn/models/asap7_dff_verilator.v"
+  cell_models=$(echo $cell_models)
   rm -rf $mdir
   : > $log
   /usr/bin/time -v -o $out/verilate.time bash -c "ulimit -v $memory_kb; exec $verilator \
-    --main --exe --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
+    --main --exe --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
     --x-assign unique --x-initial unique --Mdir $mdir --top-module tb_top -j 2 -o sim \
     -f dv/top/tb_netlist.f $cell_models $net" >> $log 2>&1 || {
     echo "FAILED gate-top verilator: verilating, see $log"
+    echo "gate-top verilate: $(resources $out/verilate.time)"
     return 1
   }
   /usr/bin/time -v -o $out/compile.time bash -c "ulimit -v $memory_kb; exec make -C $mdir \
     -f Vtb_top.mk -j 2 OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=" >> $log 2>&1 || {
     echo "FAILED gate-top verilator: C++ compile, see $log"
+    echo "gate-top compile: $(resources $out/compile.time)"
     return 1
   }
   echo "gate-top verilate: $(resources $out/verilate.time)"
@@ -68,7 +71,7 @@ run_verilator() {
 # Icarus takes the sequential cells' own models, which start from X
 run_icarus() {
   local log=$out/icarus.log
-  local cell_models="$(ls $cells/*RVT*.v) $cells/empty.v"
+  local cell_models=$(echo $cells/*RVT*.v $cells/empty.v)
   /usr/bin/time -v -o $out/iverilog.time bash -c "ulimit -v $memory_kb; exec iverilog -g2012 \
     -o $out/tb_top_gate.vvp -s tb_top_gate $cell_models syn/models/asap7_fakeram_models.sv \
     $net dv/gate/tb_top_gate.sv" > $log 2>&1 || {
