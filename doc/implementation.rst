@@ -2194,8 +2194,110 @@ within their ``make gate`` runs, and at ``bb0e158`` those of ``bs_adm``, ``bs_nm
 the testbenches of ``bd77665`` and the RTL of ``a7c25d0``, the RTL runs of ``bs_adm`` and
 ``bs_sched`` passed in 50 and 31 s, and that of ``bs_sched_e3`` in 117 s. At
 ``a7c25d0`` the three suppression runs passed on the RTL in 29 to 109 s each. No top-level test
-has run on a netlist, because the layout build, at over 700,000 cells, is far too large
-to simulate at gate level in about an hour.
+has run on a netlist yet. The netlist of the whole layout build and what it needs are
+described below.
+
+Top-level netlist
+~~~~~~~~~~~~~~~~~
+
+The whole layout build is synthesized in one run, with the configuration and file lists
+of ``make pnr``::
+
+   BS_NAME=bs_top_gate BS_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1" \
+     NUM_CORES=2 syn/unit.sh bs_top synth
+
+``make gate-top`` (``dv/gate/gate_top.sh``) takes its netlist from
+``$(GATE_PNR_DIR)/bs_top_gate/results/asap7/bs_top_gate/base/1_2_yosys.v`` and runs two
+steps, each under a memory cap of ``GATE_TOP_MEM_KB`` (8 GB unless set). A step that
+cannot finish under the cap fails.
+
+The first step builds the top-level testbench in Verilator with
+``dv/top/tb_netlist.f`` and runs ``top_streams`` with seed 8 and ``+tlm``, the test that
+``top_streams_layout`` runs on the RTL. Both streams carry two generated frames (128 and
+64 pixels wide, 64 rows, weights 1 and 2) through detection, admission, the stores, the
+engine and the writer into their rings, with AW and W ready 80 % of the time and write
+responses 1 to 64 cycles late. Every record is compared byte for byte with the
+transaction-level model, and the statistics of each stream with the model's counts. On
+the RTL this test writes 20 and 7 records. Verilator cannot read the UDP tables of the
+platform's sequential cell models, so the netlist's flops come from ``dff.v`` of the
+platform and ``syn/models/asap7_dff_verilator.v`` (the netlist's only flop,
+``DFFHQx4``, which ``dff.v`` lacks), and the other cells from the combinational models
+and ``empty.v``.
+
+The netlist has no interfaces and no unit instances under their RTL names, so
+``BS_TB_NETLIST`` leaves out of the build every check that reads ``bs_top`` inside:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Left out
+     - What it checks on the RTL
+   * - Bound checkers of ``rtl/bs_sva.f``
+     - Every unit's handshake, FIFO and invariant assertions, among them the three
+       properties (no read from a retired row, every admitted point emitted once or
+       dropped, exclusive claims)
+   * - ``bs_tb_cand_probe``, ``bs_tb_queue_probe``
+     - Admission replayed candidate by candidate: each decision, the admit pulses, and
+       the statistics against the replay. The netlist build compares the candidate
+       count with the model and, when no queue was full, the admitted count
+   * - ``bs_tb_disp_probe``, ``bs_tb_credit_probe``
+     - The frame ledger: no ``STAT_FRAMES`` count ahead of the frames whose points are
+       all resolved
+   * - ``bs_tb_store_probe.sv``, ``bs_tb_hold_probe.sv``
+     - Store tokens, frame tables and aborts, and the suppression hold. Only the cut
+       and hold tests read them, and ``top_streams`` is neither
+   * - Coverage
+     - The layout build is compiled without coverage on the RTL too
+
+The second step simulates the netlist in Icarus with the cell models that ``make gate``
+uses (``*RVT*.v``, ``empty.v`` and ``syn/models``) and ``dv/gate/tb_top_gate.sv``. Every
+flop starts at X, ``rst_n`` is low from time 0 for 10 cycles with every input idle, and
+from the third reset cycle on ``pready``, ``s_axis_tready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` must be 0. In each of the 20 cycles after
+reset these control outputs must be known: ``pready``, ``pslverr``, ``s_axis_tready``,
+every signal of the AW channel (``m_axi_awvalid``, ``awid``, ``awaddr``, ``awlen``,
+``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot`` and ``awqos``), ``m_axi_wvalid``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bready`` and
+``irq``. APB reads of ``ID``, ``PARAM0``, ``PARAM1`` and ``STATUS`` follow, which must
+give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Figures
+   * - Synthesis at ``02a3c75``
+     - 805,053 cells, of them 612 macros (598 ``fakeregfile_128x64``, 12
+       ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``) and 116,257 flops, and
+       279,216 um\ :sup:`2`. Yosys took 34 minutes 15 s (2,097 processor s) with a peak
+       of 2.74 GB, under ``ulimit -v`` of 12 GB, and ``synth_check.txt`` reports no
+       problem. The netlist is 115 MB. A first attempt was stopped in technology mapping
+       when the machine ran out of memory beside two layout runs.
+   * - Verilator, whole netlist
+     - Not run. Under a cap of 1 GB it stops in parsing (``bad_alloc``). Its front end
+       took 615 MB for the 32,690 instances of the ``bs_norm`` netlist alone, and 845 MB
+       for a generated netlist of 50,000 cells, about 17 KB an instance, so the whole
+       netlist needs about 13 GB before its C++ is compiled. Hierarchical verilation
+       (``--hierarchical``) of a generated netlist of four 20,000-cell blocks took
+       1.21 GB in its top-level pass, no less than a flat build.
+   * - Icarus, whole netlist
+     - Not run. ``iverilog`` took 337 MB for the ``bs_norm`` netlist and ``vvp`` 121 MB,
+       about 10 KB and 4 KB an instance, so the whole netlist needs about 8.3 GB to
+       elaborate and 3 GB to run. The machine had 2.3 to 3.4 GB free beside two layout
+       runs of 10 and 11 GB, so the step was not started.
+   * - RTL with ``BS_TB_NETLIST``
+     - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
+       defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
+       probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles. The same
+       RTL passes ``tb_top_gate`` in Verilator, in 38 cycles.
+
+So the sign-off check on the top-level netlist is still open. Icarus needs a machine
+with about 10 GB free and ``GATE_TOP_MEM_KB=10000000``, which ``dv/gate/gate_top.sh
+icarus`` runs alone. Verilator needs about 16 GB, or a build that verilates the units
+separately with less memory than 5.052's hierarchical mode takes. Until then the reset
+check runs on every unit's and sub-unit's netlist (``make gate``), and records are
+checked at gate level only by the unit testbenches.
 
 Problems found
 --------------
@@ -2273,4 +2375,5 @@ laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size bui
 gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
 ``bs_det_sched``, the four evaluators, ``bs_nms_fifo``, both halves of the solve,
 ``bs_adm``, ``bs_ori_weight`` and ``bs_desc_addr``, and a gate-level run of
-``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build.
+``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build (``make gate-top``, which
+needs more memory than the machine had free, see Top-level netlist).

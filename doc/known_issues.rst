@@ -85,8 +85,18 @@ Missed targets and missing features
        ``bs_sched`` and ``bs_wr`` have been run on a netlist since, and pass. The
        sub-unit testbenches compare the netlist with the RTL, so they find a netlist
        that differs from the RTL and not an error that both share. No top-level test
-       has run on a netlist, because the layout build is far too large for an hour of
-       Icarus.
+       has run on a netlist, see the next row.
+   * - Gate level, top-level netlist (``make gate-top``)
+     - The synthesized layout build (805,053 cells with 612 macros, synthesized whole
+       in 34 minutes with a peak of 2.74 GB) has not been simulated. ``top_streams`` on
+       the netlist in Verilator needs about 13 GB to verilate and the reset check from X
+       in Icarus about 8.3 GB to elaborate, both over the 8 GB cap, and the machine had
+       at most 3.4 GB free beside the layout runs. The sign-off check that the netlist
+       passes one top-level test and leaves reset with every control output known is
+       therefore unmet. The reset check from X runs on every unit's and sub-unit's
+       netlist instead (``make gate``). The netlist build of the testbench also leaves
+       out the bound checkers, the admission replay and the frame ledger, which read
+       ``bs_top`` inside (Implementation, Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission

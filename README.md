@@ -131,6 +131,7 @@ Outside CI:
 | `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan, added up by instance count (`syn/synth_units.sh`) |
 | `make gate` | The netlists of the runs in `dv/gate/runs.txt` (units and layout sub-units) in Icarus with the ASAP7 cell models, from the run's layout if there is one (`GATE_PNR_DIR`), else from its synthesis. Whole units have directed testbenches, sub-units are compared cycle by cycle with vectors of the RTL, and every run checks the control outputs after reset from X |
 | `make gate-rtl` | The same testbenches on the RTL in Verilator at the layout-build sizes, which also write the vectors of the sub-units |
+| `make gate-top` | The synthesized layout build as a whole (`syn/unit.sh bs_top synth`, run `bs_top_gate`): `top_streams` against the transaction-level model in Verilator, then reset from X in Icarus, each under a memory cap (`GATE_TOP_MEM_KB`) |
 | `make pnr-corners` | Worst setup and hold slack per corner of a finished `make pnr` run, then its sign-off checks again |
 
 The layout build (2 streams, 1 engine, 320-pixel rows) is far over 40,000 cells, so
