@@ -122,6 +122,14 @@ set the parameters of ``tb_top``, which passes them on.
      - ``OCTAVE2_EN`` = 0
    * - ``tb_layout.f``
      - Two streams, one engine, 320 pixels, one detector lane
+   * - ``tb_netlist.f``
+     - The synthesized layout build (``make gate-top``), with ``BS_TB_NETLIST``
+
+``tb_netlist.f`` takes the netlist and the cell models from ``make gate-top`` and has no
+RTL, no checkers and no probes, because the netlist keeps neither the interfaces nor the
+instance names that they bind to. With ``BS_TB_NETLIST`` the test does not count probes,
+does not replay admission and does not check the frame ledger. Records are still
+compared with the model, and the statistics with the model's counts.
 
 The admission replay and the frame ledger are part of every build. ``tb_files.f`` binds
 the probes into every instance of the four interfaces, and a test fails unless it finds
