@@ -131,7 +131,7 @@ instance names that they bind to. With ``BS_TB_NETLIST`` the test does not count
 does not replay admission and does not check the frame ledger. Records are still
 compared with the model, and the statistics with the model's counts.
 
-The admission replay and the frame ledger are part of every build. ``tb_files.f`` binds
+The admission replay and the frame ledger are part of every RTL build. ``tb_files.f`` binds
 the probes into every instance of the four interfaces, and a test fails unless it finds
 two per stream, one per engine and one for the record slots, which is twelve probes in
 the default, upright and one-octave builds, ten in the one-engine build and six in the
