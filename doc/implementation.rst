@@ -2281,23 +2281,35 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
        netlist needs about 13 GB before its C++ is compiled. Hierarchical verilation
        (``--hierarchical``) of a generated netlist of four 20,000-cell blocks took
        1.21 GB in its top-level pass, no less than a flat build.
-   * - Icarus, whole netlist
-     - Not run. ``iverilog`` took 337 MB for the ``bs_norm`` netlist and ``vvp`` 121 MB,
-       about 10 KB and 4 KB an instance, so the whole netlist needs about 8.3 GB to
-       elaborate and 3 GB to run. The machine had 2.3 to 3.4 GB free beside two layout
-       runs of 10 and 11 GB, so the step was not started.
+   * - Icarus, whole netlist, 8 GB
+     - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.62 GB. It had
+       taken 337 MB for the ``bs_norm`` netlist alone, about 10 KB an instance.
+   * - Icarus, whole netlist, 12 GB
+     - ``iverilog`` took 2 minutes 44 s with a peak of 8.37 GB, and ``vvp`` 49 s with a
+       peak of 2.93 GB. Fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen`` and
+       ``m_axi_wlast`` are X from the third reset cycle on and stay X through the 20
+       cycles and the four reads, while ``m_axi_awvalid`` and ``m_axi_wvalid`` are 0.
+       Every other check holds: the valids and readies are 0 in reset, every other
+       control output is known, and the four registers read as expected.
    * - RTL with ``BS_TB_NETLIST``
      - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
        defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
        probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles. The same
        RTL passes ``tb_top_gate`` in Verilator, in 38 cycles.
 
+The four unknown outputs are driven straight from the heads of the writer's AW and W
+FIFOs (``aw_head`` in ``bs_wr``, ``out_head.tag.last`` in ``bs_wr_wch``), whose storage
+has no reset, so they hold X until the first burst is queued. AXI4 does not require
+these signals to be known while their valid is low, and the unit testbench
+``tb_wr_gate`` checks only the valids and readies. The top-level check counts them as
+control outputs and fails. The fix belongs in the RTL: reset the head entries, or drive
+the payload to 0 while the FIFO is empty.
+
 So the sign-off check on the top-level netlist is still open. Icarus needs a machine
-with about 10 GB free and ``GATE_TOP_MEM_KB=10000000``, which ``dv/gate/gate_top.sh
+with about 10 GB free and ``GATE_TOP_MEM_KB=12000000``, which ``dv/gate/gate_top.sh
 icarus`` runs alone. Verilator needs about 16 GB, or a build that verilates the units
-separately with less memory than 5.052's hierarchical mode takes. Until then the reset
-check runs on every unit's and sub-unit's netlist (``make gate``), and records are
-checked at gate level only by the unit testbenches.
+separately with less memory than 5.052's hierarchical mode takes. Until then records
+are checked at gate level only by the unit testbenches.
 
 Problems found
 --------------
@@ -2374,6 +2386,7 @@ The following parts of sign-off have not been run: the layouts listed under Layo
 laid out, a finished layout of ``bs_iig``, a flat synthesis of the full-size build, a
 gate-level run of the finished layout (``6_final.v``) of any unit or sub-unit but
 ``bs_det_sched``, the four evaluators, ``bs_nms_fifo``, both halves of the solve,
-``bs_adm``, ``bs_ori_weight`` and ``bs_desc_addr``, and a gate-level run of
-``bs_det``, ``bs_msr``, ``bs_engine`` or of the whole build (``make gate-top``, which
-needs more memory than the machine had free, see Top-level netlist).
+``bs_adm``, ``bs_ori_weight`` and ``bs_desc_addr``, a gate-level run of ``bs_det``,
+``bs_msr`` or ``bs_engine``, and a top-level test on the netlist of the whole build
+(``make gate-top``, whose Verilator step needs more memory than the machine has, see
+Top-level netlist).

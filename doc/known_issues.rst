@@ -20,6 +20,10 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+   * - ``tb_top_gate``
+     - Outside CI (``make gate-top``). On the synthesized layout build, ``m_axi_awid``,
+       ``m_axi_awaddr``, ``m_axi_awlen`` and ``m_axi_wlast`` are X after reset from X,
+       see Gate level, top-level netlist below.
 
 Missed targets and missing features
 -----------------------------------
@@ -87,16 +91,17 @@ Missed targets and missing features
        that differs from the RTL and not an error that both share. No top-level test
        has run on a netlist, see the next row.
    * - Gate level, top-level netlist (``make gate-top``)
-     - The synthesized layout build (805,053 cells with 612 macros, synthesized whole
-       in 34 minutes with a peak of 2.74 GB) has not been simulated. ``top_streams`` on
-       the netlist in Verilator needs about 13 GB to verilate and the reset check from X
-       in Icarus about 8.3 GB to elaborate, both over the 8 GB cap, and the machine had
-       at most 3.4 GB free beside the layout runs. The sign-off check that the netlist
-       passes one top-level test and leaves reset with every control output known is
-       therefore unmet. The reset check from X runs on every unit's and sub-unit's
-       netlist instead (``make gate``). The netlist build of the testbench also leaves
-       out the bound checkers, the admission replay and the frame ledger, which read
-       ``bs_top`` inside (Implementation, Top-level netlist).
+     - The synthesized layout build has 805,053 cells with 612 macros. Reset from X in
+       Icarus (``tb_top_gate``) fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``
+       and ``m_axi_wlast`` stay X from reset until the first burst, because they come
+       straight from the heads of the AW and W FIFOs of ``bs_wr``, whose storage has no
+       reset. Their valids are 0 and every other control output is known. The
+       elaboration needs 8.4 GB, so it fails under the 8 GB cap of ``make gate-top``
+       and passes only with ``GATE_TOP_MEM_KB=12000000``. ``top_streams`` has not run on
+       the netlist, because Verilator needs about 13 GB to verilate it, over the cap
+       and more than the machine has free beside the layout runs. The netlist build of
+       the testbench also leaves out the bound checkers, the admission replay and the
+       frame ledger, which read ``bs_top`` inside (Implementation, Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
