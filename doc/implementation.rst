@@ -2275,18 +2275,20 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
        problem. The netlist is 115 MB. A first attempt was stopped in technology mapping
        when the machine ran out of memory beside two layout runs.
    * - Verilator, whole netlist
-     - Not run. Under a cap of 1 GB it stops in parsing (``bad_alloc``). Its front end
-       took 615 MB for the 32,690 instances of the ``bs_norm`` netlist alone, and 845 MB
-       for a generated netlist of 50,000 cells, about 17 KB an instance, so the whole
-       netlist needs about 13 GB before its C++ is compiled. Hierarchical verilation
-       (``--hierarchical``) of a generated netlist of four 20,000-cell blocks took
-       1.21 GB in its top-level pass, no less than a flat build.
+     - Not run to the end. Under the 8 GB cap Verilator had reached 7.66 GB after 6
+       minutes of verilation when it was stopped from outside (``SIGTERM``), while the
+       machine had under 2 GB free. Its front end took 615 MB for the 32,690 instances
+       of the ``bs_norm`` netlist alone and 845 MB for a generated netlist of 50,000
+       cells, about 17 KB an instance, so the whole netlist needs about 13 GB before its
+       C++ is compiled. Hierarchical verilation (``--hierarchical``) of a generated
+       netlist of four 20,000-cell blocks took 1.21 GB in its top-level pass, no less
+       than a flat build.
    * - Icarus, whole netlist, 8 GB
-     - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.62 GB. It had
+     - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.99 GB. It had
        taken 337 MB for the ``bs_norm`` netlist alone, about 10 KB an instance.
    * - Icarus, whole netlist, 12 GB
-     - ``iverilog`` took 2 minutes 44 s with a peak of 8.37 GB, and ``vvp`` 49 s with a
-       peak of 2.93 GB. Fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen`` and
+     - ``iverilog`` took 2 minutes 44 s with a peak of 8.77 GB, and ``vvp`` 49 s with a
+       peak of 3.08 GB. Fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen`` and
        ``m_axi_wlast`` are X from the third reset cycle on and stay X through the 20
        cycles and the four reads, while ``m_axi_awvalid`` and ``m_axi_wvalid`` are 0.
        Every other check holds: the valids and readies are 0 in reset, every other

@@ -96,9 +96,10 @@ Missed targets and missing features
        and ``m_axi_wlast`` stay X from reset until the first burst, because they come
        straight from the heads of the AW and W FIFOs of ``bs_wr``, whose storage has no
        reset. Their valids are 0 and every other control output is known. The
-       elaboration needs 8.4 GB, so it fails under the 8 GB cap of ``make gate-top``
-       and passes only with ``GATE_TOP_MEM_KB=12000000``. ``top_streams`` has not run on
-       the netlist, because Verilator needs about 13 GB to verilate it, over the cap
+       elaboration needs 8.8 GB, so it fails under the 8 GB cap of ``make gate-top``
+       and elaborates only with ``GATE_TOP_MEM_KB=12000000``. ``top_streams`` has not run on
+       the netlist. Verilator reached 7.66 GB in 6 minutes before it was stopped, and by
+       the figures of smaller netlists it needs about 13 GB to verilate, over the cap
        and more than the machine has free beside the layout runs. The netlist build of
        the testbench also leaves out the bound checkers, the admission replay and the
        frame ledger, which read ``bs_top`` inside (Implementation, Top-level netlist).

@@ -24,7 +24,7 @@ echo "gate-top: $net"
 resources() {
   awk -F': ' '/Elapsed \(wall clock\)/ { wall = $2 } /Maximum resident/ { peak = $2 }
     /User time/ { user = $2 } /System time/ { sys = $2 }
-    END { printf "%s wall, %.0f processor s, peak %.2f GB\n", wall, user + sys, peak / 1048576 }' "$1"
+    END { printf "%s wall, %.0f processor s, peak %.2f GB\n", wall, user + sys, peak / 1000000 }' "$1"
 }
 
 # Verilator cannot read the sequential cells' UDP tables, so the flops come from the
