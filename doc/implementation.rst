@@ -2218,9 +2218,9 @@ The first step builds the top-level testbench in Verilator with
 engine and the writer into their rings, with AW and W ready 80 % of the time and write
 responses 1 to 64 cycles late. Every record is compared byte for byte with the
 transaction-level model, and the statistics of each stream with the model's counts. On
-the RTL this test writes 20 and 7 records. Verilator cannot read the UDP tables of the
-platform's sequential cell models, so the netlist's flops come from ``dff.v`` of the
-platform and ``syn/models/asap7_dff_verilator.v`` (the netlist's only flop,
+the RTL this test writes 20 and 7 records. The platform's sequential cell models are
+UDP tables, which it replaces with ``dff.v`` for Verilator, so the netlist's flops come
+from ``dff.v`` and ``syn/models/asap7_dff_verilator.v`` (the netlist's only flop,
 ``DFFHQx4``, which ``dff.v`` lacks), and the other cells from the combinational models
 and ``empty.v``.
 
@@ -2257,8 +2257,8 @@ from the third reset cycle on ``pready``, ``s_axis_tready``, ``m_axi_awvalid``,
 ``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` must be 0. In each of the 20 cycles after
 reset these control outputs must be known: ``pready``, ``pslverr``, ``s_axis_tready``,
 every signal of the AW channel (``m_axi_awvalid``, ``awid``, ``awaddr``, ``awlen``,
-``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot`` and ``awqos``), ``m_axi_wvalid``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bready`` and
-``irq``. APB reads of ``ID``, ``PARAM0``, ``PARAM1`` and ``STATUS`` follow, which must
+``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot`` and ``awqos``),
+``m_axi_wvalid``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bready`` and ``irq``. APB reads of ``ID``, ``PARAM0``, ``PARAM1`` and ``STATUS`` follow, which must
 give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslverr``.
 
 .. list-table::
@@ -2296,14 +2296,14 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
    * - RTL with ``BS_TB_NETLIST``
      - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
        defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
-       probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles. The same
-       RTL passes ``tb_top_gate`` in Verilator, in 38 cycles.
+       probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles.
+       The same RTL passes ``tb_top_gate`` in Verilator, in 38 cycles.
 
 The four unknown outputs are driven straight from the heads of the writer's AW and W
 FIFOs (``aw_head`` in ``bs_wr``, ``out_head.tag.last`` in ``bs_wr_wch``), whose storage
 has no reset, so they hold X until the first burst is queued. AXI4 does not require
 these signals to be known while their valid is low, and the unit testbench
-``tb_wr_gate`` checks only the valids and readies. The top-level check counts them as
+``tb_wr_gate`` does not check them. The top-level check counts them as
 control outputs and fails. The fix belongs in the RTL: reset the head entries, or drive
 the payload to 0 while the FIFO is empty.
 
@@ -2330,6 +2330,11 @@ These are the problems in the RTL that the runs above show, worst first.
      - 181,442 standard cells per engine, over the size that routes in about two
        hours here, so it must be laid out as the sub-units listed under Sub-units for
        layout.
+   * - ``bs_wr``
+     - ``rtl/wr/bs_wr.sv``, ``rtl/wr/bs_wr_wch.sv``
+     - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen`` and ``m_axi_wlast`` are X after
+       reset from X until the first burst, because they come from FIFO storage without
+       reset (Top-level netlist).
    * - ``bs_sched``, ``bs_norm``
      - ``rtl/sched/bs_sched_pkg.sv`` (256 x 17), ``rtl/norm/bs_norm_tab_pkg.sv``
        (512 x 16)
