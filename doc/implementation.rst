@@ -594,6 +594,121 @@ folder outside the checkout (``BS_WORK``, then ``GATE_PNR_DIR``). Every netlist 
 passed left reset with every control output known. ``make gate-rtl`` has passed for
 every line of ``dv/gate/runs.txt``, each last run at ``791221d`` or later on the current
 RTL of its module. ``bs_desc_acc`` and the glue run of ``bs_msr``
-have no gate-level run, the first because its two halves stand in its place. No
-top-level test has run on a netlist, because the layout build, at over 700,000 cells, is
-far too large for about an hour of Icarus.
+have no gate-level run, the first because its two halves stand in its place. The
+netlist of the whole layout build and its top-level runs are described below.
+
+Top-level netlist
+~~~~~~~~~~~~~~~~~
+
+The whole layout build is synthesized in one run, with the configuration and file lists
+of ``make pnr``::
+
+   BS_NAME=bs_top_gate BS_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1" \
+     NUM_CORES=2 syn/unit.sh bs_top synth
+
+``make gate-top`` (``dv/gate/gate_top.sh``) takes its netlist from
+``$(GATE_PNR_DIR)/bs_top_gate/results/asap7/bs_top_gate/base/1_2_yosys.v`` and runs two
+steps, each under a memory cap of ``GATE_TOP_MEM_KB`` (8 GB unless set). A step that
+cannot finish under the cap fails.
+
+The first step builds the top-level testbench in Verilator with
+``dv/top/tb_netlist.f`` and runs ``top_streams`` with seed 8 and ``+tlm``, the test that
+``top_streams_layout`` runs on the RTL. Both streams carry two generated frames (128 and
+64 pixels wide, 64 rows, weights 1 and 2) through detection, admission, the stores, the
+engine and the writer into their rings, with AW and W ready 80 % of the time and write
+responses 1 to 64 cycles late. Every record is compared byte for byte with the
+transaction-level model, and the statistics of each stream with the model's counts. On
+the RTL this test writes 20 and 7 records. The platform's sequential cell models are
+UDP tables, which it replaces with ``dff.v`` for Verilator, so the netlist's flops come
+from ``dff.v`` and ``syn/models/asap7_dff_verilator.v`` (the netlist's only flop,
+``DFFHQx4``, which ``dff.v`` lacks), and the other cells from the combinational models
+and ``empty.v``.
+
+The netlist has no interfaces and no unit instances under their RTL names, so
+``BS_TB_NETLIST`` leaves out of the build every check that reads ``bs_top`` inside:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Left out
+     - What it checks on the RTL
+   * - Bound checkers of ``rtl/bs_sva.f``
+     - Every unit's handshake, FIFO and invariant assertions, among them the three
+       properties (no read from a retired row, every admitted point emitted once or
+       dropped, exclusive claims)
+   * - ``bs_tb_cand_probe``, ``bs_tb_queue_probe``
+     - Admission replayed candidate by candidate: each decision, the admit pulses, and
+       the statistics against the replay. The netlist build compares the candidate
+       count with the model and, when no queue was full, the admitted count
+   * - ``bs_tb_disp_probe``, ``bs_tb_credit_probe``
+     - The frame ledger: no ``STAT_FRAMES`` count ahead of the frames whose points are
+       all resolved
+   * - ``bs_tb_store_probe.sv``, ``bs_tb_hold_probe.sv``
+     - Store tokens, frame tables and aborts, and the suppression hold. Only the cut
+       and hold tests read them, and ``top_streams`` is neither
+   * - Coverage
+     - The layout build is compiled without coverage on the RTL too
+
+The second step simulates the netlist in Icarus with the cell models that ``make gate``
+uses (``*RVT*.v``, ``empty.v`` and ``syn/models``) and ``dv/gate/tb_top_gate.sv``. Every
+flop starts at X, ``rst_n`` is low from time 0 for 10 cycles with every input idle, and
+from the third reset cycle on ``pready``, ``s_axis_tready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` must be 0. In each of the 20 cycles after
+reset these control outputs must be known: ``pready``, ``pslverr``, ``s_axis_tready``,
+every signal of the AW channel (``m_axi_awvalid``, ``awid``, ``awaddr``, ``awlen``,
+``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot`` and ``awqos``),
+``m_axi_wvalid``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bready`` and ``irq``. APB reads of ``ID``, ``PARAM0``, ``PARAM1`` and ``STATUS`` follow, which must
+give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Figures
+   * - Synthesis at ``02a3c75``
+     - 805,053 cells, of them 612 macros (598 ``fakeregfile_128x64``, 12
+       ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``) and 116,257 flops, and
+       279,216 um\ :sup:`2`. Yosys took 34 minutes 15 s (2,097 processor s) with a peak
+       of 2.74 GB, under ``ulimit -v`` of 12 GB, and ``synth_check.txt`` reports no
+       problem. The netlist is 115 MB. A first attempt was stopped in technology mapping
+       when the machine ran out of memory beside two layout runs.
+   * - Verilator, whole netlist
+     - Not run to the end. Under the 8 GB cap Verilator had reached 7.66 GB after 6
+       minutes of verilation when it was stopped from outside (``SIGTERM``), while the
+       machine had under 2 GB free. Its front end took 615 MB for the 32,690 instances
+       of the ``bs_norm`` netlist alone and 845 MB for a generated netlist of 50,000
+       cells, about 17 KB an instance, so the whole netlist needs about 13 GB before its
+       C++ is compiled. Hierarchical verilation (``--hierarchical``) of a generated
+       netlist of four 20,000-cell blocks took 1.21 GB in its top-level pass, no less
+       than a flat build.
+   * - Icarus, whole netlist, 8 GB
+     - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.99 GB. It had
+       taken 337 MB for the ``bs_norm`` netlist alone, about 10 KB an instance.
+   * - Icarus, whole netlist, 12 GB
+     - ``iverilog`` took 2 minutes 44 s with a peak of 8.77 GB, and ``vvp`` 49 s with a
+       peak of 3.08 GB. Fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen`` and
+       ``m_axi_wlast`` are X from the third reset cycle on and stay X through the 20
+       cycles and the four reads, while ``m_axi_awvalid`` and ``m_axi_wvalid`` are 0.
+       Every other check holds: the valids and readies are 0 in reset, every other
+       control output is known, and the four registers read as expected.
+   * - RTL with ``BS_TB_NETLIST``
+     - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
+       defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
+       probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles.
+       The same RTL passes ``tb_top_gate`` in Verilator, in 38 cycles.
+
+The four unknown outputs are driven straight from the heads of the writer's AW and W
+FIFOs (``aw_head`` in ``bs_wr``, ``out_head.tag.last`` in ``bs_wr_wch``), whose storage
+has no reset, so they hold X until the first burst is queued. AXI4 does not require
+these signals to be known while their valid is low, and the unit testbench
+``tb_wr_gate`` does not check them. The top-level check counts them as
+control outputs and fails. The fix belongs in the RTL: reset the head entries, or drive
+the payload to 0 while the FIFO is empty.
+
+So the sign-off check on the top-level netlist is still open. Icarus needs a machine
+with about 10 GB free and ``GATE_TOP_MEM_KB=12000000``, which ``dv/gate/gate_top.sh
+icarus`` runs alone. Verilator needs about 16 GB, or a build that verilates the units
+separately with less memory than 5.052's hierarchical mode takes. Until then records
+are checked at gate level only by the unit testbenches.

@@ -20,6 +20,10 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+   * - ``tb_top_gate``
+     - Outside CI (``make gate-top``). On the synthesized layout build, ``m_axi_awid``,
+       ``m_axi_awaddr``, ``m_axi_awlen`` and ``m_axi_wlast`` are X after reset from X,
+       see Gate level, top-level netlist below.
 
 Missed targets and missing features
 -----------------------------------
@@ -51,15 +55,28 @@ Missed targets and missing features
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - No top-level test has run on a netlist, because the layout build is far too
-       large for Icarus. ``bs_nms`` as a whole, ``bs_sri`` and ``bs_regs`` have no
+     - ``bs_nms`` as a whole, ``bs_sri`` and ``bs_regs`` have no
        netlist of the current RTL, and the netlists of ``bs_det_filter39``,
        ``bs_det_filter51`` and ``bs_desc_acc_prod`` have not been made, so these run on
        the RTL only (``make gate-rtl``). The other runs pass, several of them on a
        synthesis rather than a finished layout, and the layout of ``bs_det_filter9`` was
        not kept (Implementation, Gate-level simulation). The glue run of ``bs_msr`` has
        no testbench. The sub-unit testbenches compare the netlist with the RTL, so they
-       find a netlist that differs from the RTL and not an error that both share.
+       find a netlist that differs from the RTL and not an error that both share. No top-level test has run on a
+       netlist, see the next row.
+   * - Gate level, top-level netlist (``make gate-top``)
+     - The synthesized layout build has 805,053 cells with 612 macros. Reset from X in
+       Icarus (``tb_top_gate``) fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``
+       and ``m_axi_wlast`` stay X from reset until the first burst, because they come
+       straight from the heads of the AW and W FIFOs of ``bs_wr``, whose storage has no
+       reset. Their valids are 0 and every other control output is known. The
+       elaboration needs 8.8 GB, so it fails under the 8 GB cap of ``make gate-top``
+       and elaborates only with ``GATE_TOP_MEM_KB=12000000``. ``top_streams`` has not run on
+       the netlist. Verilator reached 7.66 GB in 6 minutes before it was stopped, and by
+       the figures of smaller netlists it needs about 13 GB to verilate, over the cap
+       and more than the machine has free beside the layout runs. The netlist build of
+       the testbench also leaves out the bound checkers, the admission replay and the
+       frame ledger, which read ``bs_top`` inside (Implementation, Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
