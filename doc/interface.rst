@@ -215,7 +215,10 @@ stream's window ``[WIN_BASE, WIN_LIMIT)`` is not written and is dropped as
 burst starts and ends on a 16-byte boundary, so a ``WIN_BASE`` of ``0x1008`` admits
 records from ``0x1010`` on, and a ``WIN_LIMIT`` of ``0x20A8`` admits records that end by
 ``0x20A0``. An error response stops the stream's output until the stream is armed
-again, and the stream's later records are dropped as ``BUS_ERROR``.
+again, and the stream's later records are dropped as ``BUS_ERROR``. While no burst waits
+to be sent, ``m_axi_awid``, ``m_axi_awaddr`` and ``m_axi_awlen`` are 0, and while no
+beat waits, ``m_axi_wlast`` is 0, so these outputs are known from the first cycle after
+reset on. ``m_axi_wdata`` is not defined while ``m_axi_wvalid`` is low.
 
 Ring indices count records modulo 2N, where N is ``RING_SIZE``, not modulo 65536
 (unless N is 32768). The ring is full when its fill level, the producer index minus the

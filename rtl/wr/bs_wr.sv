@@ -394,9 +394,11 @@ module bs_wr
   assign awvalid = rst_n && !aw_empty && (outstanding < BURST_CNT_W'(MAX_BURSTS));
   assign aw_hs = awvalid && awready;
   assign aw_pop = aw_hs && aw_rec_last;
-  assign awid = AXI_ID_W'(aw_head.tag.stream);
-  assign awaddr = AXI_ADDR_W'(aw_second ? aw_head.page_next : aw_head.addr);
-  assign awlen = 8'(aw_beats - 1'b1);
+  // The FIFO storage has no reset, so the payload is held at zero while nothing waits to
+  // keep the port known from reset on.
+  assign awid = aw_empty ? '0 : AXI_ID_W'(aw_head.tag.stream);
+  assign awaddr = aw_empty ? '0 : AXI_ADDR_W'(aw_second ? aw_head.page_next : aw_head.addr);
+  assign awlen = aw_empty ? '0 : 8'(aw_beats - 1'b1);
   assign awsize = 3'd4;
   assign awburst = 2'b01;
   assign awlock = 1'b0;

@@ -166,7 +166,7 @@ module bs_wr_wch
 
   assign wvalid = rst_n && !out_empty;
   assign wdata = out_head.data;
-  assign wlast = out_head.tag.last;
+  assign wlast = !out_empty && out_head.tag.last;
 
   assign release_valid = out_pop && out_head.tag.last && out_head.tag.rec_last;
   assign release_engine = out_head.tag.engine;
