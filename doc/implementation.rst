@@ -323,7 +323,7 @@ the run times are long.
    ``bs_nms_rows`` | ``bs_nms_rows`` | | | | | | | | | | | | Not laid out
    ``bs_nms_glue`` | ``bs_nms`` | | | | | | | | | | | | Not laid out
    ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, a miss (below)
-   ``bs_msr_scale3`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
+   ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
    ``bs_msr_scale4`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
    ``bs_msr_scale5`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out at the current RTL (below)
    ``bs_msr_glue`` | ``bs_msr`` | ``a7c25d0`` | 3,022 | 0 | 18,518 | +1,168.2 | +1,402.3 | +9.2 | +5.9 | 0 | 0:14 h | 2.4 GB | Passes
@@ -569,7 +569,7 @@ writes the vectors where they were out of date.
    ``bs_det_filter21`` | Finished layout | ``a7c25d0`` | 3,000 | 82 s | Pass
    ``bs_det_filter27`` | Finished layout | ``a7c25d0`` | 3,000 | 527 s | Pass
    ``bs_det_filter39``, ``bs_det_filter51`` | none | | | | Not run, no netlist. Passes on the RTL
-   ``bs_msr_scale2`` to ``bs_msr_scale4`` | Synthesis | ``7265d9f`` | 9,000 | 380 to 805 s | Pass
+   ``bs_msr_scale3`` | Finished layout | ``1212c39`` | 9,000 | 46 s | Pass
    ``bs_msr_scale5`` | Finished layout | ``a7c25d0`` | 9,000 | 88 s | Pass
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
    ``bs_nms_rows`` | Synthesis, 35,329 cells and 48 macros | ``a7c25d0`` | 9,000 | 238 s | Pass
@@ -586,7 +586,8 @@ writes the vectors where they were out of date.
    ``bs_desc_acc_sum`` | Synthesis | ``02b41bd`` | 4,000 | 381 s | Pass
    ``bs_desc_acc_prod`` | none | | | | Not run, no netlist. Passes on the RTL
    ``bs_norm`` | Synthesis | ``fd30933`` | 3,000 | 248 s | Pass
-   ``bs_nms``, ``bs_sri``, ``bs_regs`` | none | | | | Not run, no netlist of the current RTL
+   ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
+   ``bs_nms``, ``bs_sri`` | none | | | | Not run, no netlist of the current RTL
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
 parameters of its row in Sub-units for layout, or by ``make pnr`` of that run, into a
