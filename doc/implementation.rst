@@ -266,6 +266,11 @@ example::
    make pnr PNR_TOP=bs_msr PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_msr_glue PNR_GLUE=bs_msr_scale \
        DIE_AREA="0 0 140.4 140.4" CORE_AREA="2.16 2.16 138.24 138.24"
 
+``bs_det_read`` is a sub-unit with the same problem. Its 5,514 pins need a die
+perimeter of 529 um, and at 35 % utilization its die has 386 um, so pin placement
+stops (``PPL-0024``). It is given the same die as the ``bs_msr`` glue run on its command
+line.
+
 ``bs_engine`` has one glue run for itself, ``bs_ori`` and ``bs_desc`` together, with every
 leaf sub-unit of the three in ``PNR_GLUE``. The glue run of ``bs_sched`` has
 ``PNR_GLUE=bs_sched_eval`` and keeps the ledger, the decision stages, claims, record
@@ -315,7 +320,7 @@ the run times are long.
    ``bs_det_filter27`` | ``bs_det_filter`` | ``a7c25d0`` | 15,437 | 0 | 6,452 | +624.1 | +1,132.4 | +42.8 | +7.2 | 0 | 0:49 h | 3.6 GB | Passes
    ``bs_det_filter39`` | ``bs_det_filter`` | | | | | | | | | | | | Not laid out
    ``bs_det_filter51`` | ``bs_det_filter`` | | | | | | | | | | | | Not laid out
-   ``bs_det_read`` | ``bs_det_read`` | | | | | | | | | | | | Not laid out
+   ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
    ``bs_det_glue`` | ``bs_det`` | | | | | | | | | | | | Not laid out
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
    ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``bb0e158`` | 34,458 | 0 | 12,404 | +31.2 | +871.6 | +28.8 | +9.0 | 0 | 1:40 h | 6.4 GB | Passes
