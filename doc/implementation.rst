@@ -326,7 +326,7 @@ the run times are long.
    ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``bb0e158`` | 34,458 | 0 | 12,404 | +31.2 | +871.6 | +28.8 | +9.0 | 0 | 1:40 h | 6.4 GB | Passes
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes
    ``bs_nms_rows`` | ``bs_nms_rows`` | | | | | | | | | | | | Not laid out
-   ``bs_nms_glue`` | ``bs_nms`` | | | | | | | | | | | | Not laid out
+   ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
    ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, a miss (below)
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
    ``bs_msr_scale4`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
