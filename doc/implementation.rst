@@ -312,7 +312,7 @@ the run times are long.
    :delim: |
 
    ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
-   ``bs_wr`` | ``bs_wr`` | ``a7c25d0`` | 18,212 | 2 | 7,521 | +163.0 | +913.5 | +27.9 | +6.5 | 0 | 1:15 h | 4.1 GB | Passes
+   ``bs_wr`` | ``bs_wr`` | ``0f82eaa`` | 18,299 | 2 | 7,526 | +204.4 | +940.7 | +39.6 | +6.4 | 0 | 0:36 h | 4.1 GB | Passes
    ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
    ``bs_det_filter9`` | ``bs_det_filter`` | ``54eaa5e`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:53 h | 4.0 GB | Passes, results not kept
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
@@ -327,7 +327,7 @@ the run times are long.
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes
    ``bs_nms_rows`` | ``bs_nms_rows`` | | | | | | | | | | | | Not laid out
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
-   ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, a miss (below)
+   ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | No finished layout after three attempts, a miss (below)
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
    ``bs_msr_scale4`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
    ``bs_msr_scale5`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out at the current RTL (below)
@@ -395,8 +395,17 @@ the macros' write pins, had up to -230.6 ps of hold slack before repair. At 35 %
 utilization six of its 4,365 hold buffers found no legal site (``DPL-0036``). At 30 %
 the repair placed its 3,369 buffers, and global routing ended after its 30 extra
 iterations (58.5 minutes) with 24 edges over capacity (14 on M6, 6 on M4), all next to
-the macros' read data pins. That is its best figure. The 25 % utilization and 4 um halo
-of ``syn/config.mk`` come from these two runs.
+the macros' read data pins. The 25 % utilization and 4 um halo of ``syn/config.mk``
+come from these two runs. The third attempt, at those settings and ``1212c39``, is its
+best figure. Clock tree synthesis added 5,466 hold buffers, global routing ended
+without overflow (58,594 cells, +353.6 ps of setup and +14.5 ps of hold slack over both
+corners), and detailed routing reached 0 DRC after six repair passes (9,761 violations
+after the first) with a peak of 12.6 GB. The final report then stopped at
+``PSM-0069``: in a channel of standard cell rows between macros, at x = 257 to 261 um of
+the 292.5 um die, 300 fill cells, 120 edge cells and two buffers have a ``VDD`` pin that
+the power grid does not reach. No stripe of M5 falls in that channel, so its M1 and M2
+rails have no via up to the grid. The run has no final slack per corner and does not
+pass.
 
 ``bs_msr_scale3`` and ``bs_msr_scale4`` passed clock tree synthesis at 25 % and a 4 um
 halo (3,032 and 2,794 hold buffers) and global routing without overflow, after 4 to 6
@@ -562,7 +571,7 @@ writes the vectors where they were out of date.
    :widths: 16 22 9 7 7 39
    :delim: |
 
-   ``bs_wr`` | Finished layout | ``a7c25d0`` | not printed | 28 s | Pass
+   ``bs_wr`` | Finished layout | ``0f82eaa`` | not printed | 3 s | Pass
    ``bs_adm`` | Finished layout | ``bb0e158`` | 1,149 | 140 s | Pass with the testbench of ``d792355``: 156 candidates, 115 admitted, 12 to a full queue
    ``bs_iig`` | Synthesis of the layout run | ``a7c25d0`` | 13,708 | 107 s | Pass with the testbench of ``d792355``: five frames refused (11 ingress errors, 1 timing error)
    ``bs_sched`` | Synthesis of the layout run, 40,693 cells | ``a7c25d0`` | 7,858 | 88 s | Pass with the testbench of ``d792355``: 12 drops in the pool traffic, every output predicted in 6,263 cycles
