@@ -682,48 +682,43 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
 
    * - Step
      - Figures
-   * - Synthesis at ``02a3c75``
-     - 805,053 cells, of them 612 macros (598 ``fakeregfile_128x64``, 12
-       ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``) and 116,257 flops, and
-       279,216 um\ :sup:`2`. Yosys took 34 minutes 15 s (2,097 processor s) with a peak
-       of 2.74 GB, under ``ulimit -v`` of 12 GB, and ``synth_check.txt`` reports no
-       problem. The netlist is 115 MB. A first attempt was stopped in technology mapping
-       when the machine ran out of memory beside two layout runs.
+   * - Synthesis at ``0f82eaa``
+     - 806,031 cells, of them 612 macros (598 ``fakeregfile_128x64``, 12
+       ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``), and 279,346 um\ :sup:`2`, of
+       which 15 % in flops. Yosys took 38 minutes 51 s with a peak of 2.76 GB, under
+       ``ulimit -v`` of 12 GB, and ``synth_check.txt`` reports no problem.
+   * - Icarus, whole netlist, 12 GB
+     - Passes. ``iverilog`` took 3 minutes 19 s with a peak of 8.79 GB, and ``vvp``
+       1 minute 2 s with a peak of 3.08 GB. The valids and readies are 0 in reset,
+       every control output listed above is known in each of the 20 cycles after reset,
+       and the four registers read as expected.
+   * - Icarus, whole netlist, 8 GB
+     - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.99 GB (netlist of
+       ``02a3c75``). It takes about 10 KB an instance (337 MB for the ``bs_norm``
+       netlist alone), so ``make gate-top`` needs ``GATE_TOP_MEM_KB=12000000``.
    * - Verilator, whole netlist
      - Not run to the end. Under the 8 GB cap Verilator had reached 7.66 GB after 6
        minutes of verilation when it was stopped from outside (``SIGTERM``), while the
-       machine had under 2 GB free. Its front end took 615 MB for the 32,690 instances
-       of the ``bs_norm`` netlist alone and 845 MB for a generated netlist of 50,000
-       cells, about 17 KB an instance, so the whole netlist needs about 13 GB before its
-       C++ is compiled. Hierarchical verilation (``--hierarchical``) of a generated
-       netlist of four 20,000-cell blocks took 1.21 GB in its top-level pass, no less
-       than a flat build.
-   * - Icarus, whole netlist, 8 GB
-     - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.99 GB. It had
-       taken 337 MB for the ``bs_norm`` netlist alone, about 10 KB an instance.
-   * - Icarus, whole netlist, 12 GB
-     - ``iverilog`` took 2 minutes 44 s with a peak of 8.77 GB, and ``vvp`` 49 s with a
-       peak of 3.08 GB. Fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen`` and
-       ``m_axi_wlast`` are X from the third reset cycle on and stay X through the 20
-       cycles and the four reads, while ``m_axi_awvalid`` and ``m_axi_wvalid`` are 0.
-       Every other check holds: the valids and readies are 0 in reset, every other
-       control output is known, and the four registers read as expected.
+       machine had under 2 GB free (netlist of ``02a3c75``). Its front end took 615 MB
+       for the 32,690 instances of the ``bs_norm`` netlist alone and 845 MB for a
+       generated netlist of 50,000 cells, about 17 KB an instance, so the whole netlist
+       needs about 13 GB before its C++ is compiled. Hierarchical verilation
+       (``--hierarchical``) of a generated netlist of four 20,000-cell blocks took
+       1.21 GB in its top-level pass, no less than a flat build.
    * - RTL with ``BS_TB_NETLIST``
      - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
        defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
        probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles.
        The same RTL passes ``tb_top_gate`` in Verilator, in 38 cycles.
 
-The four unknown outputs are driven straight from the heads of the writer's AW and W
-FIFOs (``aw_head`` in ``bs_wr``, ``out_head.tag.last`` in ``bs_wr_wch``), whose storage
-has no reset, so they hold X until the first burst is queued. AXI4 does not require
-these signals to be known while their valid is low, and the unit testbench
-``tb_wr_gate`` does not check them. The top-level check counts them as
-control outputs and fails. The fix belongs in the RTL: reset the head entries, or drive
-the payload to 0 while the FIFO is empty.
+The first Icarus run, on the netlist of ``02a3c75``, failed: ``m_axi_awid``,
+``m_axi_awaddr``, ``m_axi_awlen`` and ``m_axi_wlast`` came straight from the heads of the
+writer's AW and W FIFOs, whose storage has no reset, and stayed X until the first burst
+while their valids were 0. AXI4 allows that, but the check counts them as control
+outputs. Since ``0f82eaa`` the writer holds them at 0 while nothing waits (Balasore-SURF
+interface, Record output), and the netlist of that commit passes.
 
-So the sign-off check on the top-level netlist is still open. Icarus needs a machine
-with about 10 GB free and ``GATE_TOP_MEM_KB=12000000``, which ``dv/gate/gate_top.sh
-icarus`` runs alone. Verilator needs about 16 GB, or a build that verilates the units
-separately with less memory than 5.052's hierarchical mode takes. Until then records
-are checked at gate level only by the unit testbenches.
+The top-level test on the netlist is still open. Verilator needs about 16 GB for this
+netlist, more than the machine had free beside the layout runs, or a build that
+verilates the units separately with less memory than the hierarchical mode of Verilator
+5.052 takes. Until then records are checked at gate level only by the unit testbenches.

@@ -20,10 +20,6 @@ Failing tests
        is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
        (0.996 within 2 LSB) meet their targets. Recall is measured on the
        ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
-   * - ``tb_top_gate``
-     - Outside CI (``make gate-top``). On the synthesized layout build, ``m_axi_awid``,
-       ``m_axi_awaddr``, ``m_axi_awlen`` and ``m_axi_wlast`` are X after reset from X,
-       see Gate level, top-level netlist below.
 
 Missed targets and missing features
 -----------------------------------
@@ -65,18 +61,15 @@ Missed targets and missing features
        find a netlist that differs from the RTL and not an error that both share. No top-level test has run on a
        netlist, see the next row.
    * - Gate level, top-level netlist (``make gate-top``)
-     - The synthesized layout build has 805,053 cells with 612 macros. Reset from X in
-       Icarus (``tb_top_gate``) fails: ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``
-       and ``m_axi_wlast`` stay X from reset until the first burst, because they come
-       straight from the heads of the AW and W FIFOs of ``bs_wr``, whose storage has no
-       reset. Their valids are 0 and every other control output is known. The
-       elaboration needs 8.8 GB, so it fails under the 8 GB cap of ``make gate-top``
-       and elaborates only with ``GATE_TOP_MEM_KB=12000000``. ``top_streams`` has not run on
-       the netlist. Verilator reached 7.66 GB in 6 minutes before it was stopped, and by
-       the figures of smaller netlists it needs about 13 GB to verilate, over the cap
-       and more than the machine has free beside the layout runs. The netlist build of
-       the testbench also leaves out the bound checkers, the admission replay and the
-       frame ledger, which read ``bs_top`` inside (Implementation, Top-level netlist).
+     - The synthesized layout build (806,031 cells with 612 macros, ``0f82eaa``) leaves
+       reset from X in Icarus with every control output known (``tb_top_gate``), but
+       its elaboration needs 8.8 GB, so ``make gate-top`` must be given
+       ``GATE_TOP_MEM_KB=12000000``. No top-level test has run on the netlist. By the
+       figures of smaller netlists Verilator needs about 13 GB to verilate it and about
+       16 GB in all, more than the machine had free beside the layout runs, and its
+       hierarchical mode did not lower the peak. The netlist build of the testbench also
+       leaves out the bound checkers, the admission replay and the frame ledger, which
+       read ``bs_top`` inside (Implementation, Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
