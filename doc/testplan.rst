@@ -1436,6 +1436,14 @@ and gate-level runs in Icarus shared the two cores for about 40 processor minute
 the run alone needs less. The test stage spent 53.6 processor minutes on compiles in 31
 builds and 63.5 on test runs, and coverage was 98.9 % of lines and 99.1 % of branches.
 
+The latest full run, ``taskset -c 5,6,7 bash .ci/run`` (``nproc`` gives 3) in a clean
+clone at ``c8592de`` with an empty ``HOME``, took 31.0 minutes beside two layout runs
+and a synthesis on the other cores and ended with 286 passed and 0 failed
+(``tlm_float_texture`` listed). Its test stage spent 1,754 processor seconds on compiles
+in 31 builds and 2,678 on test runs, less than the two-core run above, so that run's
+77.8 minutes stays the figure for two cores. Coverage was 98.9 % of lines and 99.1 % of
+branches over 171 tests.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
