@@ -351,7 +351,9 @@ the run times are long.
    ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
    ``bs_sri`` | ``bs_sri`` | | | | | | | | | | | | Not laid out
 
-The RTL of every passing run is that of the current design. The glue runs not yet made
+The RTL of every passing run is that of the current design. Since ``1212c39``, the
+commit of ``bs_msr_scale3``, the store has changed only in a comment and in its bound
+checker, which synthesis does not read. The glue runs not yet made
 are named here as ``<unit>_glue``. The ``bs_det_filter9`` run was made before the flow
 kept its results, so its netlist has to be made again before ``make gate`` can use it.
 ``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
