@@ -319,7 +319,7 @@ the run times are long.
    ``bs_det_filter21`` | ``bs_det_filter`` | ``a7c25d0`` | 13,411 | 0 | 5,760 | +674.5 | +1,168.7 | +40.6 | +10.1 | 0 | 0:44 h | 3.1 GB | Passes
    ``bs_det_filter27`` | ``bs_det_filter`` | ``a7c25d0`` | 15,437 | 0 | 6,452 | +624.1 | +1,132.4 | +42.8 | +7.2 | 0 | 0:49 h | 3.6 GB | Passes
    ``bs_det_filter39`` | ``bs_det_filter`` | | | | | | | | | | | | Not laid out
-   ``bs_det_filter51`` | ``bs_det_filter`` | | | | | | | | | | | | Not laid out
+   ``bs_det_filter51`` | ``bs_det_filter`` | ``02a3c75`` | 17,054 | 0 | 8,142 | +547.8 | +1,109.6 | +43.9 | +9.5 | 0 | 0:22 h | 4.2 GB | Passes
    ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
    ``bs_det_glue`` | ``bs_det`` | | | | | | | | | | | | Not laid out
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
