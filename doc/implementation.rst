@@ -579,12 +579,13 @@ writes the vectors where they were out of date.
    ``bs_sched`` | Synthesis of the layout run, 40,693 cells | ``a7c25d0`` | 7,858 | 88 s | Pass with the testbench of ``d792355``: 12 drops in the pool traffic, every output predicted in 6,263 cycles
    ``bs_sched_e3`` | Synthesis, three engines | ``02a3c75`` | 3,981 | 18 s | Pass: 224 dispatches and 16 drops, 19 ties of virtual time, every cycle predicted by the one reading of the dispatch specification, the same on the RTL
    ``bs_det_sched`` | Finished layout | ``02b41bd`` | 8,000 | 108 s | Pass
-   ``bs_det_read`` | Synthesis | ``fd30933`` | 4,000 | 279 s | Pass
+   ``bs_det_read`` | Finished layout | ``02a3c75`` | 4,000 | 44 s | Pass, with a reset in mid-traffic at cycle 2,000
    ``bs_det_filter9`` | Synthesis | ``a501a23`` | 3,000 | 265 s | Pass
    ``bs_det_filter15`` | Finished layout | ``a7c25d0`` | 3,000 | 471 s | Pass
    ``bs_det_filter21`` | Finished layout | ``a7c25d0`` | 3,000 | 82 s | Pass
    ``bs_det_filter27`` | Finished layout | ``a7c25d0`` | 3,000 | 527 s | Pass
-   ``bs_det_filter39``, ``bs_det_filter51`` | none | | | | Not run, no netlist. Passes on the RTL
+   ``bs_det_filter51`` | Finished layout | ``02a3c75`` | 3,000 | 58 s | Pass
+   ``bs_det_filter39`` | none | | | | Not run, no netlist. Passes on the RTL
    ``bs_msr_scale3`` | Finished layout | ``1212c39`` | 9,000 | 46 s | Pass
    ``bs_msr_scale5`` | Finished layout | ``a7c25d0`` | 9,000 | 88 s | Pass
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
