@@ -318,7 +318,7 @@ the run times are long.
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
    ``bs_det_filter21`` | ``bs_det_filter`` | ``a7c25d0`` | 13,411 | 0 | 5,760 | +674.5 | +1,168.7 | +40.6 | +10.1 | 0 | 0:44 h | 3.1 GB | Passes
    ``bs_det_filter27`` | ``bs_det_filter`` | ``a7c25d0`` | 15,437 | 0 | 6,452 | +624.1 | +1,132.4 | +42.8 | +7.2 | 0 | 0:49 h | 3.6 GB | Passes
-   ``bs_det_filter39`` | ``bs_det_filter`` | | | | | | | | | | | | Not laid out
+   ``bs_det_filter39`` | ``bs_det_filter`` | ``02a3c75`` | 16,014 | 0 | 7,238 | +611.4 | +1,133.3 | +44.4 | +11.4 | 0 | 0:30 h | 3.6 GB | Passes
    ``bs_det_filter51`` | ``bs_det_filter`` | ``02a3c75`` | 17,054 | 0 | 8,142 | +547.8 | +1,109.6 | +43.9 | +9.5 | 0 | 0:22 h | 4.2 GB | Passes
    ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
    ``bs_det_glue`` | ``bs_det`` | | | | | | | | | | | | Not laid out
@@ -336,7 +336,7 @@ the run times are long.
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
    ``bs_sched_eval2`` | ``bs_sched_eval`` | ``415b7e2`` | 4,410 | 0 | 2,258 | +658.7 | +796.9 | +27.9 | +14.6 | 0 | 0:27 h | 1.7 GB | Passes
    ``bs_sched_eval3`` | ``bs_sched_eval`` | ``415b7e2`` | 5,878 | 0 | 2,258 | +214.9 | +794.7 | +31.1 | +13.0 | 0 | 0:32 h | 1.9 GB | Passes
-   ``bs_sched_glue`` | ``bs_sched`` | | | | | | | | | | | | Not laid out
+   ``bs_sched_glue`` | ``bs_sched`` | ``02a3c75`` | 11,891 | 0 | 20,017 | +100.3 | +522.4 | +69.8 | +29.2 | 0 | 0:32 h | 3.8 GB | Passes, in a die of 145.8 um square for its 5,236 port bits
    ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
