@@ -585,7 +585,7 @@ writes the vectors where they were out of date.
    ``bs_det_filter21`` | Finished layout | ``a7c25d0`` | 3,000 | 82 s | Pass
    ``bs_det_filter27`` | Finished layout | ``a7c25d0`` | 3,000 | 527 s | Pass
    ``bs_det_filter51`` | Finished layout | ``02a3c75`` | 3,000 | 58 s | Pass
-   ``bs_det_filter39`` | none | | | | Not run, no netlist. Passes on the RTL
+   ``bs_det_filter39`` | Finished layout | ``02a3c75`` | 3,000 | 51 s | Pass
    ``bs_msr_scale3`` | Finished layout | ``1212c39`` | 9,000 | 46 s | Pass
    ``bs_msr_scale5`` | Finished layout | ``a7c25d0`` | 9,000 | 88 s | Pass
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
