@@ -329,7 +329,7 @@ the run times are long.
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
    ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | No finished layout after three attempts, a miss (below)
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
-   ``bs_msr_scale4`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out, stopped for memory (below)
+   ``bs_msr_scale4`` | ``bs_msr_scale`` | ``1212c39`` | 42,501 | 39 | 54,849 | +330.6 | +1,043.2 | +30.9 | +11.7 | 0 | 0:56 h | 10.1 GB | Passes
    ``bs_msr_scale5`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out at the current RTL (below)
    ``bs_msr_glue`` | ``bs_msr`` | ``a7c25d0`` | 3,022 | 0 | 18,518 | +1,168.2 | +1,402.3 | +9.2 | +5.9 | 0 | 0:14 h | 2.4 GB | Passes
    ``bs_sched_eval0`` | ``bs_sched_eval`` | ``415b7e2`` | 4,501 | 0 | 2,258 | +682.2 | +792.8 | +30.6 | +11.2 | 0 | 0:20 h | 1.7 GB | Passes
@@ -340,7 +340,7 @@ the run times are long.
    ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
-   ``bs_ori_haar`` | ``bs_ori_haar`` | | | | | | | | | | | | Not laid out
+   ``bs_ori_haar`` | ``bs_ori_haar`` | ``02a3c75`` | 15,488 | 0 | 6,934 | +641.3 | +1,150.7 | +43.0 | +15.4 | 0 | 0:27 h | 4.6 GB | Passes
    ``bs_ori_sector`` | ``bs_ori_sector`` | | | | | | | | | | | | Not laid out
    ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
    ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | | | | | | | | | | | | Not laid out
@@ -409,11 +409,15 @@ the power grid does not reach. No stripe of M5 falls in that channel, so its M1 
 rails have no via up to the grid. The run has no final slack per corner and does not
 pass.
 
-``bs_msr_scale3`` and ``bs_msr_scale4`` passed clock tree synthesis at 25 % and a 4 um
-halo (3,032 and 2,794 hold buffers) and global routing without overflow, after 4 to 6
-extra iterations. Their detailed routing was stopped so that ``bs_msr_scale5`` could
-finish: ``bs_msr_scale3`` had reached 7.9 GB at 20 % of its first pass, growing by about
-0.5 GB a minute, and the machine had 3.2 GB left.
+At 25 % and a 4 um halo ``bs_msr_scale3`` and ``bs_msr_scale4`` pass every check at
+the store with refused frames. Their detailed routing needs more memory than that of
+any run without macros: ``bs_msr_scale3`` grew to 6.7 GB by 20 % of its first pass and
+held 11.2 GB at its peak, ``bs_msr_scale4`` 10.1 GB and ``bs_msr_scale2`` 12.6 GB, so
+no two scales fit on the machine together in detailed routing. Most of the growth
+comes in the first quarter of the first pass. A detailed route that is stopped can be
+started again from its global route by the same ``make pnr`` command, which is how
+``bs_msr_scale2`` and ``bs_msr_scale4`` were run one after the other.
+``bs_msr_scale5`` has not been laid out at this RTL.
 
 ``bs_iig`` has no finished layout after six attempts. The best, at ``02b41bd`` with its
 macros in columns and the sparse rail vias, passed clock tree synthesis and global
