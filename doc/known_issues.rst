@@ -31,35 +31,36 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - Twenty runs pass every sign-off check at the current RTL (Implementation, Layout
-       runs). These have no layout at the current RTL: ``bs_iig``, ``bs_regs``,
-       ``bs_sri``, the store scales 2 to 4, ``bs_nms_rows``, ``bs_det_read``, the filters
-       of L 39 and 51, ``bs_norm``, ``bs_ori_haar``, ``bs_ori_sector``, both halves of
-       ``bs_desc_acc``, and the glue runs of ``bs_det``, ``bs_nms``, ``bs_sched`` and
-       ``bs_engine``. ``bs_regs`` passed with a ``QUEUE_DEPTH`` of 16 at a commit with
-       the same RTL, and its results were not kept. ``bs_msr_scale2`` has no finished
-       layout after two attempts, and its best figure is 24 edges over capacity in
-       global routing at 30 % utilization. ``bs_iig`` has none after six, and its best
-       run reached 80 % of the first detailed routing pass with 1,718 violations at
-       9.0 GB before it was stopped for memory. The detailed router's memory grows with
-       its progress, so ``bs_iig`` and runs of its size must run with no other large
-       layout beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at BC, on a
-       path from an input port to a bank macro, and both halves of the solve with about
-       30 ps of setup slack at WC, on paths from their entry ports.
+     - 28 runs pass every sign-off check at the current RTL (Implementation, Layout
+       runs). These have no layout at the current RTL: ``bs_iig``, ``bs_sri``, the store
+       scales 2 and 5, ``bs_nms_rows``, ``bs_norm``, ``bs_ori_sector``, both halves of
+       ``bs_desc_acc``, and the glue runs of ``bs_det`` and ``bs_engine``.
+       ``bs_msr_scale2`` has no finished layout after three attempts. Its best, at 25 %
+       utilization and a 4 um macro halo, routes to 0 DRC and then fails the power grid
+       check of the final report (``PSM-0069``), because a channel of standard cell rows
+       between its macros has no M5 stripe to connect its rails to. ``bs_iig`` has none
+       after six attempts, and its best run reached 80 % of the first detailed routing
+       pass with 1,718 violations at 9.0 GB before it was stopped for memory.
+       ``bs_sri`` was stopped by the kernel for lack of memory at 80 % of its first
+       detailed routing pass (7.8 GB), beside two store scales. The detailed router's
+       memory grows with its progress, and a store scale needs 10 to 12.6 GB, so the
+       scales, ``bs_iig`` and runs of their size must run with no other large layout
+       beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at BC, on a path from
+       an input port to a bank macro, and both halves of the solve with about 30 ps of
+       setup slack at WC, on paths from their entry ports.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - ``bs_nms`` as a whole, ``bs_sri`` and ``bs_regs`` have no
-       netlist of the current RTL, and the netlists of ``bs_det_filter39``,
-       ``bs_det_filter51`` and ``bs_desc_acc_prod`` have not been made, so these run on
-       the RTL only (``make gate-rtl``). The other runs pass, several of them on a
-       synthesis rather than a finished layout, and the layout of ``bs_det_filter9`` was
-       not kept (Implementation, Gate-level simulation). The glue run of ``bs_msr`` has
-       no testbench. The sub-unit testbenches compare the netlist with the RTL, so they
-       find a netlist that differs from the RTL and not an error that both share. No top-level test has run on a
-       netlist, see the next row.
+     - ``bs_nms`` as a whole and ``bs_sri`` have no netlist of the current RTL, and the
+       netlist of ``bs_desc_acc_prod`` has not been made, so these run on the RTL only
+       (``make gate-rtl``). The other runs pass, several of them on a synthesis rather
+       than a finished layout, and the layout of ``bs_det_filter9`` was not kept
+       (Implementation, Gate-level simulation). The glue runs have no testbench of their
+       own. The sub-unit testbenches compare the netlist with the RTL, so they find a
+       netlist that differs from the RTL and not an error that both share. No top-level
+       test has run on a netlist, see the next row.
    * - Gate level, top-level netlist (``make gate-top``)
      - The synthesized layout build (806,031 cells with 612 macros, ``0f82eaa``) leaves
        reset from X in Icarus with every control output known (``tb_top_gate``), but
