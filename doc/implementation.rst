@@ -430,6 +430,10 @@ end caps and tap cells along the rows that the macro columns cut. Its detailed r
 grows by about 0.7 GB for every 10 % of the first pass, so the pass needs about
 10.5 GB, and ``bs_iig`` must run with no other large layout beside it.
 
+``bs_sri`` (``02a3c75``) has no finished layout. Its one attempt passed global routing
+and was stopped by the kernel for lack of memory at 80 % of its first detailed routing
+pass, with 4,483 violations and 7.8 GB, while two store scales routed beside it.
+
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
