@@ -595,7 +595,8 @@ writes the vectors where they were out of date.
    ``bs_det_filter51`` | Finished layout | ``02a3c75`` | 3,000 | 58 s | Pass
    ``bs_det_filter39`` | Finished layout | ``02a3c75`` | 3,000 | 51 s | Pass
    ``bs_msr_scale3`` | Finished layout | ``1212c39`` | 9,000 | 46 s | Pass
-   ``bs_msr_scale5`` | Finished layout | ``a7c25d0`` | 9,000 | 88 s | Pass
+   ``bs_msr_scale4`` | Finished layout | ``1212c39`` | 9,000 | 48 s | Pass
+   ``bs_msr_scale2``, ``bs_msr_scale5`` | Synthesis | ``7265d9f`` | 9,000 | 380 to 805 s | Pass at the store before the refusal of frames, not run at the current RTL
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
    ``bs_nms_rows`` | Synthesis, 35,329 cells and 48 macros | ``a7c25d0`` | 9,000 | 238 s | Pass
    ``bs_nms_solve_cof`` | Finished layout | ``bb0e158`` | 3,000 | 291 s | Pass
@@ -605,7 +606,7 @@ writes the vectors where they were out of date.
    ``bs_ori_weight`` | Finished layout | ``bb0e158`` | 2,000 | 25 s | Pass
    ``bs_ori_bin_cordic`` | Finished layout | ``a7c25d0`` | 3,000 | 43 s | Pass
    ``bs_ori_final_cordic`` | Finished layout | ``a7c25d0`` | 3,000 | 75 s | Pass
-   ``bs_ori_haar`` | Synthesis | ``fd30933`` | 3,000 | 406 s | Pass
+   ``bs_ori_haar`` | Finished layout | ``02a3c75`` | 3,000 | 44 s | Pass
    ``bs_ori_sector`` | Synthesis | ``fd30933`` | 3,000 | 208 s | Pass
    ``bs_desc_addr`` | Finished layout | ``bb0e158`` | 4,200 | 4 s | Pass
    ``bs_desc_acc_sum`` | Synthesis | ``02b41bd`` | 4,000 | 381 s | Pass
