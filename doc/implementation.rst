@@ -321,7 +321,7 @@ the run times are long.
    ``bs_det_filter39`` | ``bs_det_filter`` | ``02a3c75`` | 16,014 | 0 | 7,238 | +611.4 | +1,133.3 | +44.4 | +11.4 | 0 | 0:30 h | 3.6 GB | Passes
    ``bs_det_filter51`` | ``bs_det_filter`` | ``02a3c75`` | 17,054 | 0 | 8,142 | +547.8 | +1,109.6 | +43.9 | +9.5 | 0 | 0:22 h | 4.2 GB | Passes
    ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
-   ``bs_det_glue`` | ``bs_det`` | | | | | | | | | | | | Not laid out
+   ``bs_det_glue`` | ``bs_det`` | ``02a3c75`` | 9,667 | 0 | 45,959 | +1,267.9 | +1,425.9 | +21.2 | +10.5 | 0 | 0:33 h | 3.9 GB | Passes, in a die of 218.7 um square for its 7,831 port bits
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
    ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``bb0e158`` | 34,458 | 0 | 12,404 | +31.2 | +871.6 | +28.8 | +9.0 | 0 | 1:40 h | 6.4 GB | Passes
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes

@@ -31,10 +31,10 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - 28 runs pass every sign-off check at the current RTL (Implementation, Layout
+     - 29 runs pass every sign-off check at the current RTL (Implementation, Layout
        runs). These have no layout at the current RTL: ``bs_iig``, ``bs_sri``, the store
        scales 2 and 5, ``bs_nms_rows``, ``bs_norm``, ``bs_ori_sector``, both halves of
-       ``bs_desc_acc``, and the glue runs of ``bs_det`` and ``bs_engine``.
+       ``bs_desc_acc``, and the glue run of ``bs_engine``.
        ``bs_msr_scale2`` has no finished layout after three attempts. Its best, at 25 %
        utilization and a 4 um macro halo, routes to 0 DRC and then fails the power grid
        check of the final report (``PSM-0069``), because a channel of standard cell rows
