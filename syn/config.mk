@@ -44,6 +44,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 10 %. Our copy of the grid spaces those cuts 1.08 um apart.
 export PDN_TCL          = $(BS_ROOT)/syn/pdn.tcl
 
+# Rows between macros can be narrower than the 5.4 um pitch of the M5 straps and miss the
+# VDD strap (bs_msr_scale2, a channel at x = 257 um). syn/tapcell.tcl removes row segments
+# under 6 um, which changes nothing on a unit without macros, and syn/pdn_check.tcl stops
+# the floorplan if any placed cell still has no path to the grid.
+export TAPCELL_TCL      = $(BS_ROOT)/syn/tapcell.tcl
+export POST_PDN_TCL     = $(BS_ROOT)/syn/pdn_check.tcl
+
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
 
