@@ -48,6 +48,8 @@ Configuration
    ``MACRO_PLACE_HALO`` | 2 um | Default halo
    ``PLACE_DENSITY`` | 0.55 |
    ``PDN_TCL`` | ``syn/pdn.tcl`` | Sparse rail vias (Power grid)
+   ``TAPCELL_TCL`` | ``syn/tapcell.tcl`` | The platform's tap and end cells, with row segments under 6 um removed, so that every row meets an M5 strap of each net (Power grid)
+   ``POST_PDN_TCL`` | ``syn/pdn_check.tcl`` | The floorplan stops if a placed cell has no path to ``VDD`` or ``VSS`` (Power grid)
    ``CTS_BUF_DISTANCE`` | 60 um | The macro tree's long leaf wires gave up to 400 ps of skew against the register tree on ``bs_iig``. Buffering every 60 um took the worst hold miss at the macro pins from 130 to 73 ps before repair
    ``SKIP_CTS_REPAIR_TIMING``, ``POST_CTS_TCL`` | 1, ``syn/post_cts.tcl`` | The ports are timed against our own tree before the repair (Port timing after clock tree synthesis)
    ``HOLD_SLACK_MARGIN`` | 15 ps | Over the 20 ps hold uncertainty. Detailed routing lowers the hold slack by up to 8.3 ps after the last repair. At 30 ps every flop fed directly by another flop (16 to 18 ps of slack at BC) needed a hold buffer, and the delay lines of ``bs_det_filter`` ran into the resizer's buffer limit of 20 % of the cells
@@ -65,6 +67,47 @@ change: the M1 to M2 rail vias are cut every 1.08 um instead of every 36 nm. The
 router's memory grows with the fixed shapes of every region it has routed, and those
 vias were 2.3 million cuts on ``bs_iig``. On a copy of its global route without them the
 route reached 10 % of the first pass at 3.4 GB instead of 5.8 GB.
+
+The rails of a row reach the grid only through an M5 strap that crosses the row. The
+straps of each net are 5.4 um apart, so a row segment narrower than that can lie between
+two of them. Between macros the rows are cut 2 um from each macro
+(``MACRO_ROWS_HALO_X``), and on the store scales the macro placer leaves 8 um between
+macro columns (two halos of 4 um), which leaves channels of rows 3.9 um wide. On
+``bs_msr_scale2`` the channel at x = 256.8 to 260.8 um has a ``VSS`` strap inside, but
+its nearest ``VDD`` strap (x = 260.658 to 260.778 um) runs past the end of the rails.
+The grid generator adds a strap in such a channel, but only along the macros beside
+it. The rows at each end of every macro, in the macro's 2 um halo, stay without a
+``VDD`` via: 30 pieces of ``VDD`` rail on M1 and M2 and the 120 tap and end cells on
+them, the same 120 edge cells that ``PSM-0069`` named in the final report.
+
+``syn/tapcell.tcl`` therefore runs the platform's ``tapcell`` with ``-row_min_width 6.0``.
+Any segment of 6 um or more contains a whole strap of each net (5.4 um pitch plus the
+0.12 um strap), and the straps of the core grid pass over the register file macros,
+which block only M1 to M4. A unit without macros has rows the width of its core, so its
+floorplan does not change. ``syn/pdn_check.tcl`` then runs ``check_power_grid
+-floorplanning`` on both nets after the grid is built, so a floating row stops the run at
+floorplan with a report in ``2_4_pdn_VDD.rpt`` or ``2_4_pdn_VSS.rpt``, instead of in the
+final report hours later.
+
+We checked the change by taking runs through floorplan only (synthesis, macro
+placement, tap cells and grid, with ``syn/unit.sh <module> floorplan``) at ``c22c977``,
+with the old and the new settings, and running ``check_power_grid -floorplanning`` on
+both nets of each ``2_floorplan.odb``. The macro placement was the same both times.
+
+.. csv-table::
+   :header: "Run", "Rows before (um\ :sup:`2`)", "Removed (um\ :sup:`2`)", "Removed outside the 4 um macro halos (um\ :sup:`2`)", "Grid check before", "Grid check after"
+   :widths: 18 14 12 20 18 18
+   :delim: |
+
+   ``bs_msr_scale2`` | 54,728 | 8,390 | 0 | ``VDD`` fails, 120 tap and end cells at x = 256.8 to 260.8 um | Both pass
+   ``bs_msr_scale5`` | 31,653 | 4,212 | 42.9 | Both pass | Both pass
+   ``bs_nms_rows`` | 51,615 | 6,348 | 0 | ``VSS`` fails, 32 tap and end cells at x = 271.4 to 273.3 um | Both pass
+   ``bs_desc_addr`` (no macros) | | 0 | | Both pass | Both pass, the same ``2_floorplan.odb`` byte for byte
+
+Each macro has a soft placement blockage of 4 um around it (``MACRO_PLACE_HALO``), in
+which global placement puts no cell and only legalization may. The removed rows lie
+inside these blockages, so the room for cells is nearly unchanged. In the failed run of
+``bs_msr_scale2`` the floating channel held only fill, tap and end cells and two buffers.
 
 Port timing after clock tree synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +450,11 @@ after the first) with a peak of 12.6 GB. The final report then stopped at
 the 292.5 um die, 300 fill cells, 120 edge cells and two buffers have a ``VDD`` pin that
 the power grid does not reach. No stripe of M5 falls in that channel, so its M1 and M2
 rails have no via up to the grid. The run has no final slack per corner and does not
-pass.
+pass. Since ``c22c977`` these rows are not made and its floorplan passes the grid check
+(Power grid). The run has not been made again. The next attempt is, from a clean
+worktree of that commit or a later one::
+
+   make pnr PNR_TOP=bs_msr_scale PNR_PARAMS="S0 2 MAX_WIDTH 320" PNR_NAME=bs_msr_scale2 PNR_JOBS=2
 
 At 25 % and a 4 um halo ``bs_msr_scale3`` and ``bs_msr_scale4`` pass every check at
 the store with refused frames. Their detailed routing needs more memory than that of

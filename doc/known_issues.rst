@@ -38,7 +38,10 @@ Missed targets and missing features
        ``bs_msr_scale2`` has no finished layout after three attempts. Its best, at 25 %
        utilization and a 4 um macro halo, routes to 0 DRC and then fails the power grid
        check of the final report (``PSM-0069``), because a channel of standard cell rows
-       between its macros has no M5 stripe to connect its rails to. ``bs_iig`` has none
+       between its macros has no M5 stripe to connect its rails to. Row segments under
+       6 um are no longer made, and its floorplan and that of ``bs_nms_rows`` (which had
+       the same fault on ``VSS``) now pass the grid check, but neither has been laid out
+       since. ``bs_iig`` has none
        after six attempts, and its best run reached 80 % of the first detailed routing
        pass with 1,718 violations at 9.0 GB before it was stopped for memory.
        ``bs_sri`` was stopped by the kernel for lack of memory at 80 % of its first
