@@ -82,32 +82,43 @@ them, the same 120 edge cells that ``PSM-0069`` named in the final report.
 
 ``syn/tapcell.tcl`` therefore runs the platform's ``tapcell`` with ``-row_min_width 6.0``.
 Any segment of 6 um or more contains a whole strap of each net (5.4 um pitch plus the
-0.12 um strap), and the straps of the core grid pass over the register file macros,
-which block only M1 to M4. A unit without macros has rows the width of its core, so its
+0.12 um strap), and the straps of the core grid pass over the macros, all nine of which
+block only M1 to M4. A unit without macros has rows the width of its core, so its
 floorplan does not change. ``syn/pdn_check.tcl`` then runs ``check_power_grid
 -floorplanning`` on both nets after the grid is built, so a floating row stops the run at
 floorplan with a report in ``2_4_pdn_VDD.rpt`` or ``2_4_pdn_VSS.rpt``, instead of in the
 final report hours later.
 
 We checked the change by taking runs through floorplan only (synthesis, macro
-placement, tap cells and grid, with ``syn/unit.sh <module> floorplan``) at ``c22c977``,
-with the old and the new settings, and running ``check_power_grid -floorplanning`` on
-both nets of each ``2_floorplan.odb``. The macro placement was the same both times.
+placement, tap cells and grid, with ``syn/unit.sh <module> floorplan``) with the settings
+before and after ``c22c977``, and running ``check_power_grid -floorplanning`` on both
+nets of each ``2_floorplan.odb``. Every run got the same macro placement both times.
+The removed rows are counted inside and outside the macro halo of the run
+(``MACRO_PLACE_HALO``, 4 um on the store scales and ``bs_nms_rows``, 2 um elsewhere).
 
 .. csv-table::
-   :header: "Run", "Rows before (um\ :sup:`2`)", "Removed (um\ :sup:`2`)", "Removed outside the 4 um macro halos (um\ :sup:`2`)", "Grid check before", "Grid check after"
-   :widths: 18 14 12 20 18 18
+   :header: "Run", "Rows before (um\ :sup:`2`)", "Removed (um\ :sup:`2`)", "Removed outside the halos (um\ :sup:`2`)", "Grid check before", "Grid check after"
+   :widths: 18 12 12 14 26 18
    :delim: |
 
-   ``bs_msr_scale2`` | 54,728 | 8,390 | 0 | ``VDD`` fails, 120 tap and end cells at x = 256.8 to 260.8 um | Both pass
-   ``bs_msr_scale5`` | 31,653 | 4,212 | 42.9 | Both pass | Both pass
-   ``bs_nms_rows`` | 51,615 | 6,348 | 0 | ``VSS`` fails, 32 tap and end cells at x = 271.4 to 273.3 um | Both pass
-   ``bs_desc_addr`` (no macros) | | 0 | | Both pass | Both pass, the same ``2_floorplan.odb`` byte for byte
+   ``bs_msr_scale2`` | 54,728 | 8,390 | 0 | ``VDD`` fails, 120 tap and end cells at x = 256.8 to 260.8 um | Both nets pass
+   ``bs_msr_scale3`` | 42,925 | 6,162 | 0 | Both nets pass | Both nets pass
+   ``bs_msr_scale4`` | 37,067 | 4,865 | 0 | Both nets pass | Both nets pass
+   ``bs_msr_scale5`` | 31,653 | 4,212 | 42.9 | Both nets pass | Both nets pass
+   ``bs_nms_rows`` | 51,615 | 6,348 | 0 | ``VSS`` fails, 32 tap and end cells at x = 271.4 to 273.3 um | Both nets pass
+   ``bs_iig`` | 21,641 | 33 | 33 | Both nets pass | Both nets pass
+   ``bs_adm`` | 13,500 | 0 | 0 | Both nets pass | Both nets pass, the same ``2_floorplan.odb`` byte for byte
+   ``bs_wr`` | 6,731 | 0 | 0 | Both nets pass | Both nets pass, the same ``2_floorplan.odb`` byte for byte
+   ``bs_nms_fifo`` | 11,474 | 0 | 0 | Both nets pass | Both nets pass, the same ``2_floorplan.odb`` byte for byte
+   ``bs_desc_addr`` (no macros) | 2,607 | 0 | 0 | Both nets pass | Both nets pass, the same ``2_floorplan.odb`` byte for byte
 
-Each macro has a soft placement blockage of 4 um around it (``MACRO_PLACE_HALO``), in
-which global placement puts no cell and only legalization may. The removed rows lie
-inside these blockages, so the room for cells is nearly unchanged. In the failed run of
-``bs_msr_scale2`` the floating channel held only fill, tap and end cells and two buffers.
+Each macro has a soft placement blockage as wide as its halo, in which global placement
+puts no cell and only legalization may. Nearly all the removed rows lie inside these
+blockages, so the room for cells is nearly unchanged, and the 33 um\ :sup:`2` of
+``bs_iig`` are slivers of under 1 um. In the failed run of ``bs_msr_scale2`` the
+floating channel held only fill, tap and end cells and two buffers. The floorplans of
+``bs_msr_scale3`` and ``bs_msr_scale4`` change in the same way, so a new run of either
+would not repeat the figures of its passing run exactly.
 
 Port timing after clock tree synthesis
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
