@@ -24,6 +24,9 @@ Testbench
      - APB4 transfers with a shared lock, so that tests, the ring reader and the
        interrupt handler can interleave. Register helpers carry the firmware names
        (``bs_stream_config``, ``bs_stream_arm``, ``bs_ring_pop``, ``bs_stream_stats``).
+       ``bs_stream_stats_clear`` keeps the counts read just before a ``STAT_CLEAR`` and
+       adds them to every later ``bs_stream_stats`` of the stream, as firmware that keeps
+       totals would, so that the end-of-test checks still apply.
        Every transfer waits for ``pready`` and fails on an unknown response.
    * - Cameras
      - One per stream. A frame starts a line every ``LINE_PERIOD`` cycles, also across
@@ -83,7 +86,8 @@ Testbench
        Draining can be stopped per stream.
    * - Interrupt handler
      - Reacts to ``irq[k]``, reads and clears ``IRQ_STATUS`` and ``ERR_STATUS``, records
-       the error bits seen, and runs the accounting check at every frame done.
+       the error bits seen, and runs the accounting check at every frame done. A test can
+       take over the interrupts of a stream (``manual``).
    * - Accounting
      - From one statistics snapshot: candidates equal admitted plus the three
        rejections, and admitted minus emitted minus the six drop counts lies between 0
@@ -539,6 +543,38 @@ reach the block whole.
        that records wait in ``bs_wr`` across more frames than the frame tag tells apart
      - ``top_ledger_stall``
      - The frame ledger at every frame done, records match the model, exact accounting
+   * - Address window edges, one per stream: a limit exactly at the end of record 5, a
+       limit 16 bytes short of it, a ring that crosses a 4 GB boundary with an unaligned
+       limit above it, and a ring just above a 4 GB boundary with its window base 8 bytes
+       below it
+     - ``top_window_bounds``
+     - Each stream emits exactly the records that lie wholly inside its window (5, 4, 7
+       and 3), ``RING_PROD`` stops at that index, every later point is dropped as
+       ``WINDOW`` with the error bit, records match the model
+   * - Ring threshold with a slow consumer on a ring of 6 and ``RING_THRESH`` 4. The ring
+       first fills with the interrupt masked (the first frame is capped at 6 points, because
+       points that find the ring full wait for as long as their rows are kept, which
+       without a next frame is indefinitely). The test then takes records down to 4 and
+       to 3, and after a re-arm that keeps the ring it serves each threshold interrupt by
+       taking the ring down to 3 records, over three frames. A second stream has
+       ``RING_THRESH`` 0 and is never read.
+     - ``top_ring_thresh``
+     - The bit is set only once the fill level has reached 4 and stays set after a W1C
+       while the level is 4 or more, and a W1C clears it at 3. ``irq`` stays low with
+       ``IRQ_ENABLE`` 0 and follows the bit when it is enabled. ``STAT_RING_FULL`` is 1
+       after the first fill, every interrupt finds the level at 4 or more, the consumer
+       takes at least four ring lengths, and the stream with ``RING_THRESH`` 0 never sets
+       the bit. Records match the model.
+   * - ``STAT_CLEAR`` of one stream between its frames while the other three are in
+       mid-frame, the statistics snapshot held over 20,000 cycles of traffic, and
+       ``ENG_BUSY`` held between two ``CYCLES`` reads
+     - ``top_stat_clear``
+     - The cleared stream reads zero in every counter, its snapshot included, before and
+       after a new snapshot, and the other streams lose no count. The totals that the
+       testbench keeps across the clear, as firmware would, match the model and the
+       admission replay at the end. A snapshot and ``ENG_BUSY`` do not move until the next
+       ``STAT_CANDIDATES`` or ``CYCLES`` read, and ``ENG_BUSY`` grows by at most the
+       change of ``CYCLES``.
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

@@ -59,9 +59,17 @@ endclass
 
 class bs_tb_regs;
   bs_tb_apb apb;
+  // Counts read just before each STAT_CLEAR, which firmware adds to every later read
+  bs_tb_stats cleared[4];
+  semaphore stats_lock;
 
   function new(bs_tb_apb apb);
     this.apb = apb;
+    stats_lock = new(1);
+  endfunction
+
+  function void reset_totals();
+    foreach (cleared[k]) cleared[k] = null;
   endfunction
 
   task read(int addr, output logic [31:0] data);
@@ -123,6 +131,24 @@ class bs_tb_regs;
 
   // bs_stream_stats: the first read takes the snapshot
   task bs_stream_stats(int stream, output bs_tb_stats stats);
+    stats_lock.get(1);
+    read_stats(stream, stats);
+    if (cleared[stream] != null) stats.add(cleared[stream]);
+    stats_lock.put(1);
+  endtask
+
+  // bs_stream_stats_clear: keep the running totals, then clear the counters
+  task bs_stream_stats_clear(int stream);
+    bs_tb_stats stats;
+    stats_lock.get(1);
+    read_stats(stream, stats);
+    if (cleared[stream] != null) stats.add(cleared[stream]);
+    cleared[stream] = stats;
+    swrite(stream, SREG_STAT_CLEAR, 32'h1);
+    stats_lock.put(1);
+  endtask
+
+  task read_stats(int stream, output bs_tb_stats stats);
     logic [31:0] value[17];
     stats = new();
     for (int i = 0; i < 17; i++) sread(stream, SREG_STAT_CANDIDATES + 4 * i, value[i]);

@@ -147,6 +147,21 @@ class bs_tb_stats;
   int unsigned overrun_err;
   int unsigned frames;
 
+  function void add(bs_tb_stats other);
+    candidates += other.candidates;
+    admitted += other.admitted;
+    rej_cell += other.rej_cell;
+    rej_frame += other.rej_frame;
+    rej_queue += other.rej_queue;
+    emitted += other.emitted;
+    foreach (drop[i]) drop[i] += other.drop[i];
+    ring_full += other.ring_full;
+    ingress_err += other.ingress_err;
+    timing_err += other.timing_err;
+    overrun_err += other.overrun_err;
+    frames += other.frames;
+  endfunction
+
   function int unsigned dropped();
     int unsigned total = 0;
     foreach (drop[i]) total += drop[i];

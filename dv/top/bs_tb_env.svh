@@ -155,6 +155,7 @@ class bs_tb_env;
     repeat (cycles) @(negedge sys.clk);
     if (with_interconnect) mem.reset();
     resets++;
+    regs.reset_totals();
     scoreboard.reset();
     ring_monitor.reset();
     model.reset();

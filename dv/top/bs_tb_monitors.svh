@@ -116,6 +116,8 @@ class bs_tb_irq_monitor;
   int error_irqs[4];
   logic [4:0] errors_seen[4];
   bit check_on_frame_done = 1'b1;
+  // Streams whose interrupts the test handles itself
+  bit manual[4];
 
   function new(bs_tb_env env, bs_tb_regs regs, virtual bs_tb_sys_if sys, int num_streams);
     this.env = env;
@@ -134,7 +136,7 @@ class bs_tb_irq_monitor;
       wait (sys.rst_n === 1'b1 && (sys.irq & 4'((1 << num_streams) - 1)) != 0);
       @(negedge sys.clk);
       for (int k = 0; k < num_streams; k++) begin
-        if (sys.irq[k] === 1'b1 && sys.rst_n === 1'b1) handle(k);
+        if (sys.irq[k] === 1'b1 && sys.rst_n === 1'b1 && !manual[k]) handle(k);
       end
     end
   endtask

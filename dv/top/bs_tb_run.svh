@@ -44,6 +44,9 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_cut_displaced": test_cut_displaced(env);
     "top_cut_displace_store": test_cut_displace_store(env);
     "top_cut_displace_events": test_cut_displace_events(env);
+    "top_window_bounds": test_window_bounds(env);
+    "top_ring_thresh": test_ring_thresh(env);
+    "top_stat_clear": test_stat_clear(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
