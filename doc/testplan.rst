@@ -575,6 +575,22 @@ reach the block whole.
        admission replay at the end. A snapshot and ``ENG_BUSY`` do not move until the next
        ``STAT_CANDIDATES`` or ``CYCLES`` read, and ``ENG_BUSY`` grows by at most the
        change of ``CYCLES``.
+   * - Action registers and read-only registers with live values. One stream runs a frame
+       into a window of three records, so that ``FRAME_DONE``, ``ERROR`` and the window
+       error bit are set and its counters hold values, and is then quiet.
+     - ``top_apb_actions``
+     - W1C writes and ``STAT_CLEAR`` with the strobe of byte 0 low clear nothing, a W1C
+       of one bit leaves the others, writes to ``EPOCH``, the ring and ``THRESHOLD``
+       registers and every counter answer ``pslverr`` and change nothing, and an ``ARM``
+       with byte 0 not strobed is not pending, so the next frame keeps the epoch
+   * - Ring size changed on the same base: four arms of one stream with a frame each, a
+       ring of 12, the same base at size 8, the same ring again, and size 8 at a new
+       base. Every frame wraps its ring.
+     - ``top_ring_resize``
+     - The size change and the move restart the producer index with the new output epoch
+       as ring epoch, and ``RING_FINAL`` keeps the old ring's last index and epoch. The arm
+       that keeps base and size keeps the indices and the ring epoch. A ``RING_CONS`` write
+       of the old ring epoch after the size change is ignored. Records match the model.
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

@@ -372,3 +372,164 @@ static task automatic test_stat_clear(bs_tb_env env);
   send_generated(env, 0, "texture", 1310, 2);
   env.finish();
 endtask
+
+// Action registers and read-only writes with live values
+
+static task automatic expect_write(bs_tb_env env, int stream, int offset, logic [31:0] data,
+                                   logic [3:0] strobe, bit slverr_expected);
+  bit slverr;
+  env.regs.write_raw(stream_reg(stream, offset), data, strobe, slverr);
+  if (slverr != slverr_expected)
+    bs_tb_log::error($sformatf("write of %h to stream %0d register %h with strobes %b: pslverr %0d",
+                               data, stream, offset, strobe, slverr));
+endtask
+
+static task automatic expect_sreg(bs_tb_env env, int stream, int offset, logic [31:0] expected,
+                                  string what);
+  logic [31:0] value;
+  env.regs.sread(stream, offset, value);
+  if (value !== expected)
+    bs_tb_log::error($sformatf("stream %0d register %h reads %h %s, expected %h", stream, offset,
+                               value, what, expected));
+endtask
+
+// Stream 0 runs a frame into a window of three records, so that FRAME_DONE, ERROR and the
+// window error bit are set and the counters hold values. With the stream quiet, action
+// writes whose byte 0 strobe is low must act as writes of zero, and writes to read-only
+// registers must change nothing.
+static task automatic test_apb_actions(bs_tb_env env);
+  localparam logic [2:0] IrqBoth = 3'b101;
+  bs_tb_stream_cfg cfg;
+  bs_tb_stats first;
+  bs_tb_stats second;
+  logic [31:0] prod;
+  logic [31:0] epoch;
+  int read_only[5] = '{SREG_EPOCH, SREG_RING_PROD, SREG_RING_STATUS, SREG_RING_FINAL, SREG_THRESHOLD};
+  env.reset_dut();
+  env.allow_drop[0][DROP_WINDOW] = 1'b1;
+  env.irq_monitor.manual[0] = 1'b1;
+  cfg = std_cfg(env, 0, 128, 64, 1);
+  cfg.fit_window();
+  cfg.win_limit = cfg.ring_base + 40'(3 * REC_BYTES);
+  env.configure(0, cfg);
+  env.regs.swrite(0, SREG_IRQ_ENABLE, 32'h0);
+  send_generated(env, 0, "texture", 1400);
+  wait_stream_quiet(env, 0, 1, 400_000);
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqBoth), "after a frame with window drops");
+  expect_sreg(env, 0, SREG_ERR_STATUS, 32'(1 << ERR_WINDOW), "after a frame with window drops");
+
+  // W1C: a byte whose strobe is low clears nothing
+  expect_write(env, 0, SREG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110, 1'b0);
+  expect_write(env, 0, SREG_ERR_STATUS, 32'hFFFF_FFFF, 4'b1110, 1'b0);
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqBoth), "after W1C with byte 0 not strobed");
+  expect_sreg(env, 0, SREG_ERR_STATUS, 32'(1 << ERR_WINDOW), "after W1C with byte 0 not strobed");
+
+  // W1C of one bit leaves the others
+  expect_write(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_FRAME_DONE), 4'b0001, 1'b0);
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_ERROR), "after W1C of FRAME_DONE");
+  expect_write(env, 0, SREG_ERR_STATUS, 32'(1 << ERR_WINDOW), 4'b0001, 1'b0);
+  expect_sreg(env, 0, SREG_ERR_STATUS, 32'h0, "after W1C of the window bit");
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_ERROR), "after W1C of ERR_STATUS");
+  expect_write(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_ERROR), 4'b0001, 1'b0);
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'h0, "after W1C of ERROR");
+  if (env.sys.irq[0] !== 1'b0) bs_tb_log::error("irq[0] high with IRQ_ENABLE 0");
+
+  // STAT_CLEAR without byte 0, and writes to read-only registers, change nothing
+  env.regs.bs_stream_stats(0, first);
+  env.regs.sread(0, SREG_RING_PROD, prod);
+  env.regs.sread(0, SREG_EPOCH, epoch);
+  expect_write(env, 0, SREG_STAT_CLEAR, 32'hFFFF_FFFF, 4'b1110, 1'b0);
+  for (int offset = SREG_STAT_CANDIDATES; offset <= SREG_STAT_LAST; offset += 4)
+    expect_write(env, 0, offset, 32'h0, 4'hF, 1'b1);
+  foreach (read_only[i]) expect_write(env, 0, read_only[i], 32'h0, 4'hF, 1'b1);
+  env.regs.bs_stream_stats(0, second);
+  if (second.sprint() != first.sprint())
+    bs_tb_log::error($sformatf("statistics changed by STAT_CLEAR without byte 0 or read-only writes: %s, then %s",
+                               first.sprint(), second.sprint()));
+  if (first.emitted != 3 || first.frames != 1)
+    bs_tb_log::error($sformatf("stream 0 after one frame: %s", first.sprint()));
+  expect_sreg(env, 0, SREG_RING_PROD, prod, "after a write to RING_PROD");
+  expect_sreg(env, 0, SREG_EPOCH, epoch, "after a write to EPOCH");
+
+  // ARM without byte 0 arms nothing, so the next frame keeps the epoch
+  expect_write(env, 0, SREG_ARM, 32'hFFFF_FFFF, 4'b1110, 1'b0);
+  expect_sreg(env, 0, SREG_ARM, 32'h0, "after ARM with byte 0 not strobed");
+  send_generated(env, 0, "texture", 1401);
+  wait_stream_quiet(env, 0, 2, 400_000);
+  expect_sreg(env, 0, SREG_EPOCH, epoch, "after a frame with no arm");
+  expect_sreg(env, 0, SREG_RING_PROD, prod, "after a second frame past the window");
+
+  env.irq_monitor.manual[0] = 1'b0;
+  env.irq_monitor.set_enable(0, 3'b111);
+  env.finish();
+endtask
+
+// Ring size changed on the same base
+
+static task automatic expect_ring(bs_tb_env env, int stream, int offset, int epoch, int index,
+                                  string what);
+  expect_sreg(env, stream, offset, {14'h0, 2'(epoch), 16'(index)}, what);
+endtask
+
+// Four arms of stream 0, one frame each: a ring of 12, the same base at size 8, the same
+// ring again, and size 8 at a new base. A change of size alone must restart the indices
+// like a move, and an arm that keeps base and size must keep them running.
+static task automatic test_ring_resize(bs_tb_env env);
+  int sizes[4] = '{12, 8, 8, 8};
+  int emitted = 0;
+  int produced[4];
+  int out_epoch[4];
+  logic [31:0] value;
+  logic [31:0] consumer;
+  env.reset_dut();
+  for (int arm = 0; arm < 4; arm++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, 0, 128, 64, 1);
+    bs_tb_stats stats;
+    cfg.ring_size = sizes[arm];
+    if (arm == 3) cfg.ring_base = cfg.ring_base + 40'h1000;
+    cfg.fit_window();
+    env.configure(0, cfg);
+    send_generated(env, 0, "texture", 1500 + arm);
+    wait_stream_quiet(env, 0, arm + 1, 400_000);
+    env.wait_cycles(2000);
+    env.regs.bs_stream_stats(0, stats);
+    produced[arm] = int'(stats.emitted) - emitted;
+    emitted = int'(stats.emitted);
+    env.regs.sread(0, SREG_EPOCH, value);
+    out_epoch[arm] = int'(value[9:8]);
+    bs_tb_log::info($sformatf("arm %0d: ring of %0d at %h, %0d records, output epoch %0d", arm,
+                              sizes[arm], cfg.ring_base, produced[arm], out_epoch[arm]));
+    if (produced[arm] <= sizes[arm])
+      bs_tb_log::error($sformatf("arm %0d wrote %0d records, too few to wrap its ring", arm,
+                                 produced[arm]));
+    case (arm)
+      0: begin
+        expect_ring(env, 0, SREG_RING_PROD, out_epoch[0], produced[0] % 24, "after the first ring");
+        expect_ring(env, 0, SREG_RING_FINAL, 0, 0, "after the first ring");
+      end
+      1: begin
+        expect_ring(env, 0, SREG_RING_PROD, out_epoch[1], produced[1] % 16, "after the size change");
+        expect_ring(env, 0, SREG_RING_FINAL, out_epoch[0], produced[0] % 24, "after the size change");
+
+        // A consumer write of the old ring epoch is ignored
+        env.regs.sread(0, SREG_RING_CONS, consumer);
+        env.regs.swrite(0, SREG_RING_CONS, {14'h0, 2'(out_epoch[0]), 16'(consumer[15:0] ^ 16'h1)});
+        env.wait_cycles(4);
+        expect_sreg(env, 0, SREG_RING_CONS, consumer, "after a write of the old ring epoch");
+      end
+      2: begin
+        expect_ring(env, 0, SREG_RING_PROD, out_epoch[1], (produced[1] + produced[2]) % 16,
+                    "after an arm that keeps the ring");
+        expect_ring(env, 0, SREG_RING_FINAL, out_epoch[0], produced[0] % 24,
+                    "after an arm that keeps the ring");
+      end
+      default: begin
+        expect_ring(env, 0, SREG_RING_PROD, out_epoch[3], produced[3] % 16, "after the move");
+        expect_ring(env, 0, SREG_RING_FINAL, out_epoch[1], (produced[1] + produced[2]) % 16,
+                    "after the move");
+      end
+    endcase
+  end
+  env.finish();
+endtask
+

@@ -47,6 +47,8 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_window_bounds": test_window_bounds(env);
     "top_ring_thresh": test_ring_thresh(env);
     "top_stat_clear": test_stat_clear(env);
+    "top_apb_actions": test_apb_actions(env);
+    "top_ring_resize": test_ring_resize(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
