@@ -218,6 +218,14 @@ Store and dispatch:
   because the narrow frame's line period shortens their deadlines, and ``ROW_LOST`` (39)
   stays below the reference (74). Followed by a 64-pixel frame that ends during the
   replay, the cut frame has all 44 records and is done with no frame after it.
+- Points that find their stream's ring full wait in their queues for as long as their
+  rows are kept, and rows are only retired by later lines of the same stream. When the
+  camera stops after a frame while software leaves the ring full, those points are never
+  dropped and the frame's ``FRAME_DONE`` does not come until software reads the ring. We
+  saw this in a first version of ``top_ring_thresh``, where 18 of a frame's 24 admitted
+  points were still queued 400,000 cycles after the frame, with the ring of 6 full. This
+  follows from the interface, which drops such points only once they can no longer meet
+  their deadline, and the test now caps that frame at the ring size.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - A start of frame writes the tag's column count into the frame table three cycles
