@@ -591,6 +591,13 @@ reach the block whole.
        as ring epoch, and ``RING_FINAL`` keeps the old ring's last index and epoch. The arm
        that keeps base and size keeps the indices and the ring epoch. A ``RING_CONS`` write
        of the old ring epoch after the size change is ignored. Records match the model.
+   * - Recovery from a ring that software has stalled: with every stream in traffic,
+       ``RING_CONS`` of one stream is moved back by a whole ring, so that its finished
+       records find no room, then ``HALT`` is set, and once ``IDLE`` reads 1 the block is
+       reset alone and every stream runs a clean frame
+     - ``top_halt_stalled``
+     - ``IDLE`` rises under ``HALT`` with no burst outstanding, ``CTRL`` reads 0 after the
+       reset, and the frames after it match the model with exact accounting
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

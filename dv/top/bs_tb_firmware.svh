@@ -533,3 +533,78 @@ static task automatic test_ring_resize(bs_tb_env env);
   env.finish();
 endtask
 
+// HALT with a ring that software has stalled
+
+// Software moves the consumer index of stream 1 back by a whole ring while the stream has
+// points in the engines, so that its finished records find no room in the writer. It then
+// recovers as the interface describes: HALT, wait for IDLE, reset the block alone. Under
+// HALT the writer must drop the waiting records as RING_FULL, or IDLE never rises.
+static task automatic test_halt_stalled(bs_tb_env env);
+  logic [31:0] prod;
+  longint unsigned deadline;
+  longint unsigned halted;
+  int modulus;
+  int stalled;
+  bit idle;
+  bs_tb_stats stats;
+  env.reset_dut();
+  foreach (env.allow_drop[k]) begin
+    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+    env.allow_drop[k][DROP_RING_FULL] = 1'b1;
+    env.allow_drop[k][DROP_STALE] = 1'b1;
+  end
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, k, 128, 64, env.build.num_streams);
+    if (k == 1) begin
+      cfg.weight = 4;
+      cfg.ring_size = 16;
+      cfg.ring_thresh = 0;
+      cfg.fit_window();
+    end
+    env.configure(k, cfg);
+  end
+  for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "texture", 1600 + k, 2);
+
+  // Stall stream 1 once it has written a few records
+  deadline = env.sys.cycle + 400_000;
+  while (env.scoreboard.acked[1] < 6 && env.sys.cycle < deadline) env.wait_cycles(100);
+  if (env.scoreboard.acked[1] < 6) bs_tb_log::error("stream 1 wrote too few records to stall");
+  env.ring_monitor.drain[1] = 1'b0;
+  env.wait_cycles(2 * env.ring_monitor.interval + 200);
+  env.regs.sread(1, SREG_RING_PROD, prod);
+  modulus = 2 * int'(env.cfg[1].ring_size);
+  stalled = (int'(prod[15:0]) - int'(env.cfg[1].ring_size) + modulus) % modulus;
+  env.regs.swrite(1, SREG_RING_CONS, {14'h0, prod[17:16], 16'(stalled)});
+  bs_tb_log::info($sformatf("stream 1 consumer moved back to %0d at producer %0d, cycle %0d",
+                            stalled, prod[15:0], env.sys.cycle));
+  env.wait_cycles(4000);
+
+  // Recovery: HALT, IDLE, reset of the block alone
+  env.regs.set_halt(1'b1);
+  halted = env.sys.cycle;
+  deadline = env.sys.cycle + 200_000;
+  do begin
+    env.wait_cycles(50);
+    env.regs.read_idle(idle);
+  end while (!idle && env.sys.cycle < deadline);
+  if (!idle) bs_tb_log::fatal("IDLE never rose under HALT with a stalled ring");
+  bs_tb_log::info($sformatf("IDLE %0d cycles after HALT, %0d bursts outstanding",
+                            env.sys.cycle - halted, env.mem.outstanding));
+  env.regs.bs_stream_stats(1, stats);
+  bs_tb_log::info($sformatf("stream 1 before the reset: %s", stats.sprint()));
+  env.regs.sread(1, SREG_RING_PROD, prod);
+  bs_tb_log::info($sformatf("stream 1 producer index %0d at IDLE", prod[15:0]));
+  env.reset_dut(6, 1'b0);
+  env.wait_cameras();
+  foreach (env.cameras[k]) env.cameras[k].reset_count();
+  env.scoreboard.reset();
+  env.model.reset();
+  foreach (env.frames_expected[k]) env.frames_expected[k] = 0;
+  env.ring_monitor.drain[1] = 1'b1;
+  expect_reg(env, REG_CTRL, 32'h0, "CTRL after reset");
+
+  // Clean frames after the reset
+  configure_all(env, 128, 64);
+  for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "mixed", 1650 + k);
+  env.finish();
+endtask

@@ -49,6 +49,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_stat_clear": test_stat_clear(env);
     "top_apb_actions": test_apb_actions(env);
     "top_ring_resize": test_ring_resize(env);
+    "top_halt_stalled": test_halt_stalled(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
