@@ -598,6 +598,12 @@ reach the block whole.
      - ``top_halt_stalled``
      - ``IDLE`` rises under ``HALT`` with no burst outstanding, ``CTRL`` reads 0 after the
        reset, and the frames after it match the model with exact accounting
+   * - Rings at the ends of the size range, 2, 32768, 3 and 32767 records, with
+       ``RING_THRESH`` at 1 or at the ring size
+     - ``top_ring_sizes``
+     - Records match the model with no drop, the rings of 2 and 3 wrap their indices,
+       and at the end ``RING_PROD`` equals the records written modulo 2N and
+       ``RING_STATUS`` shows an empty ring
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

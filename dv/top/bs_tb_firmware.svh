@@ -608,3 +608,37 @@ static task automatic test_halt_stalled(bs_tb_env env);
   for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "mixed", 1650 + k);
   env.finish();
 endtask
+
+// Ring sizes at the ends of their range
+
+// Rings of 2, 32768, 3 and 32767 records, each with RING_THRESH at 1 or N. At N = 32768 the
+// indices count modulo 65536, the whole 16-bit range.
+static task automatic test_ring_sizes(bs_tb_env env);
+  int sizes[4] = '{2, 32768, 3, 32767};
+  int thresholds[4] = '{1, 32768, 3, 1};
+  env.reset_dut();
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, k, 128, 64, env.build.num_streams);
+    cfg.ring_size = sizes[k];
+    cfg.ring_thresh = thresholds[k];
+    cfg.fit_window();
+    env.configure(k, cfg);
+  end
+  env.ring_monitor.interval = 150;
+  for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "texture", 1700 + k, 2);
+  env.finish_checks();
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    int modulus = 2 * sizes[k];
+    logic [31:0] value;
+    env.regs.sread(k, SREG_RING_PROD, value);
+    if (int'(value[15:0]) != int'(env.last_stats[k].emitted) % modulus)
+      bs_tb_log::error($sformatf("stream %0d RING_PROD %0d after %0d records on a ring of %0d", k,
+                                 value[15:0], env.last_stats[k].emitted, sizes[k]));
+    env.regs.sread(k, SREG_RING_STATUS, value);
+    if (value[16:0] != 0 || value[24])
+      bs_tb_log::error($sformatf("stream %0d RING_STATUS %h with every record read", k, value));
+  end
+  if (env.scoreboard.popped[0] <= 2 * sizes[0] || env.scoreboard.popped[2] <= 2 * sizes[2])
+    bs_tb_log::error("a small ring did not wrap its indices");
+  env.end_test();
+endtask
