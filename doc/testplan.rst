@@ -604,6 +604,10 @@ reach the block whole.
      - Records match the model with no drop, the rings of 2 and 3 wrap their indices,
        and at the end ``RING_PROD`` equals the records written modulo 2N and
        ``RING_STATUS`` shows an empty ring
+   * - ``WEIGHT`` 0 on two streams, which the scheduler and the writer read as 1, beside
+       weights 1 and 2, at the load of the other traffic tests
+     - ``top_weight_zero``
+     - Every stream is served, records match the model, no drop
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

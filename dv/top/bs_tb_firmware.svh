@@ -642,3 +642,16 @@ static task automatic test_ring_sizes(bs_tb_env env);
     bs_tb_log::error("a small ring did not wrap its indices");
   env.end_test();
 endtask
+
+// Weight 0, which the scheduler and the writer read as 1
+static task automatic test_weight_zero(bs_tb_env env);
+  int weights[4] = '{0, 0, 1, 2};
+  env.reset_dut();
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, k, stream_width(env, k), 64, env.build.num_streams);
+    cfg.weight = weights[k];
+    env.configure(k, cfg);
+  end
+  for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "texture", 1800 + k, 2);
+  env.finish();
+endtask
