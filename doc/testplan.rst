@@ -148,6 +148,14 @@ the 48 tests with ``+tlm`` the replay held on every stream to the end. Every que
 rejection was replayed exactly, most of them in ``top_random_2`` (251),
 ``top_random_ring_1`` (223) and ``top_caps_queue`` (174).
 
+The eight tests from ``top_window_bounds`` to ``top_weight_zero`` came later and are not in
+those figures or the table below. They were run on a plain default build of ``c1756e9``
+with ``python3 dv/scripts/run_tests.py --jobs 2``, together with ``top_reg_reset``,
+``top_reg_reset_layout``, ``top_smoke``, ``top_rings``, ``top_ring_full`` and
+``top_halt_reset``, whose testbench code they share. All fourteen passed. The eight found
+all twelve probes, the replay held on every stream to the end, no queue-full rejection
+occurred, and they took 148 processor seconds together (10 to 26 s each).
+
 .. list-table::
    :header-rows: 1
 

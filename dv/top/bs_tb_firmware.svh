@@ -1,4 +1,4 @@
-// Register behaviour under traffic: window bounds, ring threshold, statistics clear
+// Register and ring behaviour that firmware relies on, under traffic
 
 // Window bounds
 
