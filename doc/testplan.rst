@@ -154,7 +154,7 @@ with ``python3 dv/scripts/run_tests.py --jobs 2``, together with ``top_reg_reset
 ``top_reg_reset_layout``, ``top_smoke``, ``top_rings``, ``top_ring_full`` and
 ``top_halt_reset``, whose testbench code they share. All fourteen passed. The eight found
 all twelve probes, the replay held on every stream to the end, no queue-full rejection
-occurred, and they took 148 processor seconds together (10 to 26 s each).
+occurred, and they took 147 processor seconds together (10 to 26 s each).
 
 .. list-table::
    :header-rows: 1
