@@ -616,6 +616,14 @@ reach the block whole.
        weights 1 and 2, at the load of the other traffic tests
      - ``top_weight_zero``
      - Every stream is served, records match the model, no drop
+   * - Cameras streaming from reset on, before any configuration, as an ISP may at boot.
+       Two streams are armed in the middle of their second frame, the other two once
+       their cameras have stopped, and every stream then runs two frames.
+     - ``top_boot_streams``
+     - Halfway through the second frame every counter, ``IRQ_STATUS``, ``ERR_STATUS``,
+       ``EPOCH`` and ``RING_PROD`` reads 0 and no burst has been written. Afterwards the
+       frames match the model with exact accounting, frame numbers start at 0 with the
+       first armed frame, and no ingress or timing error is counted.
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

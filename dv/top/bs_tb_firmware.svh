@@ -655,3 +655,54 @@ static task automatic test_weight_zero(bs_tb_env env);
   for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "texture", 1800 + k, 2);
   env.finish();
 endtask
+
+// Cameras that stream before the block is configured
+
+// Every camera starts right after reset, before any arm, as an ISP may at boot. Streams 0
+// and 1 are armed in the middle of their second frame and streams 2 and 3 once their
+// cameras have stopped. The frames before the arm must leave no count, status bit or
+// burst, and the frames after it must run as usual.
+static task automatic test_boot_streams(bs_tb_env env);
+  bs_tb_stats zero = new();
+  env.reset_dut();
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    env.cfg[k] = std_cfg(env, k, 128, 64, env.build.num_streams);
+    env.cfg[k].enable = 1'b0;
+    env.irq_monitor.set_enable(k, 3'b111);
+  end
+  for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "texture", 1900 + k, 2);
+
+  // Halfway through the second frame nothing has been counted or written
+  while (!(env.cameras[0].pending == 1 && env.cameras[0].sof_sent)) env.wait_cycles(100);
+  env.wait_cycles(32 * env.cfg[0].line_period);
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    bs_tb_stats stats;
+    env.regs.bs_stream_stats(k, stats);
+    if (stats.sprint() != zero.sprint())
+      bs_tb_log::error($sformatf("stream %0d counted frames that were never armed: %s", k,
+                                 stats.sprint()));
+    expect_sreg(env, k, SREG_IRQ_STATUS, 32'h0, "before any arm");
+    expect_sreg(env, k, SREG_ERR_STATUS, 32'h0, "before any arm");
+    expect_sreg(env, k, SREG_EPOCH, 32'h0, "before any arm");
+    expect_sreg(env, k, SREG_RING_PROD, 32'h0, "before any arm");
+  end
+  if (env.mem.bursts != 0) bs_tb_log::error("bursts written before any arm");
+
+  // Streams 0 and 1 armed in mid-frame, 2 and 3 once their cameras are idle
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    bs_tb_stream_cfg cfg = std_cfg(env, k, 128, 64, env.build.num_streams);
+    if (k >= 2) env.cameras[k].wait_idle();
+    else if (!(env.cameras[k].busy && env.cameras[k].sof_sent))
+      bs_tb_log::error($sformatf("stream %0d camera not in mid-frame at the arm", k));
+    env.configure(k, cfg);
+  end
+  for (int k = 0; k < env.build.num_streams; k++) send_generated(env, k, "mixed", 1950 + k, 2);
+  env.finish_checks();
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    bs_tb_stats stats = env.last_stats[k];
+    if (stats.ingress_err != 0 || stats.timing_err != 0 || env.irq_monitor.errors_seen[k] != 0)
+      bs_tb_log::error($sformatf("stream %0d errors from frames before its arm: %s, error bits %b",
+                                 k, stats.sprint(), env.irq_monitor.errors_seen[k]));
+  end
+  env.end_test();
+endtask

@@ -52,6 +52,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_halt_stalled": test_halt_stalled(env);
     "top_ring_sizes": test_ring_sizes(env);
     "top_weight_zero": test_weight_zero(env);
+    "top_boot_streams": test_boot_streams(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
