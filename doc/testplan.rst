@@ -155,6 +155,9 @@ with ``python3 dv/scripts/run_tests.py --jobs 2``, together with ``top_reg_reset
 ``top_halt_reset``, whose testbench code they share. All fourteen passed. The eight found
 all twelve probes, the replay held on every stream to the end, no queue-full rejection
 occurred, and they took 147 processor seconds together (10 to 26 s each).
+``top_boot_streams`` came after them and passed alone on the plain default build of
+``5ed5d4b`` in 26 processor seconds, with all probes found and the replay held on every
+stream.
 
 .. list-table::
    :header-rows: 1
