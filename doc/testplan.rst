@@ -158,6 +158,8 @@ occurred, and they took 147 processor seconds together (10 to 26 s each).
 ``top_boot_streams`` came after them and passed alone on the plain default build of
 ``5ed5d4b`` in 26 processor seconds, with all probes found and the replay held on every
 stream.
+Built with coverage as ``make test`` builds it, the nine passed at ``94c8103`` in 233
+processor seconds together (14 to 34 s each).
 
 .. list-table::
    :header-rows: 1
