@@ -24,6 +24,9 @@ Testbench
      - APB4 transfers with a shared lock, so that tests, the ring reader and the
        interrupt handler can interleave. Register helpers carry the firmware names
        (``bs_stream_config``, ``bs_stream_arm``, ``bs_ring_pop``, ``bs_stream_stats``).
+       ``bs_stream_stats_clear`` keeps the counts read just before a ``STAT_CLEAR`` and
+       adds them to every later ``bs_stream_stats`` of the stream, as firmware that keeps
+       totals would, so that the end-of-test checks still apply.
        Every transfer waits for ``pready`` and fails on an unknown response.
    * - Cameras
      - One per stream. A frame starts a line every ``LINE_PERIOD`` cycles, also across
@@ -83,7 +86,8 @@ Testbench
        Draining can be stopped per stream.
    * - Interrupt handler
      - Reacts to ``irq[k]``, reads and clears ``IRQ_STATUS`` and ``ERR_STATUS``, records
-       the error bits seen, and runs the accounting check at every frame done.
+       the error bits seen, and runs the accounting check at every frame done. A test can
+       take over the interrupts of a stream (``manual``).
    * - Accounting
      - From one statistics snapshot: candidates equal admitted plus the three
        rejections, and admitted minus emitted minus the six drop counts lies between 0
@@ -143,6 +147,19 @@ builds (no coverage) of ``02b41bd``. Every test passed and found all its probes,
 the 48 tests with ``+tlm`` the replay held on every stream to the end. Every queue-full
 rejection was replayed exactly, most of them in ``top_random_2`` (251),
 ``top_random_ring_1`` (223) and ``top_caps_queue`` (174).
+
+The eight tests from ``top_window_bounds`` to ``top_weight_zero`` came later and are not in
+those figures or the table below. They were run on a plain default build of ``c1756e9``
+with ``python3 dv/scripts/run_tests.py --jobs 2``, together with ``top_reg_reset``,
+``top_reg_reset_layout``, ``top_smoke``, ``top_rings``, ``top_ring_full`` and
+``top_halt_reset``, whose testbench code they share. All fourteen passed. The eight found
+all twelve probes, the replay held on every stream to the end, no queue-full rejection
+occurred, and they took 147 processor seconds together (10 to 26 s each).
+``top_boot_streams`` came after them and passed alone on the plain default build of
+``5ed5d4b`` in 26 processor seconds, with all probes found and the replay held on every
+stream.
+Built with coverage as ``make test`` builds it, the nine passed at ``94c8103`` in 233
+processor seconds together (14 to 34 s each).
 
 .. list-table::
    :header-rows: 1
@@ -539,6 +556,79 @@ reach the block whole.
        that records wait in ``bs_wr`` across more frames than the frame tag tells apart
      - ``top_ledger_stall``
      - The frame ledger at every frame done, records match the model, exact accounting
+   * - Address window edges, one per stream: a limit exactly at the end of record 5, a
+       limit 16 bytes short of it, a ring that crosses a 4 GB boundary with an unaligned
+       limit above it, and a ring just above a 4 GB boundary with its window base 8 bytes
+       below it
+     - ``top_window_bounds``
+     - Each stream emits exactly the records that lie wholly inside its window (5, 4, 7
+       and 3), ``RING_PROD`` stops at that index, every later point is dropped as
+       ``WINDOW`` with the error bit, records match the model
+   * - Ring threshold with a slow consumer on a ring of 6 and ``RING_THRESH`` 4. The ring
+       first fills with the interrupt masked (the first frame is capped at 6 points, because
+       points that find the ring full wait for as long as their rows are kept, which
+       without a next frame is indefinitely). The test then takes records down to 4 and
+       to 3, and after a re-arm that keeps the ring it serves each threshold interrupt by
+       taking the ring down to 3 records, over three frames. A second stream has
+       ``RING_THRESH`` 0 and is never read.
+     - ``top_ring_thresh``
+     - The bit is set only once the fill level has reached 4 and stays set after a W1C
+       while the level is 4 or more, and a W1C clears it at 3. ``irq`` stays low with
+       ``IRQ_ENABLE`` 0 and follows the bit when it is enabled. ``STAT_RING_FULL`` is 1
+       after the first fill, every interrupt finds the level at 4 or more, the consumer
+       takes at least four ring lengths, and the stream with ``RING_THRESH`` 0 never sets
+       the bit. Records match the model.
+   * - ``STAT_CLEAR`` of one stream between its frames while the other three are in
+       mid-frame, the statistics snapshot held over 20,000 cycles of traffic, and
+       ``ENG_BUSY`` held between two ``CYCLES`` reads
+     - ``top_stat_clear``
+     - The cleared stream reads zero in every counter, its snapshot included, before and
+       after a new snapshot, and the other streams lose no count. The totals that the
+       testbench keeps across the clear, as firmware would, match the model and the
+       admission replay at the end. A snapshot and ``ENG_BUSY`` do not move until the next
+       ``STAT_CANDIDATES`` or ``CYCLES`` read, and ``ENG_BUSY`` grows by at most the
+       change of ``CYCLES``.
+   * - Action registers and read-only registers with live values. One stream runs a frame
+       into a window of three records, so that ``FRAME_DONE``, ``ERROR`` and the window
+       error bit are set and its counters hold values, and is then quiet.
+     - ``top_apb_actions``
+     - W1C writes and ``STAT_CLEAR`` with the strobe of byte 0 low clear nothing, a W1C
+       of one bit leaves the others, writes to ``EPOCH``, the ring and ``THRESHOLD``
+       registers and every counter answer ``pslverr`` and change nothing, and an ``ARM``
+       with byte 0 not strobed is not pending, so the next frame keeps the epoch
+   * - Ring size changed on the same base: four arms of one stream with a frame each, a
+       ring of 12, the same base at size 8, the same ring again, and size 8 at a new
+       base. Every frame wraps its ring.
+     - ``top_ring_resize``
+     - The size change and the move restart the producer index with the new output epoch
+       as ring epoch, and ``RING_FINAL`` keeps the old ring's last index and epoch. The arm
+       that keeps base and size keeps the indices and the ring epoch. A ``RING_CONS`` write
+       of the old ring epoch after the size change is ignored. Records match the model.
+   * - Recovery from a ring that software has stalled: with every stream in traffic,
+       ``RING_CONS`` of one stream is moved back by a whole ring, so that its finished
+       records find no room, then ``HALT`` is set, and once ``IDLE`` reads 1 the block is
+       reset alone and every stream runs a clean frame
+     - ``top_halt_stalled``
+     - ``IDLE`` rises under ``HALT`` with no burst outstanding, ``CTRL`` reads 0 after the
+       reset, and the frames after it match the model with exact accounting
+   * - Rings at the ends of the size range, 2, 32768, 3 and 32767 records, with
+       ``RING_THRESH`` at 1 or at the ring size
+     - ``top_ring_sizes``
+     - Records match the model with no drop, the rings of 2 and 3 wrap their indices,
+       and at the end ``RING_PROD`` equals the records written modulo 2N and
+       ``RING_STATUS`` shows an empty ring
+   * - ``WEIGHT`` 0 on two streams, which the scheduler and the writer read as 1, beside
+       weights 1 and 2, at the load of the other traffic tests
+     - ``top_weight_zero``
+     - Every stream is served, records match the model, no drop
+   * - Cameras streaming from reset on, before any configuration, as an ISP may at boot.
+       Two streams are armed in the middle of their second frame, the other two once
+       their cameras have stopped, and every stream then runs two frames.
+     - ``top_boot_streams``
+     - Halfway through the second frame every counter, ``IRQ_STATUS``, ``ERR_STATUS``,
+       ``EPOCH`` and ``RING_PROD`` reads 0 and no burst has been written. Afterwards the
+       frames match the model with exact accounting, frame numbers start at 0 with the
+       first armed frame, and no ingress or timing error is counted.
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per

@@ -44,6 +44,15 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_cut_displaced": test_cut_displaced(env);
     "top_cut_displace_store": test_cut_displace_store(env);
     "top_cut_displace_events": test_cut_displace_events(env);
+    "top_window_bounds": test_window_bounds(env);
+    "top_ring_thresh": test_ring_thresh(env);
+    "top_stat_clear": test_stat_clear(env);
+    "top_apb_actions": test_apb_actions(env);
+    "top_ring_resize": test_ring_resize(env);
+    "top_halt_stalled": test_halt_stalled(env);
+    "top_ring_sizes": test_ring_sizes(env);
+    "top_weight_zero": test_weight_zero(env);
+    "top_boot_streams": test_boot_streams(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
