@@ -9,6 +9,7 @@ flow=${FLOW_HOME:-/opt/orfs/flow}
 verilator=${VERILATOR:-verilator}
 test_args=${GATE_TOP_TEST:-+test=top_streams +seed=8 +tlm}
 memory_kb=${GATE_TOP_MEM_KB:-8000000}
+cell_form=${GATE_TOP_CELLS:-assign}
 out=build/gate-top
 cells=$flow/platforms/asap7/verilog/stdcell
 net=$pnr_dir/$run/results/asap7/$run/base/1_2_yosys.v
@@ -28,20 +29,42 @@ resources() {
 }
 
 # Verilator cannot read the sequential cells' UDP tables, so the flops come from the
-# platform's dff.v and syn/models, and the other cells from the combinational models
+# platform's dff.v and syn/models, and the other cells from the combinational models.
+# Verilator takes about 17 KB per cell instance of these models, so by default the
+# netlist is rewritten first with one assignment or always block per cell
+# (GATE_TOP_CELLS=models keeps the instances).
 run_verilator() {
   local mdir=$out/verilator
   local log=$out/verilator.log
   local cell_models="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
     $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
     $cells/dff.v $cells/empty.v syn/models/asap7_dff_verilator.v"
+  local sources
   cell_models=$(echo $cell_models)
   rm -rf $mdir
   : > $log
+
+  case $cell_form in
+    assign)
+      sources=$out/netlist_assigns.v
+      /usr/bin/time -v -o $out/assigns.time python3 dv/gate/netlist_assigns.py $net $cell_models \
+        > $sources 2>> $log || {
+        echo "FAILED gate-top verilator: rewriting the netlist, see $log"
+        return 1
+      }
+      echo "gate-top assigns: $(resources $out/assigns.time)"
+      ;;
+    models) sources="$cell_models $net" ;;
+    *)
+      echo "FAILED gate-top verilator: GATE_TOP_CELLS is assign or models, not $cell_form"
+      return 1
+      ;;
+  esac
+
   /usr/bin/time -v -o $out/verilate.time bash -c "ulimit -v $memory_kb; exec $verilator \
     --main --exe --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
     --x-assign unique --x-initial unique --Mdir $mdir --top-module tb_top -j 2 -o sim \
-    -f dv/top/tb_netlist.f $cell_models $net" >> $log 2>&1 || {
+    -f dv/top/tb_netlist.f $sources" >> $log 2>&1 || {
     echo "FAILED gate-top verilator: verilating, see $log"
     echo "gate-top verilate: $(resources $out/verilate.time)"
     return 1
