@@ -119,6 +119,17 @@ gate-rtl:
 	  VERILATOR=$(VERILATOR) dv/gate/gate.sh rtl $$run || fail=1; \
 	done; exit $$fail
 
+# The same netlists in Verilator, each rewritten with one statement per cell as for make
+# gate-top (GATE_CELLS=models keeps the cell instances), with the time and peak memory of
+# each step. GATE_VERILATOR_ARGS adds Verilator options
+.PHONY: gate-verilator
+gate-verilator:
+	@fail=0; for run in $(GATE_UNITS); do \
+	  GATE_PNR_DIR=$(GATE_PNR_DIR) GATE_SYNTH_DIR=$(GATE_SYNTH_DIR) FLOW_HOME=$(FLOW_HOME) \
+	    VERILATOR=$(VERILATOR) \
+	    dv/gate/gate.sh verilator $$run || fail=1; \
+	done; exit $$fail
+
 # The synthesized bs_top of the layout build (BS_NAME=bs_top_gate syn/unit.sh bs_top synth
 # with the layout parameters): top_streams in Verilator, then reset from X in Icarus.
 # Each step runs under a memory cap of GATE_TOP_MEM_KB.
