@@ -63,8 +63,8 @@ run_verilator() {
 
   /usr/bin/time -v -o $out/verilate.time bash -c "ulimit -v $memory_kb; exec $verilator \
     --main --exe --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
-    --x-assign unique --x-initial unique --Mdir $mdir --top-module tb_top -j 2 -o sim \
-    -f dv/top/tb_netlist.f $sources" >> $log 2>&1 || {
+    --x-assign unique --x-initial unique --output-split 5000 --output-split-cfuncs 5000 \
+    --Mdir $mdir --top-module tb_top -j 2 -o sim -f dv/top/tb_netlist.f $sources" >> $log 2>&1 || {
     echo "FAILED gate-top verilator: verilating, see $log"
     echo "gate-top verilate: $(resources $out/verilate.time)"
     return 1
