@@ -645,11 +645,21 @@ The first step builds the top-level testbench in Verilator with
 engine and the writer into their rings, with AW and W ready 80 % of the time and write
 responses 1 to 64 cycles late. Every record is compared byte for byte with the
 transaction-level model, and the statistics of each stream with the model's counts. On
-the RTL this test writes 20 and 7 records. The platform's sequential cell models are
-UDP tables, which it replaces with ``dff.v`` for Verilator, so the netlist's flops come
-from ``dff.v`` and ``syn/models/asap7_dff_verilator.v`` (the netlist's only flop,
-``DFFHQx4``, which ``dff.v`` lacks), and the other cells from the combinational models
-and ``empty.v``.
+the RTL this test writes 20 and 7 records.
+
+Verilator cannot read the UDP tables of the platform's sequential cell models, and it
+holds about 17 KB for every instance of the other cell models, which would be 14 GB for
+this netlist. The step therefore first rewrites the netlist with
+``dv/gate/netlist_assigns.py``. Each combinational cell becomes one continuous
+assignment of its function, which the script reads from the gate primitives of the
+platform's combinational models. Each flop becomes an always block as in ``dff.v`` and
+``syn/models/asap7_dff_verilator.v`` (``DFFHQx4``, the netlist's only flop, which
+``dff.v`` lacks), and the tap, filler and decap cells of ``empty.v`` are dropped. Macros
+stay instances of the models in ``syn/models``. A cell that none of these models
+describes stops the step. ``GATE_TOP_CELLS=models`` builds the cell instances with the
+models themselves instead. The rewriting was checked once against the platform's models
+in Icarus: for all 169 combinational cells and every combination of up to nine inputs,
+the 171 outputs of the rewritten cells equal those of the models and are never X.
 
 The netlist has no interfaces and no unit instances under their RTL names, so
 ``BS_TB_NETLIST`` leaves out of the build every check that reads ``bs_top`` inside:
@@ -716,7 +726,9 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
        generated netlist of 50,000 cells, about 17 KB an instance, so the whole netlist
        needs about 13 GB before its C++ is compiled. Hierarchical verilation
        (``--hierarchical``) of a generated netlist of four 20,000-cell blocks took
-       1.21 GB in its top-level pass, no less than a flat build.
+       1.21 GB in its top-level pass, no less than a flat build. These runs built the
+       cell instances with the cell models. The rewritten netlist (below) has not been
+       run on the whole netlist.
    * - RTL with ``BS_TB_NETLIST``
      - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
        defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
@@ -730,7 +742,85 @@ while their valids were 0. AXI4 allows that, but the check counts them as contro
 outputs. Since ``0f82eaa`` the writer holds them at 0 while nothing waits (Balasore-SURF
 interface, Record output), and the netlist of that commit passes.
 
-The top-level test on the netlist is still open. Verilator needs about 16 GB for this
-netlist, more than the machine had free beside the layout runs, or a build that
-verilates the units separately with less memory than the hierarchical mode of Verilator
-5.052 takes. Until then records are checked at gate level only by the unit testbenches.
+The top-level test on the netlist is still open. With the cell models Verilator needs
+about 14 GB to verilate this netlist, more than the machine had free beside the layout
+runs. The rewritten netlist is expected to need about 6 GB (Verilator on netlists,
+below), but has not been run yet. Until then records are checked at gate level only by
+the unit testbenches.
+
+Verilator on netlists
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-verilator`` runs the unit testbenches of ``make gate`` in Verilator, with the
+options of ``make gate-top`` and the netlist rewritten as there (``GATE_CELLS=models``
+keeps the cell instances, and ``GATE_VERILATOR_ARGS`` adds options). It prints the time
+and peak memory of verilation, C++ compile (two jobs, the peak of the largest) and run. We used it on two netlists
+synthesized from the RTL of ``8dbe521`` with ``syn/unit.sh``, to find what sets
+Verilator's memory on an ASAP7 netlist. Both pass in both forms, as they do in Icarus.
+
+.. csv-table::
+   :header: "Netlist", "Cells", "Form", "Verilate", "Peak", "MB per 1,000 cells", "C++ compile", "Compile peak"
+   :widths: 18 9 12 10 9 12 14 11
+   :delim: |
+
+   ``bs_desc_acc_sum`` | 23,249 | cell models | 18 s | 464 MB | 17.7 | 51 processor s | 417 MB
+   ``bs_desc_acc_sum`` | 23,249 | rewritten | 8 s | 186 MB | 6.8 | 47 processor s | 448 MB
+   ``bs_norm`` | 33,076 | cell models | 26 s | 620 MB | 17.2 | 54 processor s | 383 MB
+   ``bs_norm`` | 33,076 | rewritten | 12 s | 259 MB | 7.0 | 43 processor s | 386 MB
+
+The memory per 1,000 cells leaves out what Verilator takes for the testbench with an
+empty netlist (52 MB with the cell models, 27 MB without). The ``--stats`` report of
+Verilator shows where the rest goes. With the cell models, reading the netlist takes about 5.5 KB
+per cell, and inlining the cell modules, linking the inlined names and building the
+scopes add another 12 KB, so the peak is reached before any optimization starts. The
+rewritten netlist has no instances to inline, and most of its memory is taken by reading
+it. At 806,031 cells the cell models come to about 14 GB and the rewritten netlist to
+about 5.6 GB, with the testbench and the 612 macros on top. The remaining figures were
+measured by hand with the commands of ``make gate-verilator``. Verilation time grows
+about linearly for the rewritten netlist and faster for the cell models. Three copies of the
+``bs_desc_acc_sum`` netlist in one wrapper (69,747 cells) took 87 s and 1.31 GB with the
+cell models against 20 s and 464 MB for one, and 39 s and 522 MB rewritten against 13 s
+and 186 MB.
+
+No option of Verilator lowers the peak of verilation. On the ``bs_desc_acc_sum`` netlist
+with the cell models it stayed at 463 to 464 MB with ``-fno-dfg``, ``-fno-gate``,
+``--x-assign fast --x-initial fast``, ``--verilate-jobs 1`` or without ``--assert``, and
+rose to 585 MB with ``-fno-inline`` and to 797 MB with ``-O0``. Cell models with one
+assignment each instead of the gate primitives lowered it to 370 MB, less than half of
+what the rewriting saves. The table gives one change at a time on the rewritten
+``bs_norm`` netlist, against the options of ``make gate-top`` without the C++ split that
+it now has. The run is 300,000 cycles of a copy of its testbench made longer by
+hand, so that the run time can be compared. Every run printed exactly the same
+comparison results.
+
+.. csv-table::
+   :header: "Change", "Verilate", "Peak", "C++ compile", "Compile peak", "Run (processor)"
+   :widths: 34 10 10 16 12 10
+   :delim: |
+
+   None | 12 s | 259 MB | 66 processor s | 431 MB | 6.6 s
+   Cell models instead of the rewriting | 37 s | 619 MB | 84 processor s | 435 MB | 7.7 s
+   ``-fno-dfg`` | 10 s | 244 MB | 73 processor s | 527 MB | 7.7 s
+   ``-fno-gate`` | 13 s | 259 MB | 66 processor s | 412 MB | 6.7 s
+   ``-O0`` | 10 s | 297 MB | 132 processor s | 573 MB | 12.0 s
+   ``--x-assign fast --x-initial fast`` | 11 s | 259 MB | 72 processor s | 431 MB | 7.4 s
+   ``--output-split 5000 --output-split-cfuncs 5000`` | 13 s | 259 MB | 48 processor s | 386 MB | 6.9 s
+   Without ``--assert`` | 13 s | 259 MB | 71 processor s | 432 MB | 7.7 s
+   ``--verilate-jobs 1 --build-jobs 1`` | 14 s | 258 MB | 63 processor s | 432 MB | 6.7 s
+   ``OPT_FAST=-O0`` | 13 s | 259 MB | 29 processor s | 390 MB | 20.6 s
+   ``OPT_FAST=-O2`` | 12 s | 259 MB | 118 processor s | 439 MB | 5.8 s
+
+``make gate-top`` therefore rewrites the netlist and splits the C++ at 5,000 statements,
+which lowered the compile time by a quarter here and by 30 % on the three copies of
+``bs_desc_acc_sum``. All times vary with the load of the machine, which other builds
+shared. The verilation of ``bs_norm`` with the cell models took 26 s in the first table
+and 37 s in the second.
+``--no-timing`` was not tried, because the testbenches wait on delays.
+
+The peak of each compile job does not shrink with the split where one statement is
+large. In the three copies of ``bs_desc_acc_sum`` the testbench's comparison of the
+128-bit ``read_sums`` becomes one statement of 5 MB of C++, with the whole readout
+multiplexer of the three netlists in it, and its compile job took 1.07 GB (1.04 GB
+with the split). ``-fno-dfg`` keeps that statement small (805 MB), but there it made
+the run four times slower. How large the largest statement of the whole ``bs_top``
+netlist is has not been measured.

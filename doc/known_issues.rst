@@ -65,11 +65,14 @@ Missed targets and missing features
      - The synthesized layout build (806,031 cells with 612 macros, ``0f82eaa``) leaves
        reset from X in Icarus with every control output known (``tb_top_gate``), but
        its elaboration needs 8.8 GB, so ``make gate-top`` must be given
-       ``GATE_TOP_MEM_KB=12000000``. No top-level test has run on the netlist. By the
-       figures of smaller netlists Verilator needs about 13 GB to verilate it and about
-       16 GB in all, more than the machine had free beside the layout runs, and its
-       hierarchical mode did not lower the peak. The netlist build of the testbench also
-       leaves out the bound checkers, the admission replay and the frame ledger, which
+       ``GATE_TOP_MEM_KB=12000000``. No top-level test has run on the netlist. With the
+       cell models Verilator needs about 14 GB to verilate it, and no option of
+       Verilator lowers that. ``make gate-top`` now rewrites the netlist with one
+       assignment per cell, which by the figures of two unit netlists needs about 6 GB,
+       but this has not been run on the whole netlist, and the peak of its C++ compile
+       is not known (Implementation, Verilator on netlists). The rewriting is checked
+       only where ``make gate-verilator`` runs, outside CI, and has passed on two unit
+       netlists. The netlist build of the testbench also leaves out the bound checkers, the admission replay and the frame ledger, which
        read ``bs_top`` inside (Implementation, Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row

@@ -125,7 +125,7 @@ set the parameters of ``tb_top``, which passes them on.
    * - ``tb_netlist.f``
      - The synthesized layout build (``make gate-top``), with ``BS_TB_NETLIST``
 
-``tb_netlist.f`` takes the netlist and the cell models from ``make gate-top`` and has no
+``tb_netlist.f`` takes the rewritten netlist from ``make gate-top`` and has no
 RTL, no checkers and no probes, because the netlist keeps neither the interfaces nor the
 instance names that they bind to. With ``BS_TB_NETLIST`` the test does not count probes,
 does not replay admission and does not check the frame ledger. Records are still

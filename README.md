@@ -113,6 +113,7 @@ The make targets are:
 | `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan (`syn/synth_units.sh`) | no |
 | `make gate` | Netlists of the runs in `dv/gate/runs.txt` in Icarus with the ASAP7 cell models, with a check of the control outputs after reset from X | no |
 | `make gate-rtl` | The same testbenches on the RTL in Verilator, which also write the vectors that the sub-unit netlists are compared with | no |
+| `make gate-verilator` | The `make gate` netlists in Verilator, rewritten with one statement per cell as for `make gate-top`, with the time and peak memory of each step | no |
 | `make gate-top` | The synthesized layout build as a whole (`syn/unit.sh bs_top synth`, run `bs_top_gate`): `top_streams` against the transaction-level model in Verilator, then reset from X in Icarus | no |
 
 What each CI target counts, its budget and the time of a full run are given in Test
