@@ -824,3 +824,13 @@ multiplexer of the three netlists in it, and its compile job took 1.07 GB (1.04 
 with the split). ``-fno-dfg`` keeps that statement small (805 MB), but there it made
 the run four times slower. How large the largest statement of the whole ``bs_top``
 netlist is has not been measured.
+
+The compile peak grows with the netlist all the same, because every job reads the
+model's header, which declares every signal that is left. Three copies of the rewritten
+``bs_norm`` netlist in one wrapper (99,228 cells, with the split) took 39 s and 732 MB to
+verilate (7.1 MB per 1,000 cells), 96 processor s to compile and 549 MB per compile job,
+with a header of 3.8 MB, against 12 s, 259 MB, 43 s and 386 MB for one copy. Growing at
+that rate, the whole netlist would take about 6 GB and 5 minutes to verilate, about
+13 processor minutes to compile and 2.3 GB per compile job, so about 4.6 GB with two
+jobs. The rewriting also passes the testbench on a finished layout of
+``bs_desc_acc_sum`` (``6_final.v`` with its clock tree and buffers, 179 MB to verilate).

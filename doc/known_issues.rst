@@ -63,17 +63,19 @@ Missed targets and missing features
        test has run on a netlist, see the next row.
    * - Gate level, top-level netlist (``make gate-top``)
      - The synthesized layout build (806,031 cells with 612 macros, ``0f82eaa``) leaves
-       reset from X in Icarus with every control output known (``tb_top_gate``), but
-       its elaboration needs 8.8 GB, so ``make gate-top`` must be given
+       reset from X in Icarus with every control output known (``tb_top_gate``), but its
+       elaboration needs 8.8 GB, so ``make gate-top`` must be given
        ``GATE_TOP_MEM_KB=12000000``. No top-level test has run on the netlist. With the
        cell models Verilator needs about 14 GB to verilate it, and no option of
        Verilator lowers that. ``make gate-top`` now rewrites the netlist with one
        assignment per cell, which by the figures of two unit netlists needs about 6 GB,
-       but this has not been run on the whole netlist, and the peak of its C++ compile
-       is not known (Implementation, Verilator on netlists). The rewriting is checked
-       only where ``make gate-verilator`` runs, outside CI, and has passed on two unit
-       netlists. The netlist build of the testbench also leaves out the bound checkers, the admission replay and the frame ledger, which
-       read ``bs_top`` inside (Implementation, Top-level netlist).
+       but this has not been run on the whole netlist. Its C++ compile is estimated at
+       2.3 GB a job, and a single large statement could take more (Implementation,
+       Verilator on netlists). The rewriting is checked only where
+       ``make gate-verilator`` runs, outside CI, and has passed on two unit netlists. The
+       netlist build of the testbench also leaves out the bound checkers, the admission
+       replay and the frame ledger, which read ``bs_top`` inside (Implementation,
+       Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
