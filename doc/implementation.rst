@@ -754,9 +754,12 @@ Verilator on netlists
 ``make gate-verilator`` runs the unit testbenches of ``make gate`` in Verilator, with the
 options of ``make gate-top`` and the netlist rewritten as there (``GATE_CELLS=models``
 keeps the cell instances, and ``GATE_VERILATOR_ARGS`` adds options). It prints the time
-and peak memory of verilation, C++ compile (two jobs, the peak of the largest) and run. We used it on two netlists
-synthesized from the RTL of ``8dbe521`` with ``syn/unit.sh``, to find what sets
-Verilator's memory on an ASAP7 netlist. Both pass in both forms, as they do in Icarus.
+and peak memory of verilation, C++ compile (two jobs, the peak of the larger) and run.
+We used it on two netlists synthesized from the RTL of ``8dbe521`` with ``syn/unit.sh``,
+to find what sets Verilator's memory on an ASAP7 netlist, and on the netlist of
+``bs_nms_fifo`` for its 28 macros. All three pass in both forms, as they do in Icarus.
+The memory per 1,000 cells of ``bs_nms_fifo`` is higher because it counts the macros
+too.
 
 .. csv-table::
    :header: "Netlist", "Cells", "Form", "Verilate", "Peak", "MB per 1,000 cells", "C++ compile", "Compile peak"
@@ -767,6 +770,8 @@ Verilator's memory on an ASAP7 netlist. Both pass in both forms, as they do in I
    ``bs_desc_acc_sum`` | 23,249 | rewritten | 8 s | 186 MB | 6.8 | 47 processor s | 448 MB
    ``bs_norm`` | 33,076 | cell models | 26 s | 620 MB | 17.2 | 54 processor s | 383 MB
    ``bs_norm`` | 33,076 | rewritten | 12 s | 259 MB | 7.0 | 43 processor s | 386 MB
+   ``bs_nms_fifo`` | 5,666 | cell models | 4 s | 158 MB | 18.7 | 20 processor s | 328 MB
+   ``bs_nms_fifo`` | 5,666 | rewritten | 2 s | 77 MB | 8.8 | 20 processor s | 330 MB
 
 The memory per 1,000 cells leaves out what Verilator takes for the testbench with an
 empty netlist (52 MB with the cell models, 27 MB without). The ``--stats`` report of

@@ -72,7 +72,7 @@ Missed targets and missing features
        but this has not been run on the whole netlist. Its C++ compile is estimated at
        2.3 GB a job, and a single large statement could take more (Implementation,
        Verilator on netlists). The rewriting is checked only where
-       ``make gate-verilator`` runs, outside CI, and has passed on two unit netlists. The
+       ``make gate-verilator`` runs, outside CI, and has passed on three unit netlists. The
        netlist build of the testbench also leaves out the bound checkers, the admission
        replay and the frame ledger, which read ``bs_top`` inside (Implementation,
        Top-level netlist).
