@@ -2,12 +2,6 @@
 """Rewrite an ASAP7 netlist for Verilator with one statement per standard cell.
 
 Usage: netlist_assigns.py <netlist> <cell model file>... > <output>
-
-Each combinational cell becomes a continuous assignment of its function, taken from the
-gate primitives of the platform's own cell models, and each flop an always block taken
-from the Verilator flop models. Cells without ports (taps, fillers, decaps) are dropped.
-Macros and module instances are copied unchanged. An ASAP7 cell that none of the models
-describes is an error.
 """
 import re
 import sys
