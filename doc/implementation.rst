@@ -762,31 +762,32 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
 
    * - Step
      - Figures
-   * - Synthesis at ``0f82eaa``
+   * - Synthesis at ``8dbe521``
      - 806,031 cells, of them 612 macros (598 ``fakeregfile_128x64``, 12
        ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``), and 279,346 um\ :sup:`2`, of
-       which 15 % in flops. Yosys took 38 minutes 51 s with a peak of 2.76 GB, under
-       ``ulimit -v`` of 12 GB, and ``synth_check.txt`` reports no problem.
+       which 15 % in flops. Yosys took 56 minutes 42 s with a peak of 2.74 GB beside
+       four layout runs, and ``synth_check.txt`` reports no problem. The RTL is that of
+       ``0f82eaa``, whose synthesis gave the same cell count and area in 38 minutes.
+   * - Verilator, whole netlist, rewritten
+     - Passes at ``8dbe521``. The rewriting took 13 s, verilation 9 minutes 38 s with a
+       peak of 6.79 GB, the C++ compile with two jobs 9 minutes 12 s (975 processor s)
+       with a peak of 3.42 GB, and the run 62 s. Both streams write their records (20
+       and 7, in 27 bursts), every record matches the transaction-level model byte for
+       byte, and the statistics of both streams match the model's counts, as on the RTL.
    * - Icarus, whole netlist, 12 GB
-     - Passes. ``iverilog`` took 3 minutes 19 s with a peak of 8.79 GB, and ``vvp``
-       1 minute 2 s with a peak of 3.08 GB. The valids and readies are 0 in reset,
-       every control output listed above is known in each of the 20 cycles after reset,
-       and the four registers read as expected.
+     - Passes at ``0f82eaa``. ``iverilog`` took 3 minutes 19 s with a peak of 8.79 GB,
+       and ``vvp`` 1 minute 2 s with a peak of 3.08 GB. The valids and readies are 0 in
+       reset, every control output listed above is known in each of the 20 cycles after
+       reset, and the four registers read as expected.
    * - Icarus, whole netlist, 8 GB
      - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.99 GB (netlist of
        ``02a3c75``). It takes about 10 KB an instance (337 MB for the ``bs_norm``
        netlist alone), so ``make gate-top`` needs ``GATE_TOP_MEM_KB=12000000``.
-   * - Verilator, whole netlist
-     - Not run to the end. Under the 8 GB cap Verilator had reached 7.66 GB after 6
-       minutes of verilation when it was stopped from outside (``SIGTERM``), while the
-       machine had under 2 GB free (netlist of ``02a3c75``). Its front end took 615 MB
-       for the 32,690 instances of the ``bs_norm`` netlist alone and 845 MB for a
-       generated netlist of 50,000 cells, about 17 KB an instance, so the whole netlist
-       needs about 13 GB before its C++ is compiled. Hierarchical verilation
-       (``--hierarchical``) of a generated netlist of four 20,000-cell blocks took
-       1.21 GB in its top-level pass, no less than a flat build. These runs built the
-       cell instances with the cell models. The rewritten netlist (below) has not been
-       run on the whole netlist.
+   * - Verilator, whole netlist, cell models
+     - Not run to the end. With ``GATE_TOP_CELLS=models`` Verilator holds about 17 KB
+       for every cell instance (Verilator on netlists, below), about 14 GB for
+       this netlist. A build at ``8dbe521`` held 7.46 GB after 8 minutes of verilation
+       and was stopped there, and the rewritten build was run instead.
    * - RTL with ``BS_TB_NETLIST``
      - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
        defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
@@ -800,11 +801,10 @@ while their valids were 0. AXI4 allows that, but the check counts them as contro
 outputs. Since ``0f82eaa`` the writer holds them at 0 while nothing waits (Balasore-SURF
 interface, Record output), and the netlist of that commit passes.
 
-The top-level test on the netlist is still open. With the cell models Verilator needs
-about 14 GB to verilate this netlist, more than the machine had free beside the layout
-runs. The rewritten netlist is expected to need about 6 GB (Verilator on netlists,
-below), but has not been run yet. Until then records are checked at gate level only by
-the unit testbenches.
+The top-level test therefore runs on the rewritten netlist, whose cells are the
+platform's own gate functions, and the reset check runs in Icarus on the platform's cell
+models themselves. The rewriting has not been checked beyond the per-cell comparison
+above and the unit netlists of the next section, which pass in both forms.
 
 Verilator on netlists
 ~~~~~~~~~~~~~~~~~~~~~

@@ -64,21 +64,6 @@ Missed targets and missing features
        own. The sub-unit testbenches compare the netlist with the RTL, so they find a
        netlist that differs from the RTL and not an error that both share. No top-level
        test has run on a netlist, see the next row.
-   * - Gate level, top-level netlist (``make gate-top``)
-     - The synthesized layout build (806,031 cells with 612 macros, ``0f82eaa``) leaves
-       reset from X in Icarus with every control output known (``tb_top_gate``), but its
-       elaboration needs 8.8 GB, so ``make gate-top`` must be given
-       ``GATE_TOP_MEM_KB=12000000``. No top-level test has run on the netlist. With the
-       cell models Verilator needs about 14 GB to verilate it, and no option of
-       Verilator lowers that. ``make gate-top`` now rewrites the netlist with one
-       assignment per cell, which by the figures of two unit netlists needs about 6 GB,
-       but this has not been run on the whole netlist. Its C++ compile is estimated at
-       2.3 GB a job, and a single large statement could take more (Implementation,
-       Verilator on netlists). The rewriting is checked only where
-       ``make gate-verilator`` runs, outside CI, and has passed on three unit netlists. The
-       netlist build of the testbench also leaves out the bound checkers, the admission
-       replay and the frame ledger, which read ``bs_top`` inside (Implementation,
-       Top-level netlist).
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
@@ -271,6 +256,14 @@ Engines and writer:
 
 Testbench:
 
+- ``make gate-top`` runs ``top_streams`` on the synthesized layout build in Verilator
+  with the netlist rewritten by ``dv/gate/netlist_assigns.py``, one assignment per cell,
+  because Verilator needs about 14 GB for the cell instances. The rewriting is run
+  only by ``make gate-top`` and ``make gate-verilator``, outside CI. The reset check in
+  Icarus uses the cell models themselves but needs 8.8 GB, so ``make gate-top`` must be
+  given ``GATE_TOP_MEM_KB=12000000``. The netlist build of the testbench leaves out the
+  bound checkers, the admission replay and the frame ledger, which read ``bs_top``
+  inside (Implementation, Top-level netlist).
 - In the standalone ``bs_msr_scale`` runs the Haar read port has the interface's default
   width of 28 bits a value, and the four 32-bit values of a response are cut to their
   low 112 bits, so ``tb_msr_scale_gate`` never compares HY of value (1, 1) of a Haar
