@@ -139,6 +139,12 @@ gate-top:
 	GATE_PNR_DIR=$(GATE_PNR_DIR) GATE_TOP_MEM_KB=$(GATE_TOP_MEM_KB) FLOW_HOME=$(FLOW_HOME) \
 	  VERILATOR=$(VERILATOR) dv/gate/gate_top.sh both
 
+# Every cell that gate-top and gate-verilator rewrite, the rewritten form against the
+# platform's models in Icarus
+.PHONY: gate-cells
+gate-cells:
+	ulimit -v 1000000 && FLOW_HOME=$(FLOW_HOME) $(PYTHON) dv/gate/gate_cells.py
+
 .PHONY: pnr-synth
 pnr-synth:
 	$(ORFS) BS_TOP=bs_top BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" synth
