@@ -715,9 +715,27 @@ platform's combinational models. Each flop becomes an always block as in ``dff.v
 ``dff.v`` lacks), and the tap, filler and decap cells of ``empty.v`` are dropped. Macros
 stay instances of the models in ``syn/models``. A cell that none of these models
 describes stops the step. ``GATE_TOP_CELLS=models`` builds the cell instances with the
-models themselves instead. The rewriting was checked once against the platform's models
-in Icarus: for all 169 combinational cells and every combination of up to nine inputs,
-the 171 outputs of the rewritten cells equal those of the models and are never X.
+models themselves instead.
+
+``make gate-cells`` (``dv/gate/gate_cells.py``) checks the rewriting cell by cell. It
+writes a netlist with one instance of every cell in the models that the rewriting is
+given, rewrites it, and simulates both forms side by side in Icarus, where the original
+form takes the platform's own models (the sequential cells with their UDP tables). The
+combinational cells see every combination of their inputs. The flops (``DFFHQNx1`` to
+``DFFHQNx3`` and ``DFFHQx4``) see a random sequence of 1,000 steps, each a new D value, a
+rising or a falling clock edge, and Q is compared after every step from the first rising
+edge on. Any difference, an X on either side, or a cell that the rewriting does not take
+fails the check, with one line per failing cell output. The 29 other sequential cells of
+the platform (latches, clock gates, scan flops, negative-edge flops and the flop with set
+and reset) go into a second netlist, and the rewriting must refuse every one of them.
+Inputs are only 0 and 1, because the rewritten netlist runs in Verilator, which has no X.
+
+.. csv-table::
+   :header: "Commit", "Checked", "Time", "Result"
+   :widths: 12 58 10 20
+   :delim: |
+
+   ``c0c1071`` | 169 combinational cells with 171 outputs over 7,876 input combinations, 4 flops over 166 rising edges, 8 tap, filler and decap cells, 29 other sequential cells | 1 s, peak 33 MB | Pass, all 29 refused
 
 The netlist has no interfaces and no unit instances under their RTL names, so
 ``BS_TB_NETLIST`` leaves out of the build every check that reads ``bs_top`` inside:
@@ -803,8 +821,8 @@ interface, Record output), and the netlist of that commit passes.
 
 The top-level test therefore runs on the rewritten netlist, whose cells are the
 platform's own gate functions, and the reset check runs in Icarus on the platform's cell
-models themselves. The rewriting has not been checked beyond the per-cell comparison
-above and the unit netlists of the next section, which pass in both forms.
+models themselves. The rewriting has not been checked beyond ``make gate-cells`` and
+the unit netlists of the next section, which pass in both forms.
 
 Verilator on netlists
 ~~~~~~~~~~~~~~~~~~~~~

@@ -115,6 +115,7 @@ The make targets are:
 | `make gate-rtl` | The same testbenches on the RTL in Verilator, which also write the vectors that the sub-unit netlists are compared with | no |
 | `make gate-verilator` | The `make gate` netlists in Verilator, rewritten with one statement per cell as for `make gate-top`, with the time and peak memory of each step | no |
 | `make gate-top` | The synthesized layout build as a whole (`syn/unit.sh bs_top synth`, run `bs_top_gate`): `top_streams` against the transaction-level model in Verilator, then reset from X in Icarus | no |
+| `make gate-cells` | Every ASAP7 cell that `gate-top` and `gate-verilator` rewrite, in both forms side by side in Icarus over every input combination, the flops over random D and clock sequences. Passes at `c0c1071` on 169 combinational cells (7,876 combinations) and 4 flops in 1 s | no |
 
 What each CI target counts, its budget and the time of a full run are given in Test
 plan, Continuous integration. The layout, synthesis and gate-level flows are described
