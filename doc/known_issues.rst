@@ -259,7 +259,8 @@ Testbench:
 - ``make gate-top`` runs ``top_streams`` on the synthesized layout build in Verilator
   with the netlist rewritten by ``dv/gate/netlist_assigns.py``, one assignment per cell,
   because Verilator needs about 14 GB for the cell instances. The rewriting is run
-  only by ``make gate-top`` and ``make gate-verilator``, outside CI. The reset check in
+  only by ``make gate-top`` and ``make gate-verilator``, and checked cell by cell against
+  the platform's models by ``make gate-cells``, all outside CI. The reset check in
   Icarus uses the cell models themselves but needs 8.8 GB, so ``make gate-top`` must be
   given ``GATE_TOP_MEM_KB=12000000``. The netlist build of the testbench leaves out the
   bound checkers, the admission replay and the frame ledger, which read ``bs_top``
