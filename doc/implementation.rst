@@ -398,9 +398,9 @@ the run times are long.
    ``bs_ori_sector`` | ``bs_ori_sector`` | | | | | | | | | | | | Not laid out
    ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
    ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | | | | | | | | | | | | Not laid out
-   ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | | | | | | | | | | | | Not laid out
-   ``bs_norm`` | ``bs_norm`` | | | | | | | | | | | | Not laid out
-   ``bs_engine_glue`` | ``bs_engine`` | | | | | | | | | | | | Not laid out
+   ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes
+   ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
+   ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
    ``bs_iig`` | ``bs_iig`` | | | | | | | | | | | | Not laid out, a miss (below)
    ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
    ``bs_sri`` | ``bs_sri`` | | | | | | | | | | | | Not laid out
