@@ -331,7 +331,8 @@ leaf sub-unit of the three in ``PNR_GLUE``. Its 1,731 port bits fit a die of 70.
    make pnr PNR_TOP=bs_engine PNR_PARAMS= PNR_NAME=bs_engine_glue PNR_GLUE="bs_norm \
        bs_desc_addr bs_desc_acc_prod bs_desc_acc_sum bs_ori_haar bs_ori_weight bs_ori_cordic \
        bs_ori_sector" DIE_AREA="0 0 70.2 70.2" CORE_AREA="2.16 2.16 68.04 68.04"
- The glue run of ``bs_sched`` has
+
+The glue run of ``bs_sched`` has
 ``PNR_GLUE=bs_sched_eval`` and keeps the ledger, the decision stages, claims, record
 slots and virtual times (7,725 cells after synthesis, 5,236 of its 19,196 port bits left
 after the repeated inputs are dropped). Taken through floorplan with the die of the
