@@ -296,8 +296,8 @@ Testbench:
   alone they let it pass, so this test does not show that suppression is reset. No RTL
   fault of the token count has been run against it.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
-  reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
-  mutant runs (row 41).
+  reset. Only ``tb_sri_gate`` does, on the netlist in ``make gate``, on the RTL in
+  ``make gate-rtl`` and as ``sri_gate_rtl`` in mutant runs (row 41).
 - The admission replay needs the model's candidates, so on a stream it stops at the
   first frame with an ingress fault that the model does not follow (every one but the
   cuts of ``send_cut`` and the frames without a complete row), until the next reset.
@@ -353,8 +353,8 @@ Testbench:
   reads outputs on the falling edge or 0.1 ns after the edge before, never at the
   rising edge that moves them. The testbenches that compare with the RTL sample and
   drive in one process. Of the eight testbenches changed to this rule, those of
-  ``bs_adm``, ``bs_iig``, ``bs_sched`` and ``bs_wr`` have been run on a netlist since and
-  pass. Those of ``bs_sri``, ``bs_nms`` and ``bs_regs`` pass on the RTL
+  ``bs_adm``, ``bs_iig``, ``bs_sched``, ``bs_sri`` and ``bs_wr`` have been run on a
+  netlist since and pass. Those of ``bs_nms`` and ``bs_regs`` pass on the RTL
   (``make gate-rtl``) and have not been run on a netlist. ``tb_sched_pool_gate`` has since
   been rewritten, and the new one passes on a ``bs_sched_e3`` netlist.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
