@@ -368,7 +368,7 @@ the run times are long.
    ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
    ``bs_wr`` | ``bs_wr`` | ``0f82eaa`` | 18,299 | 2 | 7,526 | +204.4 | +940.7 | +39.6 | +6.4 | 0 | 0:36 h | 4.1 GB | Passes
    ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
-   ``bs_det_filter9`` | ``bs_det_filter`` | ``54eaa5e`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:53 h | 4.0 GB | Passes, results not kept
+   ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
    ``bs_det_filter21`` | ``bs_det_filter`` | ``a7c25d0`` | 13,411 | 0 | 5,760 | +674.5 | +1,168.7 | +40.6 | +10.1 | 0 | 0:44 h | 3.1 GB | Passes
    ``bs_det_filter27`` | ``bs_det_filter`` | ``a7c25d0`` | 15,437 | 0 | 6,452 | +624.1 | +1,132.4 | +42.8 | +7.2 | 0 | 0:49 h | 3.6 GB | Passes
@@ -408,8 +408,9 @@ the run times are long.
 The RTL of every passing run is that of the current design. Since ``1212c39``, the
 commit of ``bs_msr_scale3``, the store has changed only in a comment and in its bound
 checker, which synthesis does not read. The glue runs not yet made
-are named here as ``<unit>_glue``. The ``bs_det_filter9`` run was made before the flow
-kept its results, so its netlist has to be made again before ``make gate`` can use it.
+are named here as ``<unit>_glue``. The ``bs_det_filter9`` run of ``915ae9f`` gives the
+same cells, area and slacks as its earlier run at ``54eaa5e``, whose results were not
+kept.
 ``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
 only sets a constant of ``PARAM0``.
 
@@ -646,7 +647,7 @@ writes the vectors where they were out of date.
    ``bs_sched_e3`` | Synthesis, three engines | ``02a3c75`` | 3,981 | 18 s | Pass: 224 dispatches and 16 drops, 19 ties of virtual time, every cycle predicted by the one reading of the dispatch specification, the same on the RTL
    ``bs_det_sched`` | Finished layout | ``02b41bd`` | 8,000 | 108 s | Pass
    ``bs_det_read`` | Finished layout | ``02a3c75`` | 4,000 | 44 s | Pass, with a reset in mid-traffic at cycle 2,000
-   ``bs_det_filter9`` | Synthesis | ``a501a23`` | 3,000 | 265 s | Pass
+   ``bs_det_filter9`` | Finished layout | ``915ae9f`` | 3,000 | 23 s | Pass
    ``bs_det_filter15`` | Finished layout | ``a7c25d0`` | 3,000 | 471 s | Pass
    ``bs_det_filter21`` | Finished layout | ``a7c25d0`` | 3,000 | 82 s | Pass
    ``bs_det_filter27`` | Finished layout | ``a7c25d0`` | 3,000 | 527 s | Pass
