@@ -673,14 +673,15 @@ writes the vectors where they were out of date.
    ``bs_norm`` | Synthesis | ``fd30933`` | 3,000 | 248 s | Pass
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Synthesis of the whole unit, 43,336 cells | ``915ae9f`` | 636 | 39 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live
-   ``bs_nms`` | none | | | | Not run, no netlist of the current RTL
+   ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
 parameters of its row in Sub-units for layout, or by ``make pnr`` of that run, into a
 folder outside the checkout (``BS_WORK``, then ``GATE_PNR_DIR``). A whole unit was
 synthesized in the checkout with the layout-build parameters that ``syn/unit.sh`` gives
-it (Running the flow), for example ``syn/unit.sh bs_sri synth``, which took 2:33 min
-and 0.4 GB. Every netlist that
+it (Running the flow). ``syn/unit.sh bs_sri synth`` took 2:33 min and 0.4 GB, and
+``syn/unit.sh bs_nms synth`` 7:41 min and 0.6 GB. In Icarus the ``bs_nms`` netlist
+needed 1.3 GB. Every netlist that
 passed left reset with every control output known. ``make gate-rtl`` has passed for
 every line of ``dv/gate/runs.txt``, each last run at ``791221d`` or later on the current
 RTL of its module. ``bs_desc_acc`` and the glue run of ``bs_msr``

@@ -56,14 +56,17 @@ Missed targets and missing features
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - ``bs_nms`` as a whole and ``bs_sri`` have no netlist of the current RTL, and the
-       netlist of ``bs_desc_acc_prod`` has not been made, so these run on the RTL only
-       (``make gate-rtl``). The other runs pass, several of them on a synthesis rather
-       than a finished layout, and the layout of ``bs_det_filter9`` was not kept
-       (Implementation, Gate-level simulation). The glue runs have no testbench of their
-       own. The sub-unit testbenches compare the netlist with the RTL, so they find a
-       netlist that differs from the RTL and not an error that both share. No top-level
-       test has run on a netlist, see the next row.
+     - The netlist of ``bs_desc_acc_prod`` has not been made, so it runs on the RTL only
+       (``make gate-rtl``). ``bs_msr_scale2`` and ``bs_msr_scale5`` last passed on
+       netlists of the store before the refusal of frames and have not been run at the
+       current RTL. The other runs pass at the current RTL, several of them on a
+       synthesis rather than a finished layout, among them ``bs_nms`` and ``bs_sri`` as
+       whole units (Implementation, Gate-level simulation). ``tb_nms_gate`` sends a
+       single frame with one peak, so the ``bs_nms`` netlist is not run with more than
+       one stream, a threshold or a reset in mid-traffic. The glue runs have no
+       testbench of their own. The sub-unit testbenches compare the netlist with the
+       RTL, so they find a netlist that differs from the RTL and not an error that both
+       share. No top-level test has run on a netlist, see the next row.
    * - Gate level, top-level netlist (``make gate-top``)
      - The synthesized layout build (806,031 cells with 612 macros, ``0f82eaa``) leaves
        reset from X in Icarus with every control output known (``tb_top_gate``), but its
@@ -353,9 +356,9 @@ Testbench:
   reads outputs on the falling edge or 0.1 ns after the edge before, never at the
   rising edge that moves them. The testbenches that compare with the RTL sample and
   drive in one process. Of the eight testbenches changed to this rule, those of
-  ``bs_adm``, ``bs_iig``, ``bs_sched``, ``bs_sri`` and ``bs_wr`` have been run on a
-  netlist since and pass. Those of ``bs_nms`` and ``bs_regs`` pass on the RTL
-  (``make gate-rtl``) and have not been run on a netlist. ``tb_sched_pool_gate`` has since
+  ``bs_adm``, ``bs_iig``, ``bs_nms``, ``bs_sched``, ``bs_sri`` and ``bs_wr`` have been
+  run on a netlist since and pass. That of ``bs_regs`` passes on the RTL
+  (``make gate-rtl``) and has not been run on a netlist. ``tb_sched_pool_gate`` has since
   been rewritten, and the new one passes on a ``bs_sched_e3`` netlist.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. The drain time-out that led to this was reproduced only on a build with another
