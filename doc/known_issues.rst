@@ -56,14 +56,18 @@ Missed targets and missing features
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
    * - Gate level, ``make gate``
-     - ``bs_nms`` as a whole and ``bs_sri`` have no netlist of the current RTL, and the
-       netlist of ``bs_desc_acc_prod`` has not been made, so these run on the RTL only
-       (``make gate-rtl``). The other runs pass, several of them on a synthesis rather
-       than a finished layout, and the layout of ``bs_det_filter9`` was not kept
-       (Implementation, Gate-level simulation). The glue runs have no testbench of their
-       own. The sub-unit testbenches compare the netlist with the RTL, so they find a
-       netlist that differs from the RTL and not an error that both share. No top-level
-       test has run on a netlist, see the next row.
+     - The netlist of ``bs_desc_acc_prod`` has not been made, so it runs on the RTL only
+       (``make gate-rtl``). ``bs_msr_scale2`` and ``bs_msr_scale5`` last passed on
+       netlists of the store before the refusal of frames and have not been run at the
+       current RTL. The other runs pass at the current RTL, several of them on a
+       synthesis rather than a finished layout, among them ``bs_nms`` and ``bs_sri`` as
+       whole units (Implementation, Gate-level simulation). ``tb_nms_gate`` sends a
+       single frame with one peak, so the ``bs_nms`` netlist is not run with more than
+       one stream, a threshold or a reset in mid-traffic. The glue runs have no
+       testbench of their own. The sub-unit testbenches compare the netlist with the
+       RTL, so they find a netlist that differs from the RTL and not an error that both
+       share. The top-level test on the synthesized layout build and its limits are
+       listed under Limits and weaknesses.
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
@@ -290,8 +294,8 @@ Testbench:
   alone they let it pass, so this test does not show that suppression is reset. No RTL
   fault of the token count has been run against it.
 - The orientation testbench does not check that ``bs_sri`` sends no store read while in
-  reset. Only ``tb_sri_gate`` does, in ``make gate-rtl`` and as ``sri_gate_rtl`` in
-  mutant runs (row 41).
+  reset. Only ``tb_sri_gate`` does, on the netlist in ``make gate``, on the RTL in
+  ``make gate-rtl`` and as ``sri_gate_rtl`` in mutant runs (row 41).
 - The admission replay needs the model's candidates, so on a stream it stops at the
   first frame with an ingress fault that the model does not follow (every one but the
   cuts of ``send_cut`` and the frames without a complete row), until the next reset.
@@ -347,9 +351,9 @@ Testbench:
   reads outputs on the falling edge or 0.1 ns after the edge before, never at the
   rising edge that moves them. The testbenches that compare with the RTL sample and
   drive in one process. Of the eight testbenches changed to this rule, those of
-  ``bs_adm``, ``bs_iig``, ``bs_sched`` and ``bs_wr`` have been run on a netlist since and
-  pass. Those of ``bs_sri``, ``bs_nms`` and ``bs_regs`` pass on the RTL
-  (``make gate-rtl``) and have not been run on a netlist. ``tb_sched_pool_gate`` has since
+  ``bs_adm``, ``bs_iig``, ``bs_nms``, ``bs_sched``, ``bs_sri`` and ``bs_wr`` have been
+  run on a netlist since and pass. That of ``bs_regs`` passes on the RTL
+  (``make gate-rtl``) and has not been run on a netlist. ``tb_sched_pool_gate`` has since
   been rewritten, and the new one passes on a ``bs_sched_e3`` netlist.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. The drain time-out that led to this was reproduced only on a build with another
