@@ -805,10 +805,10 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
        and 7, in 27 bursts), every record matches the transaction-level model byte for
        byte, and the statistics of both streams match the model's counts, as on the RTL.
    * - Icarus, whole netlist, 12 GB
-     - Passes at ``0f82eaa``. ``iverilog`` took 3 minutes 19 s with a peak of 8.79 GB,
-       and ``vvp`` 1 minute 2 s with a peak of 3.08 GB. The valids and readies are 0 in
-       reset, every control output listed above is known in each of the 20 cycles after
-       reset, and the four registers read as expected.
+     - Passes at ``8dbe521``, as it did at ``0f82eaa``. ``iverilog`` took 3 minutes 4 s
+       with a peak of 8.78 GB, and ``vvp`` 54 s with a peak of 3.08 GB. The valids and
+       readies are 0 in reset, every control output listed above is known in each of
+       the 20 cycles after reset, and the four registers read as expected.
    * - Icarus, whole netlist, 8 GB
      - ``iverilog`` stops with ``bad_alloc`` after 2 minutes 34 s at 7.99 GB (netlist of
        ``02a3c75``). It takes about 10 KB an instance (337 MB for the ``bs_norm``

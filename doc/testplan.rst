@@ -1518,21 +1518,14 @@ shares it among its rows.
 Time of a full run
 ~~~~~~~~~~~~~~~~~~
 
-``taskset -c 0,1 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``d58147e``,
-with an empty ``HOME``, took 77.8 minutes and ended with 280 passed and 0 failed. The
-test stage took 67.3 minutes and coverage and mutants then 10.6. lint, elab and formal
-took 2.3, 7.2 and 9.1 minutes beside the tests. The other six cores ran layout runs,
-and gate-level runs in Icarus shared the two cores for about 40 processor minutes, so
-the run alone needs less. The test stage spent 53.6 processor minutes on compiles in 31
-builds and 63.5 on test runs, and coverage was 98.9 % of lines and 99.1 % of branches.
-
-The latest full run, ``taskset -c 5,6,7 bash .ci/run`` (``nproc`` gives 3) in a clean
-clone at ``c8592de`` with an empty ``HOME``, took 31.0 minutes beside two layout runs
-and a synthesis on the other cores and ended with 286 passed and 0 failed
-(``tlm_float_texture`` listed). Its test stage spent 1,754 processor seconds on compiles
-in 31 builds and 2,678 on test runs, less than the two-core run above, so that run's
-77.8 minutes stays the figure for two cores. Coverage was 98.9 % of lines and 99.1 % of
-branches over 171 tests.
+``taskset -c 6,7 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``915ae9f``,
+with an empty ``HOME``, took 50.8 minutes and ended with 295 passed and 0 failed
+(``tlm_float_texture`` listed). The test stage took 44.4 minutes, formal 4.9 and
+mutants 6.4. Three or four layout runs of two threads each, not pinned, shared the
+eight cores with it, so the run alone needs less. Coverage was 98.9 % of lines and 99.1 % of
+branches over 180 tests. An earlier two-core run at ``d58147e`` took 77.8 minutes
+with gate-level runs in Icarus sharing its two cores for about 40 processor minutes.
+The compile times of the builds below are those of that run.
 
 .. list-table::
    :header-rows: 1

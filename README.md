@@ -125,7 +125,7 @@ in Implementation.
 
 Targets are the requirements'. Each figure names the make target and test that measured
 it and the commit at which it was recorded. Every test named here passed with its
-threshold in the CI run at `c8592de` (Test plan, Continuous integration), except
+threshold in the CI run at `915ae9f` (Test plan, Continuous integration), except
 `tlm_float_texture`, which fails on recall alone.
 
 | Figure | Target | Measured | Make target and test | Commit |
@@ -138,13 +138,13 @@ threshold in the CI run at `c8592de` (Test plan, Continuous integration), except
 | Descriptor components within 2 LSB of the float model, model | 0.99 | 0.994 to 1.000 | `make test`, `tlm_float_*`, `tlm_recall_*` | `3840a48` |
 | Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `make test`, `tlm_recall_*` | `3840a48` |
 | Points within 0.1 pixel and components within 2 LSB, block | 0.99 | 1.000 and 0.999 | `make test`, `top_accuracy` | `a6a5848` |
-| Records bit-exact against the transaction-level model | all | all compared | `make test`, top-level tests with `+tlm` | `c8592de` |
-| RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 171 tests, every cover point reached | `make coverage` | `c8592de` |
-| Faults of the mutation table caught | 30, at most 2 waived | 54 rows: 52 caught, 2 waived as equivalent | `make mutants` | `c8592de` |
+| Records bit-exact against the transaction-level model | all | all compared | `make test`, top-level tests with `+tlm` | `915ae9f` |
+| RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached | `make coverage` | `915ae9f` |
+| Faults of the mutation table caught | 30, at most 2 waived | 54 rows: 52 caught, 2 waived as equivalent | `make mutants` | `915ae9f` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +124.5 ps (`bs_msr`) to +765.7 ps (`bs_engine`) | `make synth` | per unit, Implementation, Full-size synthesis |
 | Layout runs through every sign-off check at the current RTL | every unit | 29 runs: `bs_adm`, `bs_wr`, `bs_regs` and 26 sub-unit and glue runs, among them the store scales 3 and 4 | `make pnr` | per run, Implementation, Layout runs |
 | Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros: 20 and 7 records on the two streams, all matched, with AXI backpressure | `make gate-top`, Verilator step | `8dbe521` |
-| Synthesized layout build, reset from X with every control output known | every control output known | passes | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `0f82eaa` (same RTL) |
+| Synthesized layout build, reset from X with every control output known | every control output known | passes | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
 
 `tlm_float_texture` meets the position and component targets and misses recall by one
 match on 25 correspondences. `bs_iig`, `bs_sri` and parts of `bs_msr`, `bs_nms` and
