@@ -390,7 +390,7 @@ the run times are long.
    ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | No finished layout after three attempts, a miss (below)
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
    ``bs_msr_scale4`` | ``bs_msr_scale`` | ``1212c39`` | 42,501 | 39 | 54,849 | +330.6 | +1,043.2 | +30.9 | +11.7 | 0 | 0:56 h | 10.1 GB | Passes
-   ``bs_msr_scale5`` | ``bs_msr_scale`` | | | | | | | | | | | | Not laid out at the current RTL (below)
+   ``bs_msr_scale5`` | ``bs_msr_scale`` | ``915ae9f`` | 31,396 | 31 | 45,670 | +329.6 | +999.7 | +36.5 | +14.1 | 0 | 1:11 h | 8.5 GB | Passes
    ``bs_msr_glue`` | ``bs_msr`` | ``a7c25d0`` | 3,022 | 0 | 18,518 | +1,168.2 | +1,402.3 | +9.2 | +5.9 | 0 | 0:14 h | 2.4 GB | Passes
    ``bs_sched_eval0`` | ``bs_sched_eval`` | ``415b7e2`` | 4,501 | 0 | 2,258 | +682.2 | +792.8 | +30.6 | +11.2 | 0 | 0:20 h | 1.7 GB | Passes
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
@@ -437,13 +437,12 @@ The 706 ps input delay stands for the register that feeds each port inside ``bs_
 Between registers the worst paths have +461.0 ps (``mv[35]`` to ``cp[2][95]``) and
 +563.6 ps (``rcp19[0]`` to ``q20[8]``).
 
-``bs_msr_scale5`` passed every check at ``a7c25d0`` (39,252 cells, 31 macros, +399.3 /
-+1,024.5 ps of setup and +39.4 / +11.1 ps of hold slack at WC and BC, 0 DRC, 2:27 h,
-8.7 GB). The refusal of frames has changed ``bs_msr_scale`` since, so that run no
-longer stands. It passed clock tree synthesis with 3,666 hold buffers and global routing
-without overflow, and detailed routing reached 0 DRC after five repair passes (5,831
-violations after the first, 592 after the second). Its cells are about twice its
-synthesis, chiefly buffers on the long nets between the macros and hold buffers.
+``bs_msr_scale5`` passes every check at ``915ae9f``, the store with refused frames and
+the rows of at least 6 um (Power grid). Global routing left +311.2 ps of setup and
++15.5 ps of hold slack, and detailed routing reached 0 DRC in its fourth pass with a
+peak of 8.5 GB, beside ``bs_nms_rows`` and ``bs_ori_sector``. Its cells are about
+twice its synthesis, chiefly buffers on the long nets between the macros and hold
+buffers in front of the macro pins.
 ``bs_msr_glue`` holds the 199 cells that ``bs_msr`` keeps outside its scales, buffered
 to 3,022 cells for its 5,150 port bits.
 
@@ -482,7 +481,6 @@ no two scales fit on the machine together in detailed routing. Most of the growt
 comes in the first quarter of the first pass. A detailed route that is stopped can be
 started again from its global route by the same ``make pnr`` command, which is how
 ``bs_msr_scale2`` and ``bs_msr_scale4`` were run one after the other.
-``bs_msr_scale5`` has not been laid out at this RTL.
 
 ``bs_iig`` has no finished layout after six attempts. The best, at ``02b41bd`` with its
 macros in columns and the sparse rail vias, passed clock tree synthesis and global
@@ -661,7 +659,8 @@ writes the vectors where they were out of date.
    ``bs_det_filter39`` | Finished layout | ``02a3c75`` | 3,000 | 51 s | Pass
    ``bs_msr_scale3`` | Finished layout | ``1212c39`` | 9,000 | 46 s | Pass
    ``bs_msr_scale4`` | Finished layout | ``1212c39`` | 9,000 | 48 s | Pass
-   ``bs_msr_scale2``, ``bs_msr_scale5`` | Synthesis | ``7265d9f`` | 9,000 | 380 to 805 s | Pass at the store before the refusal of frames, not run at the current RTL
+   ``bs_msr_scale5`` | Finished layout | ``915ae9f`` | 9,000 | 35 s | Pass
+   ``bs_msr_scale2`` | Synthesis | ``7265d9f`` | 9,000 | 380 to 805 s | Pass at the store before the refusal of frames, not run at the current RTL
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
    ``bs_nms_rows`` | Synthesis, 35,329 cells and 48 macros | ``a7c25d0`` | 9,000 | 238 s | Pass
    ``bs_nms_solve_cof`` | Finished layout | ``bb0e158`` | 3,000 | 291 s | Pass

@@ -57,9 +57,8 @@ Missed targets and missing features
        one commit.
    * - Gate level, ``make gate``
      - The netlist of ``bs_desc_acc_prod`` has not been made, so it runs on the RTL only
-       (``make gate-rtl``). ``bs_msr_scale2`` and ``bs_msr_scale5`` last passed on
-       netlists of the store before the refusal of frames and have not been run at the
-       current RTL. The other runs pass at the current RTL, several of them on a
+       (``make gate-rtl``). ``bs_msr_scale2`` last passed on a netlist of the store
+       before the refusal of frames and has not been run at the current RTL. The other runs pass at the current RTL, several of them on a
        synthesis rather than a finished layout, among them ``bs_nms`` and ``bs_sri`` as
        whole units (Implementation, Gate-level simulation). ``tb_nms_gate`` sends a
        single frame with one peak, so the ``bs_nms`` netlist is not run with more than
