@@ -673,9 +673,9 @@ writes the vectors where they were out of date.
    ``bs_ori_haar`` | Finished layout | ``02a3c75`` | 3,000 | 44 s | Pass
    ``bs_ori_sector`` | Synthesis | ``fd30933`` | 3,000 | 208 s | Pass
    ``bs_desc_addr`` | Finished layout | ``bb0e158`` | 4,200 | 4 s | Pass
-   ``bs_desc_acc_sum`` | Synthesis | ``02b41bd`` | 4,000 | 381 s | Pass
+   ``bs_desc_acc_sum`` | Finished layout | ``8dbe521`` | 4,000 | 40 s | Pass
    ``bs_desc_acc_prod`` | none | | | | Not run, no netlist. Passes on the RTL
-   ``bs_norm`` | Synthesis | ``fd30933`` | 3,000 | 248 s | Pass
+   ``bs_norm`` | Finished layout | ``8dbe521`` | 3,000 | 59 s | Pass
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Synthesis of the whole unit, 43,336 cells | ``915ae9f`` | 636 | 39 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live
    ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
