@@ -411,12 +411,11 @@ the run times are long.
    ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
    ``bs_sri`` | ``bs_sri`` | | | | | | | | | | | | Not laid out
 
-The RTL of every passing run is that of the current design. Since ``1212c39``, the
-commit of ``bs_msr_scale3``, the store has changed only in a comment and in its bound
-checker, which synthesis does not read. The glue runs not yet made
-are named here as ``<unit>_glue``. The ``bs_det_filter9`` run of ``915ae9f`` gives the
-same cells, area and slacks as its earlier run at ``54eaa5e``, whose results were not
-kept.
+The RTL of every passing run is that of the current design. The store RTL of
+``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
+current one only in a comment and in its bound checker, which synthesis does not read.
+The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
+at ``54eaa5e`` whose results were not kept.
 ``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
 only sets a constant of ``PARAM0``.
 
@@ -500,10 +499,10 @@ pass, with 4,483 violations and 7.8 GB, while two store scales routed beside it.
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-A run takes about an hour per 15,000 cells after global routing on two cores of its own
+A run takes about an hour per 25,000 cells after global routing on two cores of its own
 (``bs_nms_solve_quot``, 41,761 cells, 1:36 h), and its detailed routing needs 0.2 to
 0.4 GB per 1,000 cells (``bs_nms_solve_quot`` 7.6 GB). Runs with many macros need more:
-``bs_msr_scale5`` held 8.7 GB in its first repair pass and ``bs_nms_fifo`` 5.7 GB for
+``bs_msr_scale5`` held 8.5 GB at its peak and ``bs_nms_fifo`` 5.7 GB for
 14,864 cells with 28 macros, and their global routing takes far longer. The detailed
 router's memory grows with its progress on every run. The whole ``bs_sched`` (50,741
 cells after global routing, 16,483 um\ :sup:`2`) held 14.2 GB at 80 % of its first pass,
@@ -542,8 +541,10 @@ that of its layout-build synthesis (``syn/unit.sh bs_engine``).
 No RAM array over 4,096 bits is left in flops, and every unit meets timing after
 floorplan. Weighted by their counts, the units add up to 1,945,843 standard cells and
 3,702 macros, from runs at the commits of the table. Later changes to ``bs_iig``,
-``bs_det`` (the epoch-only start token) and ``bs_sched`` (the per-stream credit bank and
-the deadline age at a frame end) are not in these figures. ``bs_engine`` holds
+``bs_det`` (the epoch-only start token), ``bs_msr`` (refused frames, the Haar-side end
+queue and its resets), ``bs_sched`` (the per-stream credit bank and the deadline age at a
+frame end), ``bs_wr`` (AW payload held at zero) and ``bs_engine`` (store read latency of
+four cycles, the split of ``bs_desc_acc``) are not in these figures. ``bs_engine`` holds
 ``bs_ori`` (83,159 cells), ``bs_desc`` (65,379) and ``bs_norm`` (32,902). Its synthesis
 took 36 minutes on a loaded machine with a peak of 665 MB, because ABC runs once per
 instance of its twelve multipliers, and that of ``bs_nms`` at ``9fd2dfe`` took 34
@@ -635,7 +636,7 @@ find a netlist that differs from the RTL, and not an error that both share.
 Results
 ~~~~~~~
 
-One row per run gives its latest result on the current RTL of its module. The time is the
+One row per run gives its latest result, on the current RTL of its module unless the row says otherwise. The time is the
 wall-clock time of ``make gate`` on the shared machine, including the RTL run that
 writes the vectors where they were out of date.
 
@@ -880,8 +881,7 @@ with the cell models it stayed at 463 to 464 MB with ``-fno-dfg``, ``-fno-gate``
 rose to 585 MB with ``-fno-inline`` and to 797 MB with ``-O0``. Cell models with one
 assignment each instead of the gate primitives lowered it to 370 MB, less than half of
 what the rewriting saves. The table gives one change at a time on the rewritten
-``bs_norm`` netlist, against the options of ``make gate-top`` without the C++ split that
-it now has. The run is 300,000 cycles of a copy of its testbench made longer by
+``bs_norm`` netlist, against the options of ``make gate-top`` without its C++ split. The run is 300,000 cycles of a copy of its testbench made longer by
 hand, so that the run time can be compared. Every run printed exactly the same
 comparison results.
 

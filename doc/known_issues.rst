@@ -1,10 +1,10 @@
 Known issues
 ============
 
-Every failing test, missed target and feature not yet built is listed here with its
-reason. The test runner and the CI script read the first table and report those tests
-and targets as known failures, which do not fail CI. Everything else in this file is a
-limit or weakness that is known and not yet removed.
+Every failing test, missed target and missing feature is listed here with its reason.
+The test runner and the CI script read the first table and report those tests and
+targets as known failures, which do not fail CI. Everything else in this file is a known
+limit or weakness of the block.
 
 Failing tests
 -------------
@@ -161,7 +161,7 @@ Store and dispatch:
 
 - A point dispatched less than ``FAST_ROWS`` (3) row periods ahead of its deadline can
   lose a row to a cut that comes after its dispatch, and is dropped as ``ROW_LOST``,
-  because the scheduler cannot know the cut frame's last row in advance (review case
+  because the scheduler cannot know the cut frame's last row in advance (Design review,
   S10). In two cut frames of ``msr_cut_deadline``, 11 of 11,241 stored rows read at the
   end of the time left by that rule were lost.
 - A narrow frame that follows a cut frame has its Haar rows held back while the cut
@@ -333,7 +333,7 @@ Testbench:
   point. Run on the RTL of ``02a3c75`` against the six scheduler rows of the mutation
   table, each applied to a copy, ``tb_sched_pool_gate`` catches all six: rows 37 and 38
   by a predicted dispatch or drop, 7, 54 and 55 by the bound checker, and 31 by the
-  check after reset. The table still names the unit tests that catch each row.
+  check after reset. The mutation table names the unit tests that catch each row.
 - At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
   period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at

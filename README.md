@@ -30,8 +30,9 @@ over APB4 and gets one interrupt per stream.
  +---------+           +--------+   +---------+   +---------+   +-------+
 ```
 
-This is release 1.0 of the block, and its `VERSION` register reads `0x00010000`. What
-does not yet meet the requirements is listed in Known issues (`doc/known_issues.rst`).
+This is release 1.0 of the block, and its `VERSION` register reads `0x00010000`. Where
+the block falls short of the requirements, among them the units without a finished
+layout, is listed in Known issues.
 
 ## Features
 
