@@ -55,6 +55,10 @@ Missed targets and missing features
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
        one commit.
+   * - CI time, ``make ci``
+     - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
+       ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
+       shared those cores (Top-level test plan, Continuous integration).
    * - Gate level, ``make gate``
      - The netlist of ``bs_desc_acc_prod`` has not been made, so it runs on the RTL only
        (``make gate-rtl``). ``bs_msr_scale2`` last passed on a netlist of the store
