@@ -221,11 +221,11 @@ Store and dispatch:
 - Points that find their stream's ring full wait in their queues for as long as their
   rows are kept, and rows are only retired by later lines of the same stream. When the
   camera stops after a frame while software leaves the ring full, those points are never
-  dropped and the frame's ``FRAME_DONE`` does not come until software reads the ring. We
-  saw this in a first version of ``top_ring_thresh``, where 18 of a frame's 24 admitted
-  points were still queued 400,000 cycles after the frame, with the ring of 6 full. This
-  follows from the interface, which drops such points only once they can no longer meet
-  their deadline, and the test now caps that frame at the ring size.
+  dropped and the frame's ``FRAME_DONE`` does not come until software reads the ring. With a
+  ring of 6 left full, 18 of a frame's 24 admitted points stay queued 400,000 cycles
+  after the frame, so ``top_ring_thresh`` caps that frame at the ring size. This follows
+  from the interface, which drops such points only once they can no longer meet their
+  deadline.
 - Lines received after a cut frame's last complete sampled line (a partial block or the
   line that was cut) are not used, and the flushed row takes them as zero.
 - A start of frame writes the tag's column count into the frame table three cycles
@@ -353,11 +353,8 @@ Testbench:
   changes reset, inputs and reference state 0.3 ns after a checker's falling edge and
   reads outputs on the falling edge or 0.1 ns after the edge before, never at the
   rising edge that moves them. The testbenches that compare with the RTL sample and
-  drive in one process. Of the eight testbenches changed to this rule, those of
-  ``bs_adm``, ``bs_iig``, ``bs_nms``, ``bs_sched``, ``bs_sri`` and ``bs_wr`` have been
-  run on a netlist since and pass. That of ``bs_regs`` passes on the RTL
-  (``make gate-rtl``) and has not been run on a netlist. ``tb_sched_pool_gate`` has since
-  been rewritten, and the new one passes on a ``bs_sched_e3`` netlist.
+  drive in one process. Every gate-level testbench follows this rule, and
+  Implementation, Gate-level simulation gives the netlist on which each passes.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
-  arm. The drain time-out that led to this was reproduced only on a build with another
-  engine latency, so no test shows that the path now passes.
+  arm. The drain time-out that these reads avoid was reproduced only on a build with
+  another engine latency, so no test of the current build exercises it.
