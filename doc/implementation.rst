@@ -401,7 +401,7 @@ the run times are long.
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
    ``bs_ori_haar`` | ``bs_ori_haar`` | ``02a3c75`` | 15,488 | 0 | 6,934 | +641.3 | +1,150.7 | +43.0 | +15.4 | 0 | 0:27 h | 4.6 GB | Passes
-   ``bs_ori_sector`` | ``bs_ori_sector`` | | | | | | | | | | | | Not laid out
+   ``bs_ori_sector`` | ``bs_ori_sector`` | ``8dbe521`` | 28,160 | 0 | 11,496 | +29.4 | +794.9 | +48.5 | +14.0 | 0 | 1:09 h | 6.2 GB | Passes
    ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
    ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | | | | | | | | | | | | Not laid out
    ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes
@@ -409,7 +409,7 @@ the run times are long.
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
    ``bs_iig`` | ``bs_iig`` | | | | | | | | | | | | Not laid out, a miss (below)
    ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
-   ``bs_sri`` | ``bs_sri`` | | | | | | | | | | | | Not laid out
+   ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
 
 The RTL of every passing run is that of the current design. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
@@ -492,9 +492,15 @@ end caps and tap cells along the rows that the macro columns cut. Its detailed r
 grows by about 0.7 GB for every 10 % of the first pass, so the pass needs about
 10.5 GB, and ``bs_iig`` must run with no other large layout beside it.
 
-``bs_sri`` (``02a3c75``) has no finished layout. Its one attempt passed global routing
-and was stopped by the kernel for lack of memory at 80 % of its first detailed routing
-pass, with 4,483 violations and 7.8 GB, while two store scales routed beside it.
+``bs_sri`` passes every check at ``88734f7``, on its second attempt. Its first, at
+``02a3c75``, was stopped by the kernel for lack of memory at 80 % of its first detailed
+routing pass (7.8 GB) beside two store scales. Alone beside one smaller run it peaked at
+8.5 GB and reached 0 DRC in its third pass. Its worst setup path at WC runs from an
+input port (``desc_lane[0].req_v``) into the descriptor lane.
+
+``bs_ori_sector`` ends with +29.4 ps of setup slack at WC, on a path from its input
+port ``in_bin`` to a bin register, where the 706 ps input delay stands for the register
+that feeds it inside ``bs_ori``.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
@@ -672,7 +678,7 @@ writes the vectors where they were out of date.
    ``bs_ori_bin_cordic`` | Finished layout | ``a7c25d0`` | 3,000 | 43 s | Pass
    ``bs_ori_final_cordic`` | Finished layout | ``a7c25d0`` | 3,000 | 75 s | Pass
    ``bs_ori_haar`` | Finished layout | ``02a3c75`` | 3,000 | 44 s | Pass
-   ``bs_ori_sector`` | Synthesis | ``fd30933`` | 3,000 | 208 s | Pass
+   ``bs_ori_sector`` | Finished layout | ``8dbe521`` | 3,000 | 35 s | Pass
    ``bs_desc_addr`` | Finished layout | ``bb0e158`` | 4,200 | 4 s | Pass
    ``bs_desc_acc_sum`` | Finished layout | ``8dbe521`` | 4,000 | 40 s | Pass
    ``bs_desc_acc_prod`` | none | | | | Not run, no netlist. Passes on the RTL
