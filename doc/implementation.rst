@@ -445,6 +445,16 @@ buffers in front of the macro pins.
 ``bs_msr_glue`` holds the 199 cells that ``bs_msr`` keeps outside its scales, buffered
 to 3,022 cells for its 5,150 port bits.
 
+``bs_sri`` passes every check at ``88734f7``, on its second attempt. Its first, at
+``02a3c75``, was stopped by the kernel for lack of memory at 80 % of its first detailed
+routing pass (7.8 GB) beside two store scales. Beside two smaller runs it peaked at
+8.5 GB and reached 0 DRC in its third pass. Its worst setup path at WC runs from an
+input port (``desc_lane[0].req_v``) into the descriptor lane.
+
+``bs_ori_sector`` ends with +29.4 ps of setup slack at WC, on a path from its input
+port ``in_bin`` to a bin register, where the 706 ps input delay stands for the register
+that feeds it inside ``bs_ori``.
+
 Misses
 ~~~~~~
 
@@ -466,9 +476,8 @@ after the first) with a peak of 12.6 GB. The final report then stopped at
 the 292.5 um die, 300 fill cells, 120 edge cells and two buffers have a ``VDD`` pin that
 the power grid does not reach. No stripe of M5 falls in that channel, so its M1 and M2
 rails have no via up to the grid. The run has no final slack per corner and does not
-pass. Since ``c22c977`` these rows are not made and its floorplan passes the grid check
-(Power grid). The run has not been made again. The next attempt is, from a clean
-worktree of that commit or a later one::
+pass. With row segments under 6 um removed (Power grid, since ``c22c977``) its
+floorplan passes the grid check, but no layout has been run with them. The command is::
 
    make pnr PNR_TOP=bs_msr_scale PNR_PARAMS="S0 2 MAX_WIDTH 320" PNR_NAME=bs_msr_scale2 PNR_JOBS=2
 
@@ -491,16 +500,6 @@ its 3,108 ports, buffers on long and wide nets across the 240 um die, hold buffe
 end caps and tap cells along the rows that the macro columns cut. Its detailed route
 grows by about 0.7 GB for every 10 % of the first pass, so the pass needs about
 10.5 GB, and ``bs_iig`` must run with no other large layout beside it.
-
-``bs_sri`` passes every check at ``88734f7``, on its second attempt. Its first, at
-``02a3c75``, was stopped by the kernel for lack of memory at 80 % of its first detailed
-routing pass (7.8 GB) beside two store scales. Alone beside one smaller run it peaked at
-8.5 GB and reached 0 DRC in its third pass. Its worst setup path at WC runs from an
-input port (``desc_lane[0].req_v``) into the descriptor lane.
-
-``bs_ori_sector`` ends with +29.4 ps of setup slack at WC, on a path from its input
-port ``in_bin`` to a bin register, where the 706 ps input delay stands for the register
-that feeds it inside ``bs_ori``.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
