@@ -683,7 +683,7 @@ writes the vectors where they were out of date.
    ``bs_desc_acc_prod`` | none | | | | Not run, no netlist. Passes on the RTL
    ``bs_norm`` | Finished layout | ``8dbe521`` | 3,000 | 59 s | Pass
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
-   ``bs_sri`` | Synthesis of the whole unit, 43,336 cells | ``915ae9f`` | 636 | 39 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live
+   ``bs_sri`` | Finished layout | ``88734f7`` | 636 | 30 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live. The synthesis netlist of ``915ae9f`` (43,336 cells) passes too
    ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
