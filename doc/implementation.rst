@@ -403,7 +403,7 @@ the run times are long.
    ``bs_ori_haar`` | ``bs_ori_haar`` | ``02a3c75`` | 15,488 | 0 | 6,934 | +641.3 | +1,150.7 | +43.0 | +15.4 | 0 | 0:27 h | 4.6 GB | Passes
    ``bs_ori_sector`` | ``bs_ori_sector`` | ``8dbe521`` | 28,160 | 0 | 11,496 | +29.4 | +794.9 | +48.5 | +14.0 | 0 | 1:09 h | 6.2 GB | Passes
    ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
-   ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | | | | | | | | | | | | Not laid out
+   ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | ``8dbe521`` | 36,604 | 0 | 12,817 | +298.5 | +990.1 | +36.8 | +10.1 | 0 | 0:49 h | 6.6 GB | Passes
    ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes
    ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
