@@ -680,7 +680,7 @@ writes the vectors where they were out of date.
    ``bs_ori_sector`` | Finished layout | ``8dbe521`` | 3,000 | 35 s | Pass
    ``bs_desc_addr`` | Finished layout | ``bb0e158`` | 4,200 | 4 s | Pass
    ``bs_desc_acc_sum`` | Finished layout | ``8dbe521`` | 4,000 | 40 s | Pass
-   ``bs_desc_acc_prod`` | none | | | | Not run, no netlist. Passes on the RTL
+   ``bs_desc_acc_prod`` | Finished layout | ``8dbe521`` | 4,000 | 90 s | Pass
    ``bs_norm`` | Finished layout | ``8dbe521`` | 3,000 | 59 s | Pass
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Finished layout | ``88734f7`` | 636 | 30 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live. The synthesis netlist of ``915ae9f`` (43,336 cells) passes too

@@ -31,26 +31,26 @@ Missed targets and missing features
    * - Item
      - Reason
    * - Layout, ``make pnr``
-     - 29 runs pass every sign-off check at the current RTL (Implementation, Layout
-       runs). These have no layout at the current RTL: ``bs_iig``, ``bs_sri``, the store
-       scales 2 and 5, ``bs_nms_rows``, ``bs_norm``, ``bs_ori_sector``, both halves of
-       ``bs_desc_acc``, and the glue run of ``bs_engine``.
+     - 36 runs pass every sign-off check at the current RTL (Implementation, Layout
+       runs), among them every unit and sub-unit of ``bs_regs``, ``bs_adm``, ``bs_det``,
+       ``bs_sched``, ``bs_sri``, ``bs_engine`` and ``bs_wr``. Three have no finished
+       layout, ``bs_iig``, the store scale 2 and ``bs_nms_rows``, so the reduced build is
+       not laid out whole.
        ``bs_msr_scale2`` has no finished layout after three attempts. Its best, at 25 %
        utilization and a 4 um macro halo, routes to 0 DRC and then fails the power grid
        check of the final report (``PSM-0069``), because a channel of standard cell rows
-       between its macros has no M5 stripe to connect its rails to. Row segments under
-       6 um are no longer made, and its floorplan and that of ``bs_nms_rows`` (which had
-       the same fault on ``VSS``) now pass the grid check, but neither has been laid out
-       since. ``bs_iig`` has none
-       after six attempts, and its best run reached 80 % of the first detailed routing
-       pass with 1,718 violations at 9.0 GB before it was stopped for memory.
-       ``bs_sri`` was stopped by the kernel for lack of memory at 80 % of its first
-       detailed routing pass (7.8 GB), beside two store scales. The detailed router's
-       memory grows with its progress, and a store scale needs 10 to 12.6 GB, so the
-       scales, ``bs_iig`` and runs of their size must run with no other large layout
-       beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at BC, on a path from
-       an input port to a bank macro, and both halves of the solve with about 30 ps of
-       setup slack at WC, on paths from their entry ports.
+       between its macros has no M5 stripe to connect its rails to. With row segments
+       under 6 um removed (``syn/tapcell.tcl``) its floorplan and that of
+       ``bs_nms_rows`` (which had the same fault on ``VSS``) pass the grid check, but no
+       layout of scale 2 has been run with them. ``bs_iig`` has none after six attempts,
+       and its best run reached 80 % of the first detailed routing pass with 1,718
+       violations at 9.0 GB before it was stopped for memory. NMS_ROWS_RESULT
+       The detailed router's memory grows with its progress, and a store scale needs
+       8.5 to 12.6 GB, so the scales, ``bs_iig`` and ``bs_nms_rows`` must run with no
+       other large layout beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at
+       BC, on a path from an input port to a bank macro, both halves of the solve with
+       about 30 ps of setup slack at WC and ``bs_ori_sector`` with 29.4 ps, on paths from
+       their input ports.
    * - Full-size synthesis, ``make synth``
      - Every unit meets timing after floorplan, but the units were synthesized at
        different commits, so the full-size total of about 1.95 million cells is not from
@@ -60,17 +60,17 @@ Missed targets and missing features
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
        shared those cores (Top-level test plan, Continuous integration).
    * - Gate level, ``make gate``
-     - The netlist of ``bs_desc_acc_prod`` has not been made, so it runs on the RTL only
-       (``make gate-rtl``). ``bs_msr_scale2`` last passed on a netlist of the store
-       before the refusal of frames and has not been run at the current RTL. The other runs pass at the current RTL, several of them on a
-       synthesis rather than a finished layout, among them ``bs_nms`` and ``bs_sri`` as
-       whole units (Implementation, Gate-level simulation). ``tb_nms_gate`` sends a
-       single frame with one peak, so the ``bs_nms`` netlist is not run with more than
-       one stream, a threshold or a reset in mid-traffic. The glue runs have no
-       testbench of their own. The sub-unit testbenches compare the netlist with the
-       RTL, so they find a netlist that differs from the RTL and not an error that both
-       share. The top-level test on the synthesized layout build and its limits are
-       listed under Limits and weaknesses.
+     - ``bs_msr_scale2`` last passed on a netlist of the store before the refusal of
+       frames and has not been run at the current RTL. Every other run passes at the
+       current RTL, most of them on a finished layout, and ``bs_iig``, ``bs_nms_rows`` and
+       the whole units ``bs_sched`` and ``bs_nms`` on a synthesis (Implementation,
+       Gate-level simulation).
+       ``tb_nms_gate`` sends a single frame with one peak, so the ``bs_nms`` netlist is
+       not run with more than one stream, a threshold or a reset in mid-traffic. The glue
+       runs have no testbench of their own. The sub-unit testbenches compare the netlist
+       with the RTL, so they find a netlist that differs from the RTL and not an error
+       that both share. The top-level test on the synthesized layout build and its limits
+       are listed under Limits and weaknesses.
    * - Formal depth
      - Eight proofs are unbounded, by k-induction. No sample is read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
