@@ -142,24 +142,16 @@ the default, upright and one-octave builds, ten in the one-engine build and six 
 layout build. The ledger runs in every test. The replay needs the model's candidates, so
 it runs in the tests with ``+tlm``, on each stream until the model stops following it.
 
-All 56 top-level tests of ``dv/top/tests.txt`` were run with both checks on plain
-builds (no coverage) of ``02b41bd``. Every test passed and found all its probes, and in
-the 48 tests with ``+tlm`` the replay held on every stream to the end. Every queue-full
-rejection was replayed exactly, most of them in ``top_random_2`` (251),
-``top_random_ring_1`` (223) and ``top_caps_queue`` (174).
-
-The eight tests from ``top_window_bounds`` to ``top_weight_zero`` came later and are not in
-those figures or the table below. They were run on a plain default build of ``c1756e9``
-with ``python3 dv/scripts/run_tests.py --jobs 2``, together with ``top_reg_reset``,
-``top_reg_reset_layout``, ``top_smoke``, ``top_rings``, ``top_ring_full`` and
-``top_halt_reset``, whose testbench code they share. All fourteen passed. The eight found
-all twelve probes, the replay held on every stream to the end, no queue-full rejection
-occurred, and they took 147 processor seconds together (10 to 26 s each).
-``top_boot_streams`` came after them and passed alone on the plain default build of
-``5ed5d4b`` in 26 processor seconds, with all probes found and the replay held on every
-stream.
-Built with coverage as ``make test`` builds it, the nine passed at ``94c8103`` in 233
-processor seconds together (14 to 34 s each).
+All 68 top-level tests of ``dv/top/tests.txt`` pass in the CI run at ``915ae9f``. Both
+checks were read on plain builds (no coverage): for the 56 tests of the table below at
+``02b41bd``, for the eight from ``top_window_bounds`` to ``top_weight_zero`` at
+``c1756e9`` and for ``top_boot_streams`` at ``5ed5d4b``. Every one of them found all its
+probes, and in the tests with ``+tlm`` the replay held on every stream to the end. Every
+queue-full rejection was replayed exactly, most of them in ``top_random_2`` (251),
+``top_random_ring_1`` (223) and ``top_caps_queue`` (174), and the nine later tests had
+none. ``top_cut_displaced``, ``top_cut_displace_store`` and ``top_cut_displace_events``
+were not run on a plain build. Built with coverage as ``make test`` builds them, the nine
+later tests take 233 processor seconds together (14 to 34 s each).
 
 .. list-table::
    :header-rows: 1
