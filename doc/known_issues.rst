@@ -72,7 +72,8 @@ Missed targets and missing features
        that both share. The top-level test on the synthesized layout build and its limits
        are listed under Limits and weaknesses.
    * - Formal depth
-     - Fifteen proof tasks of eight files are unbounded, by k-induction. No sample is read from a retired row
+     - Fifteen proof tasks of eight files are unbounded, by k-induction. No sample is
+       read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
        exclusive, every pop is accounted for, and the wait is bounded at the design's
