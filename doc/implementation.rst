@@ -385,7 +385,7 @@ the run times are long.
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
    ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``bb0e158`` | 34,458 | 0 | 12,404 | +31.2 | +871.6 | +28.8 | +9.0 | 0 | 1:40 h | 6.4 GB | Passes
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes
-   ``bs_nms_rows`` | ``bs_nms_rows`` | | | | | | | | | | | | Not laid out
+   ``bs_nms_rows`` | ``bs_nms_rows`` | | | | | | | | | | | | No finished layout after two starts (below)
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
    ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | No finished layout after three attempts, a miss (below)
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
@@ -480,6 +480,18 @@ pass. With row segments under 6 um removed (Power grid, since ``c22c977``) its
 floorplan passes the grid check, but no layout has been run with them. The command is::
 
    make pnr PNR_TOP=bs_msr_scale PNR_PARAMS="S0 2 MAX_WIDTH 320" PNR_NAME=bs_msr_scale2 PNR_JOBS=2
+
+``bs_nms_rows`` has no finished layout. It was started twice at ``915ae9f``, with the
+store settings (25 % utilization, 4 um halo) and the rows of at least 6 um, which its
+floorplan needs on ``VSS`` (Power grid). Clock tree synthesis and global routing pass,
+leaving 49,798 cells with +399.5 ps of setup and +15.1 ps of hold slack. Its detailed
+route needs more memory than any store scale: 10.8 GB at half of the first pass and
+13.3 GB at its end, with 8,005 violations, after 33 minutes. The first start was stopped
+at half of the first pass to leave memory for ``bs_msr_scale5``. The second ran alone
+beside smaller runs and was stopped in its second pass, at NMS_PCT with NMS_VIOL
+violations, because the time for layout runs was over. Its 72 ``fakeregfile_128x64``
+macros give it the pin density of a store scale, and a run needs the machine to itself
+for about two hours.
 
 At 25 % and a 4 um halo ``bs_msr_scale3`` and ``bs_msr_scale4`` pass every check at
 the store with refused frames. Their detailed routing needs more memory than that of
@@ -920,7 +932,7 @@ large. In the three copies of ``bs_desc_acc_sum`` the testbench's comparison of 
 multiplexer of the three netlists in it, and its compile job took 1.07 GB (1.04 GB
 with the split). ``-fno-dfg`` keeps that statement small (805 MB), but there it made
 the run four times slower. How large the largest statement of the whole ``bs_top``
-netlist is has not been measured.
+netlist is was not measured, and its compile did not need more than the estimate.
 
 The compile peak grows with the netlist all the same, because every job reads the
 model's header, which declares every signal that is left. Three copies of the rewritten
@@ -928,6 +940,7 @@ model's header, which declares every signal that is left. Three copies of the re
 verilate (7.1 MB per 1,000 cells), 96 processor s to compile and 549 MB per compile job,
 with a header of 3.8 MB, against 12 s, 259 MB, 43 s and 386 MB for one copy. Growing at
 that rate, the whole netlist would take about 6 GB and 5 minutes to verilate, about
-13 processor minutes to compile and 2.3 GB per compile job, so about 4.6 GB with two
-jobs. The rewriting also passes the testbench on a finished layout of
+13 processor minutes to compile and 2.3 GB per compile job. Measured on the whole
+netlist (Top-level netlist), it took 6.79 GB and 9 minutes 38 s to verilate and 975
+processor s to compile, with a peak of 3.42 GB for the two jobs together. The rewriting also passes the testbench on a finished layout of
 ``bs_desc_acc_sum`` (``6_final.v`` with its clock tree and buffers, 179 MB to verilate).

@@ -44,8 +44,13 @@ Missed targets and missing features
        ``bs_nms_rows`` (which had the same fault on ``VSS``) pass the grid check, but no
        layout of scale 2 has been run with them. ``bs_iig`` has none after six attempts,
        and its best run reached 80 % of the first detailed routing pass with 1,718
-       violations at 9.0 GB before it was stopped for memory. NMS_ROWS_RESULT
-       The detailed router's memory grows with its progress, and a store scale needs
+       violations at 9.0 GB before it was stopped for memory. ``bs_nms_rows`` was started
+       twice at ``915ae9f``. Its global route leaves 49,798 cells with +399.5 ps of
+       setup and +15.1 ps of hold slack, and its detailed route ends the first pass with
+       8,005 violations and holds 13.3 GB, more than any store scale. The first start was
+       stopped at half of that pass to leave memory for a store scale, and the second in
+       its second pass, at NMS_PCT with NMS_VIOL violations, because the time for layout
+       runs was over. The detailed router's memory grows with its progress, and a store scale needs
        8.5 to 12.6 GB, so the scales, ``bs_iig`` and ``bs_nms_rows`` must run with no
        other large layout beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at
        BC, on a path from an input port to a bank macro, both halves of the solve with
