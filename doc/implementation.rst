@@ -219,7 +219,7 @@ and the other sub-units have flat ports, so their widths are those of ``bs_top``
 Sub-units for layout
 --------------------
 
-A layout run of about 30,000 cells routes in an hour here, and one of 60,000 cells takes
+A layout run of about 25,000 cells routes in an hour here, and one of 60,000 cells takes
 18 GB of the machine's 24 GB. The units over about 50,000 cells (``bs_msr``, ``bs_det``,
 ``bs_nms`` and ``bs_engine``) are therefore laid out as sub-units, and so is
 ``bs_sched``, which has 40,693 cells after synthesis (``syn/unit.sh bs_sched synth`` at
