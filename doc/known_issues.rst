@@ -49,7 +49,7 @@ Missed targets and missing features
        setup and +15.1 ps of hold slack, and its detailed route ends the first pass with
        8,005 violations and holds 13.3 GB, more than any store scale. The first start was
        stopped at half of that pass to leave memory for a store scale, and the second in
-       its second pass, at NMS_PCT with NMS_VIOL violations, because the time for layout
+       its second pass, at 20 % with 10,729 violations, because the time for layout
        runs was over. The detailed router's memory grows with its progress, and a store scale needs
        8.5 to 12.6 GB, so the scales, ``bs_iig`` and ``bs_nms_rows`` must run with no
        other large layout beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at
