@@ -487,8 +487,8 @@ floorplan needs on ``VSS`` (Power grid). Clock tree synthesis and global routing
 leaving 49,798 cells with +399.5 ps of setup and +15.1 ps of hold slack. Its detailed
 route needs more memory than any store scale: 10.8 GB at half of the first pass and
 13.3 GB at its end, with 8,005 violations, after 33 minutes. The first start was stopped
-at half of the first pass to leave memory for ``bs_msr_scale5``. The second ran alone
-beside smaller runs and was stopped in its second pass, at 20 % with 10,729
+at half of the first pass to leave memory for ``bs_msr_scale5``. The second ran beside
+one smaller run and then alone, and was stopped in its second pass, at 20 % with 10,729
 violations, because the time for layout runs was over. Its 72 ``fakeregfile_128x64``
 macros give it the pin density of a store scale, and a run needs the machine to itself
 for about two hours.
