@@ -485,8 +485,8 @@ floorplan passes the grid check, but no layout has been run with them. The comma
 store settings (25 % utilization, 4 um halo) and the rows of at least 6 um, which its
 floorplan needs on ``VSS`` (Power grid). Clock tree synthesis and global routing pass,
 leaving 49,798 cells with +399.5 ps of setup and +15.1 ps of hold slack. Its detailed
-route needs more memory than any store scale: 10.8 GB at half of the first pass and
-13.3 GB at its end, with 8,005 violations, after 33 minutes. The first start was stopped
+route needs more memory than any store scale: 10.8 GB at half of the first pass,
+12.3 GB at its end, with 8,005 violations after 33 minutes, and 13.3 GB in the second. The first start was stopped
 at half of the first pass to leave memory for ``bs_msr_scale5``. The second ran beside
 one smaller run and then alone, and was stopped in its second pass, at 20 % with 10,729
 violations, because the time for layout runs was over. Its 72 ``fakeregfile_128x64``
