@@ -530,42 +530,40 @@ Full-size synthesis
 
 The full-size build (4 streams, 3 engines, 1280 x 800, two detector lanes, queues of 64)
 is synthesized unit by unit by ``make synth``, because one flat run would be several
-million cells, hours of synthesis and far more than the 10 GB a run may take here. Each
-distinct unit is synthesized with the parameters ``bs_top`` gives it, taken through
-``2_1_floorplan`` (which resizes cells and writes the timing report) and timed at WC.
-``ENGINE_ID`` and ``STREAM_ID`` only change constants, so one instance stands for all.
-The glue in ``bs_top`` is wiring and is not counted, and interface ports have their
-default widths, as in the layout runs. A unit is run again with
-``make synth SYNTH_UNITS=<unit>``. ``bs_engine`` has no size parameters, so its figure is
-that of its layout-build synthesis (``syn/unit.sh bs_engine``).
+million cells. Each distinct unit is synthesized with the parameters ``bs_top`` gives it,
+taken through ``2_1_floorplan`` (which resizes cells and writes the timing report) and
+timed at WC. ``ENGINE_ID`` and ``STREAM_ID`` only change constants, so one instance
+stands for all. The glue in ``bs_top`` is wiring and is not counted, and interface ports
+have their default widths, as in the layout runs. ``bs_engine`` has no size parameters,
+so its full-size and layout-build netlists are the same. A unit is run again with
+``make synth SYNTH_UNITS=<unit>``.
+
+Every unit of the table was synthesized at ``f14b57a``, whose RTL is that of the
+current design, in two ``make synth`` runs of five units each side by side, with one
+core and a memory cap of 6 GB per run. They took 22 and 30 minutes beside a layout run,
+and no step took more than 1.3 GB.
 
 .. csv-table::
-   :header: "Unit", "Count", "Std cells", "Macros", "WNS (ps)", "Worst path", "Commit"
-   :widths: 10 6 9 7 8 48 10
+   :header: "Unit", "Count", "Std cells", "Macros", "WNS (ps)", "Worst path"
+   :widths: 10 6 9 7 8 60
    :delim: |
 
-   ``bs_regs`` | 1 | 49,200 | 0 | +675.2 | ``out_epoch[0]`` to ``arm_pending[0]`` | ``931e7c5``
-   ``bs_iig`` | 4 | 23,766 | 200 | +738.6 | ``s_axis_tuser`` (port) to ``col[5]``, 12 cells, fanout 11 | ``1e8caf3``
-   ``bs_det`` | 1 | 179,665 | 0 | +574.6 | ``lb[2].line_seq[2]`` (port) to ``u_sched/s1_n[12]``, 23 cells, fanout 9 | ``1e8caf3``
-   ``bs_nms`` | 1 | 158,606 | 376 | +723.9 | ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells, fanout 10 | ``9fd2dfe``
-   ``bs_msr`` | 4 | 140,652 | 622 | +124.5 | ``u_haar_ring/u_rd/s2_slot[0]`` of scale 2 to a Haar bank's read address, 21 cells, fanout 33 | ``31371f6``
-   ``bs_adm`` | 4 | 27,509 | 8 | +458.4 | ``u_grid/step[1]`` to ``u_grid/prod[36]``, 37 cells, fanout 10 | ``056469d``
-   ``bs_sched`` | 1 | 81,284 | 0 | +468.5 | not printed by the report | ``1e8caf3``
-   ``bs_sri`` | 1 | 142,923 | 0 | +582.1 | ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``, 35 cells, fanout 10 | ``4191b69``
-   ``bs_engine`` | 3 | 181,442 | 0 | +765.7 | ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]`` | ``cd9ded4``
-   ``bs_wr`` | 1 | 22,131 | 6 | +272.5 | ``out_epoch[2]`` to ``s1_tag[3]``, 34 cells, fanout 10 | ``931e7c5``
+   ``bs_regs`` | 1 | 49,200 | 0 | +675.2 | ``out_epoch[0]`` to ``arm_pending[0]``, 6 cells
+   ``bs_iig`` | 4 | 24,084 | 200 | +698.3 | ``s_axis_tuser`` (port) to a column sum macro, 13 cells
+   ``bs_det`` | 1 | 179,853 | 0 | +630.8 | ``lb[3].line_seq[1]`` (port) to ``u_sched/s1_n[18]``, 24 cells
+   ``bs_nms`` | 1 | 158,606 | 376 | +723.9 | ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells
+   ``bs_msr`` | 4 | 152,120 | 628 | +157.0 | ``u_haar_ring/u_rd/s2_slot[0]`` of scale 2 to a Haar bank's read address, 21 cells, fanout 33
+   ``bs_adm`` | 4 | 27,492 | 8 | +458.4 | ``u_grid/step[1]`` to ``u_grid/prod[36]``, 37 cells
+   ``bs_sched`` | 1 | 85,150 | 0 | +473.9 | ``cfg[2022]`` (port) to ``vtime[71]``, 26 cells
+   ``bs_sri`` | 1 | 144,136 | 0 | +582.1 | ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``, 35 cells
+   ``bs_engine`` | 3 | 185,237 | 0 | +765.7 | ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]``, 20 cells
+   ``bs_wr`` | 1 | 22,134 | 6 | +222.8 | ``out_epoch[6]`` to ``s1_tag[1]``, 35 cells
 
 No RAM array over 4,096 bits is left in flops, and every unit meets timing after
-floorplan. Weighted by their counts, the units add up to 1,945,843 standard cells and
-3,702 macros, from runs at the commits of the table. Later changes to ``bs_iig``,
-``bs_det`` (the epoch-only start token), ``bs_msr`` (refused frames, the Haar-side end
-queue and its resets), ``bs_sched`` (the per-stream credit bank and the deadline age at a
-frame end), ``bs_wr`` (AW payload held at zero) and ``bs_engine`` (store read latency of
-four cycles, the split of ``bs_desc_acc``) are not in these figures. ``bs_engine`` holds
-``bs_ori`` (83,159 cells), ``bs_desc`` (65,379) and ``bs_norm`` (32,902). Its synthesis
-took 36 minutes on a loaded machine with a peak of 665 MB, because ABC runs once per
-instance of its twelve multipliers, and that of ``bs_nms`` at ``9fd2dfe`` took 34
-minutes with two cores.
+floorplan. Weighted by their counts, the units add up to 2,009,574 standard cells and
+3,726 macros. ``bs_engine`` holds ``bs_ori`` (83,159 cells), ``bs_desc`` (69,174) and
+``bs_norm`` (32,902), and the four scales of ``bs_msr`` have 46,073, 40,005, 34,567 and
+31,276 cells with 243, 161, 124 and 100 macros.
 
 Three choices in the RTL come from these runs. The RAM wrappers register the write port
 once per group of macro rows (at most 16 macros per net), forward a write to a read of

@@ -56,10 +56,6 @@ Missed targets and missing features
        BC, on a path from an input port to a bank macro, both halves of the solve with
        about 30 ps of setup slack at WC and ``bs_ori_sector`` with 29.4 ps, on paths from
        their input ports.
-   * - Full-size synthesis, ``make synth``
-     - Every unit meets timing after floorplan, but the units were synthesized at
-       different commits, so the full-size total of about 1.95 million cells is not from
-       one commit.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
