@@ -74,6 +74,10 @@ else ifneq ($(filter bs_msr_scale bs_nms_rows,$(BS_TOP)),)
 # the macros' read data pins. Units with many macros get more room and a wider halo.
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 4 4
+# A port path of bs_nms_rows lost 20 ps of hold in detailed routing (syn/post_cts.tcl)
+ifeq ($(BS_TOP),bs_nms_rows)
+export HOLD_PORT_MARGIN = 15
+endif
 else ifeq ($(strip $(DIE_AREA)),)
 export CORE_UTILIZATION = 35
 endif

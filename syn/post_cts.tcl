@@ -64,8 +64,22 @@ proc report_hold_startpoints { } {
 }
 report_hold_startpoints
 
-# Repair
+# Repair. HOLD_PORT_MARGIN (ps) shortens the input ports' minimum delay for this repair
+# only, so paths from a port get more hold margin than those between registers. A port
+# path of bs_nms_rows went from the 15 ps margin after global routing to -5.3 ps at BC
+# in the final report.
+set port_margin 0
+if { [info exists ::env(HOLD_PORT_MARGIN)] && $::env(HOLD_PORT_MARGIN) ne "" } {
+  set port_margin $::env(HOLD_PORT_MARGIN)
+}
+if { $port_margin > 0 } {
+  set_input_delay {*}$port_clock -min [expr {$io_min - $port_margin}] $data_inputs
+  report_hold_startpoints
+}
 repair_timing_helper
+if { $port_margin > 0 } {
+  set_input_delay {*}$port_clock -min $io_min $data_inputs
+}
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
   save_progress 4_1_error
