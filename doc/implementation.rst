@@ -385,9 +385,9 @@ the run times are long.
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
    ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``bb0e158`` | 34,458 | 0 | 12,404 | +31.2 | +871.6 | +28.8 | +9.0 | 0 | 1:40 h | 6.4 GB | Passes
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes
-   ``bs_nms_rows`` | ``bs_nms_rows`` | | | | | | | | | | | | No finished layout after two starts (below)
+   ``bs_nms_rows`` | ``bs_nms_rows`` | ``3a5702f`` | 50,088 | 48 | 74,115 | +394.8 | +865.6 | +20.7 | +7.5 | 0 | 0:57 h | 14.9 GB | Passes, with 15 ps more hold margin on input port paths (below)
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
-   ``bs_msr_scale2`` | ``bs_msr_scale`` | | | | | | | | | | | | No finished layout after three attempts, a miss (below)
+   ``bs_msr_scale2`` | ``bs_msr_scale`` | ``f14b57a`` | 39,352 | 63 | 84,308 | +353.0 | +982.3 | +39.5 | +14.1 | 0 | 0:48 h | 13.6 GB | Passes, on its fourth attempt
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
    ``bs_msr_scale4`` | ``bs_msr_scale`` | ``1212c39`` | 42,501 | 39 | 54,849 | +330.6 | +1,043.2 | +30.9 | +11.7 | 0 | 0:56 h | 10.1 GB | Passes
    ``bs_msr_scale5`` | ``bs_msr_scale`` | ``915ae9f`` | 31,396 | 31 | 45,670 | +329.6 | +999.7 | +36.5 | +14.1 | 0 | 1:11 h | 8.5 GB | Passes
@@ -407,7 +407,7 @@ the run times are long.
    ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes
    ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
-   ``bs_iig`` | ``bs_iig`` | | | | | | | | | | | | Not laid out, a miss (below)
+   ``bs_iig`` | ``bs_iig`` | ``f14b57a`` | 35,543 | 79 | 55,813 | +482.4 | +787.2 | +29.6 | +10.8 | 0 | 0:29 h | 10.8 GB | Passes, on its seventh attempt
    ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
 
@@ -455,63 +455,33 @@ input port (``desc_lane[0].req_v``) into the descriptor lane.
 port ``in_bin`` to a bin register, where the 706 ps input delay stands for the register
 that feeds it inside ``bs_ori``.
 
-Misses
-~~~~~~
+Runs with many macros
+~~~~~~~~~~~~~~~~~~~~~
 
-``bs_msr_scale2`` has no finished layout after two attempts at ``a7c25d0``. Its 63
-``fakeregfile_128x64`` macros take about 17,700 of the 21,100 um\ :sup:`2` of its cells
-and macros. The macro clock tree reached the macros between 441 and 729 ps at WC,
-against 495 to 610 ps at the registers, so 3,954 register-fed endpoints, nearly all at
-the macros' write pins, had up to -230.6 ps of hold slack before repair. At 35 %
-utilization six of its 4,365 hold buffers found no legal site (``DPL-0036``). At 30 %
-the repair placed its 3,369 buffers, and global routing ended after its 30 extra
-iterations (58.5 minutes) with 24 edges over capacity (14 on M6, 6 on M4), all next to
-the macros' read data pins. The 25 % utilization and 4 um halo of ``syn/config.mk``
-come from these two runs. The third attempt, at those settings and ``1212c39``, is its
-best figure. Clock tree synthesis added 5,466 hold buffers, global routing ended
-without overflow (58,594 cells, +353.6 ps of setup and +14.5 ps of hold slack over both
-corners), and detailed routing reached 0 DRC after six repair passes (9,761 violations
-after the first) with a peak of 12.6 GB. The final report then stopped at
-``PSM-0069``: in a channel of standard cell rows between macros, at x = 257 to 261 um of
-the 292.5 um die, 300 fill cells, 120 edge cells and two buffers have a ``VDD`` pin that
-the power grid does not reach. No stripe of M5 falls in that channel, so its M1 and M2
-rails have no via up to the grid. The run has no final slack per corner and does not
-pass. With row segments under 6 um removed (Power grid, since ``c22c977``) its
-floorplan passes the grid check, but no layout has been run with them. The command is::
+The three runs with the most macros per cell passed last, each alone on the machine
+with six router threads. ``bs_msr_scale2`` passes at ``f14b57a`` on its fourth attempt,
+the first with the rows of at least 6 um (Power grid). Its macro clock tree reaches the
+macros later than the registers, so clock tree synthesis added 4,350 hold buffers, and
+detailed routing reached 0 DRC in its fourth pass (7,080 violations after the first) in
+29 minutes with a peak of 13.6 GB. Its first two attempts, at 35 % and 30 %
+utilization, failed in placement (``DPL-0036``) and global routing (24 overflowing
+edges next to the macros' read data pins), which gave the 25 % utilization and 4 um
+halo of ``syn/config.mk``. The third routed to 0 DRC and then failed the power grid
+check (``PSM-0069``) in a row channel 3.94 um wide that no M5 stripe reached.
 
-   make pnr PNR_TOP=bs_msr_scale PNR_PARAMS="S0 2 MAX_WIDTH 320" PNR_NAME=bs_msr_scale2 PNR_JOBS=2
+``bs_nms_rows`` passes at ``3a5702f`` on its fourth start. Its third start, at
+``f14b57a``, routed to 0 DRC but ended with -5.3 ps of hold slack at BC on one path,
+from the input port ``resp.resp[116]`` to ``o2_wdata[54]``, which had met the 15 ps
+repair margin after global routing. ``HOLD_PORT_MARGIN`` (15 ps for this run, in
+``syn/config.mk``) shortens the input ports' minimum delay for the repair after clock
+tree synthesis only, which put 18 more port endpoints under the margin. The same path
+ends at +7.5 ps. The detailed route took 35 minutes in four passes (8,064 violations
+after the first), with a peak of 14.9 GB, the most of any run. Its first two starts
+were stopped for memory and time beside other runs.
 
-``bs_nms_rows`` has no finished layout. It was started twice at ``915ae9f``, with the
-store settings (25 % utilization, 4 um halo) and the rows of at least 6 um, which its
-floorplan needs on ``VSS`` (Power grid). Clock tree synthesis and global routing pass,
-leaving 49,798 cells with +399.5 ps of setup and +15.1 ps of hold slack. Its detailed
-route needs more memory than any store scale: 10.8 GB at half of the first pass,
-12.3 GB at its end, with 8,005 violations after 33 minutes, and 13.3 GB in the second. The first start was stopped
-at half of the first pass to leave memory for ``bs_msr_scale5``. The second ran beside
-one smaller run and then alone, and was stopped in its second pass, at 20 % with 10,729
-violations, because the time for layout runs was over. Its 72 ``fakeregfile_128x64``
-macros give it the pin density of a store scale, and a run needs the machine to itself
-for about two hours.
-
-At 25 % and a 4 um halo ``bs_msr_scale3`` and ``bs_msr_scale4`` pass every check at
-the store with refused frames. Their detailed routing needs more memory than that of
-any run without macros: ``bs_msr_scale3`` grew to 6.7 GB by 20 % of its first pass and
-held 11.2 GB at its peak, ``bs_msr_scale4`` 10.1 GB and ``bs_msr_scale2`` 12.6 GB, so
-no two scales fit on the machine together in detailed routing. Most of the growth
-comes in the first quarter of the first pass. A detailed route that is stopped can be
-started again from its global route by the same ``make pnr`` command, which is how
-``bs_msr_scale2`` and ``bs_msr_scale4`` were run one after the other.
-
-``bs_iig`` has no finished layout after six attempts. The best, at ``02b41bd`` with its
-macros in columns and the sparse rail vias, passed clock tree synthesis and global
-routing (+403.0 ps of setup and +15.0 ps of hold slack on the route guides) and reached
-80 % of the first detailed routing pass with 1,718 violations, 34,610 cells and 9.0 GB.
-It was stopped there to keep 3 GB of the machine free. Its netlist grows from about
-13,000 cells at floorplan to about 34,700 after global routing, in output buffers for
-its 3,108 ports, buffers on long and wide nets across the 240 um die, hold buffers, and
-end caps and tap cells along the rows that the macro columns cut. Its detailed route
-grows by about 0.7 GB for every 10 % of the first pass, so the pass needs about
-10.5 GB, and ``bs_iig`` must run with no other large layout beside it.
+``bs_iig`` passes at ``f14b57a`` on its seventh attempt, with its macros in columns and
+the sparse rail vias. Its earlier attempts ran out of memory or time beside other
+runs. Alone, its detailed route needed 10.8 GB.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
@@ -662,7 +632,7 @@ writes the vectors where they were out of date.
 
    ``bs_wr`` | Finished layout | ``0f82eaa`` | not printed | 3 s | Pass
    ``bs_adm`` | Finished layout | ``bb0e158`` | 1,149 | 140 s | Pass with the testbench of ``d792355``: 156 candidates, 115 admitted, 12 to a full queue
-   ``bs_iig`` | Synthesis of the layout run | ``a7c25d0`` | 13,708 | 107 s | Pass with the testbench of ``d792355``: five frames refused (11 ingress errors, 1 timing error)
+   ``bs_iig`` | Finished layout | ``f14b57a`` | 13,708 | 38 s | Pass
    ``bs_sched`` | Synthesis of the layout run, 40,693 cells | ``a7c25d0`` | 7,858 | 88 s | Pass with the testbench of ``d792355``: 12 drops in the pool traffic, every output predicted in 6,263 cycles
    ``bs_sched_e3`` | Synthesis, three engines | ``02a3c75`` | 3,981 | 18 s | Pass: 224 dispatches and 16 drops, 19 ties of virtual time, every cycle predicted by the one reading of the dispatch specification, the same on the RTL
    ``bs_det_sched`` | Finished layout | ``02b41bd`` | 8,000 | 108 s | Pass
@@ -676,9 +646,9 @@ writes the vectors where they were out of date.
    ``bs_msr_scale3`` | Finished layout | ``1212c39`` | 9,000 | 46 s | Pass
    ``bs_msr_scale4`` | Finished layout | ``1212c39`` | 9,000 | 48 s | Pass
    ``bs_msr_scale5`` | Finished layout | ``915ae9f`` | 9,000 | 35 s | Pass
-   ``bs_msr_scale2`` | Synthesis | ``7265d9f`` | 9,000 | 380 to 805 s | Pass at the store before the refusal of frames, not run at the current RTL
+   ``bs_msr_scale2`` | Finished layout | ``f14b57a`` | 9,000 | 72 s | Pass
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
-   ``bs_nms_rows`` | Synthesis, 35,329 cells and 48 macros | ``a7c25d0`` | 9,000 | 238 s | Pass
+   ``bs_nms_rows`` | Finished layout | ``3a5702f`` | 9,000 | 60 s | Pass
    ``bs_nms_solve_cof`` | Finished layout | ``bb0e158`` | 3,000 | 291 s | Pass
    ``bs_nms_solve_quot`` | Finished layout | ``a7c25d0`` | 3,000 | 1,860 s | Pass
    ``bs_sched_eval0``, ``bs_sched_eval2``, ``bs_sched_eval3`` | Finished layout | ``415b7e2`` | 5,000 | 5 s | Pass

@@ -30,42 +30,14 @@ Missed targets and missing features
 
    * - Item
      - Reason
-   * - Layout, ``make pnr``
-     - 36 runs pass every sign-off check at the current RTL (Implementation, Layout
-       runs), among them every unit and sub-unit of ``bs_regs``, ``bs_adm``, ``bs_det``,
-       ``bs_sched``, ``bs_sri``, ``bs_engine`` and ``bs_wr``. Three have no finished
-       layout, ``bs_iig``, the store scale 2 and ``bs_nms_rows``, so the reduced build is
-       not laid out whole.
-       ``bs_msr_scale2`` has no finished layout after three attempts. Its best, at 25 %
-       utilization and a 4 um macro halo, routes to 0 DRC and then fails the power grid
-       check of the final report (``PSM-0069``), because a channel of standard cell rows
-       between its macros has no M5 stripe to connect its rails to. With row segments
-       under 6 um removed (``syn/tapcell.tcl``) its floorplan and that of
-       ``bs_nms_rows`` (which had the same fault on ``VSS``) pass the grid check, but no
-       layout of scale 2 has been run with them. ``bs_iig`` has none after six attempts,
-       and its best run reached 80 % of the first detailed routing pass with 1,718
-       violations at 9.0 GB before it was stopped for memory. ``bs_nms_rows`` was started
-       twice at ``915ae9f``. Its global route leaves 49,798 cells with +399.5 ps of
-       setup and +15.1 ps of hold slack, and its detailed route ends the first pass with
-       8,005 violations and holds 13.3 GB, more than any store scale. The first start was
-       stopped at half of that pass to leave memory for a store scale, and the second in
-       its second pass, at 20 % with 10,729 violations, because the time for layout
-       runs was over. The detailed router's memory grows with its progress, and a store scale needs
-       8.5 to 12.6 GB, so the scales, ``bs_iig`` and ``bs_nms_rows`` must run with no
-       other large layout beside them. ``bs_nms_fifo`` ends with 1.4 ps of hold slack at
-       BC, on a path from an input port to a bank macro, both halves of the solve with
-       about 30 ps of setup slack at WC and ``bs_ori_sector`` with 29.4 ps, on paths from
-       their input ports.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
        shared those cores (Top-level test plan, Continuous integration).
    * - Gate level, ``make gate``
-     - ``bs_msr_scale2`` last passed on a netlist of the store before the refusal of
-       frames and has not been run at the current RTL. Every other run passes at the
-       current RTL, most of them on a finished layout, and ``bs_iig``, ``bs_nms_rows`` and
-       the whole units ``bs_sched`` and ``bs_nms`` on a synthesis (Implementation,
-       Gate-level simulation).
+     - Every run passes at the current RTL, all of them on a finished layout except the
+       whole units ``bs_sched`` and ``bs_nms``, which pass on a synthesis
+       (Implementation, Gate-level simulation).
        ``tb_nms_gate`` sends a single frame with one peak, so the ``bs_nms`` netlist is
        not run with more than one stream, a threshold or a reset in mid-traffic. The glue
        runs have no testbench of their own. The sub-unit testbenches compare the netlist
@@ -136,6 +108,15 @@ Missed targets and missing features
 
 Limits and weaknesses
 ---------------------
+
+Layout:
+
+- The thinnest margins of the finished layouts are 1.4 ps of hold at BC on
+  ``bs_nms_fifo`` and 7.5 ps on ``bs_nms_rows``, both on paths from an input port, and
+  about 30 ps of setup at WC on both halves of the solve and on ``bs_ori_sector``, also
+  from their input ports. ``bs_nms_rows`` needs 15 ps more hold margin on its input
+  ports in the repair (``HOLD_PORT_MARGIN``), and its detailed route peaks at 14.9 GB,
+  so it and the store scales must run with no other large layout beside them.
 
 Front end:
 

@@ -31,8 +31,7 @@ over APB4 and gets one interrupt per stream.
 ```
 
 This is release 1.0 of the block, and its `VERSION` register reads `0x00010000`. Where
-the block falls short of the requirements, among them the units without a finished
-layout, is listed in Known issues.
+the block falls short of the requirements is listed in Known issues.
 
 ## Features
 
@@ -143,11 +142,9 @@ threshold in the CI run at `915ae9f` (Test plan, Continuous integration), except
 | RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached | `make coverage` | `915ae9f` |
 | Faults of the mutation table caught | 30, at most 2 waived | 54 rows: 52 caught, 2 waived as equivalent | `make mutants` | `915ae9f` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all | `make synth` | `f14b57a` |
-| Layout runs through every sign-off check at the current RTL | every unit | 36 runs: every unit and sub-unit of `bs_regs`, `bs_adm`, `bs_det`, `bs_sched`, `bs_sri`, `bs_engine` and `bs_wr`, and of `bs_msr` and `bs_nms` all but the store scale 2 and `bs_nms_rows`. `bs_iig` has none | `make pnr` | per run, Implementation, Layout runs |
+| Layout runs through every sign-off check at the current RTL | every unit | 39 runs: every unit and sub-unit of the layout build, glue included | `make pnr` | per run, Implementation, Layout runs |
 | Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros: 20 and 7 records on the two streams, all matched, with AXI backpressure | `make gate-top`, Verilator step | `8dbe521` |
 | Synthesized layout build, reset from X with every control output known | every control output known | passes | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
 
 `tlm_float_texture` meets the position and component targets and misses recall by one
-match on 25 correspondences. `bs_iig`, the store scale 2 and `bs_nms_rows` have no
-finished layout, so the layout build is not laid out whole. Both are listed in Known
-issues.
+match on 25 correspondences, and is listed in Known issues.
