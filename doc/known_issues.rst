@@ -109,6 +109,16 @@ Missed targets and missing features
 Limits and weaknesses
 ---------------------
 
+Tests:
+
+- The float and recall tests of the model each read their targets from one run. On
+  new seeds, runs of about 250 correspondences missed the recall target five times
+  (gaps of 0.031 to 0.040 at one precision level), and the small sets missed position,
+  descriptor or recall figures on 16 of 30 seeds (``tlm_float_blobs``) and 23 of 30
+  (``tlm_float_texture``), because one point decides a run of about 20. Pooled over
+  those seeds every target is met. ``tb_norm`` and ``tb_ori_cordic`` do not read
+  ``+seed``, so their rows always run the same stimulus.
+
 Layout:
 
 - The thinnest margins of the finished layouts are 1.4 ps of hold at BC on
