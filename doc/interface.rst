@@ -3,7 +3,9 @@ Balasore-SURF interface
 
 Balasore-SURF takes four monochrome camera streams on AXI4-Stream ports, finds SURF
 keypoints in each, and writes one 144-byte record per keypoint into a ring in memory
-owned by that stream. Software configures it over APB4 and is told of progress by one
+owned by that stream. Where software enables it, the block also matches every record
+against the keypoints of the stream's previous frame and writes a 16-byte match entry
+into a second ring of the stream. Software configures it over APB4 and is told of progress by one
 interrupt per stream. Everything runs on one clock, ``clk``, which the image signal
 processor also uses to deliver pixels.
 
@@ -188,8 +190,9 @@ Configuration and epochs
 Stream settings are written into a shadow set and take effect when software writes
 ``ARM`` and the stream then starts a frame. The active set changes at that start of
 frame for ingress, detection and admission, whose later stages follow the frame in
-order. The output settings (ring, window, weight) change only once every point of
-the older settings has been written or dropped. An ``ARM`` written while the previous
+order. The output settings (ring, window, weight and the match settings and match ring)
+change only once every point of the older settings has been written or dropped and every
+match entry of the older settings has been written or dropped. An ``ARM`` written while the previous
 change is still draining is taken at a later start of frame. Each change starts a new
 epoch, which ``EPOCH`` reports.
 
@@ -236,8 +239,10 @@ is low. A frame in progress is lost, and ingress waits for the next ``tuser``. A
 no way to abandon a burst, so a reset while bursts are outstanding is legal only
 together with a reset of the interconnect. To reset the block alone, software sets
 ``CTRL.HALT``: dispatch stops, the points in the engines finish, every accepted burst
-completes with all its beats and responses, and ``STATUS.IDLE`` reads 1. The block may
-then be reset alone. The first cycle after reset ends accepts APB accesses and pixels.
+completes with all its beats and responses, the running match query finishes and its
+entry is written, and ``STATUS.IDLE`` reads 1. The block may then be reset alone.
+Match queries that ``HALT`` held, or that wait for their previous frame, do not keep
+``IDLE`` low, and the reset loses them. The first cycle after reset ends accepts APB accesses and pixels.
 
 Build parameters
 ----------------
@@ -275,6 +280,10 @@ Build parameters
    * - ``AXI_ADDR_W``, ``AXI_ID_W``
      - 40, 2
      - AXI address and ID widths
+   * - ``MATCH_PTS``
+     - 2560
+     - Keypoints of one frame that the matcher stores per stream, 16 to 4096. The layout
+       build uses 256.
 
 Register map
 ------------
@@ -302,7 +311,7 @@ Global registers:
    * - ``0x004``
      - ``VERSION``
      - RO
-     - [31:16] major version, [15:0] minor version. Reads ``0x00010000`` (release 1.0).
+     - [31:16] major version, [15:0] minor version. Reads ``0x00010001`` (release 1.1).
    * - ``0x008``
      - ``PARAM0``
      - RO
@@ -312,6 +321,10 @@ Global registers:
      - ``PARAM1``
      - RO
      - [15:0] ``MAX_WIDTH``, [31:16] ``MAX_HEIGHT``
+   * - ``0x01C``
+     - ``PARAM2``
+     - RO
+     - [15:0] ``MATCH_PTS``
    * - ``0x010``
      - ``CTRL``
      - RW
@@ -428,7 +441,7 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x60``
      - ``IRQ_STATUS``
      - W1C
-     - [0] ``FRAME_DONE``, [1] ``RING_THRESH``, [2] ``ERROR``
+     - [0] ``FRAME_DONE``, [1] ``RING_THRESH``, [2] ``ERROR``, [3] ``MATCH_DONE``
    * - ``0x64``
      - ``IRQ_ENABLE``
      - RW
@@ -437,7 +450,8 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
      - ``ERR_STATUS``
      - W1C
      - [0] ingress line or frame error, [1] line period violated, [2] detector
-       overrun, [3] address window violated, [4] bus error response
+       overrun, [3] address window violated by a record or a match entry, [4] bus error
+       response to a record or a match entry
    * - ``0x6C``
      - ``THRESHOLD``
      - RO
@@ -445,12 +459,13 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x7C``
      - ``STAT_CLEAR``
      - WO
-     - Write [0] = 1 to clear the statistics of the stream. A read returns zero and
-       completes without ``pslverr``.
+     - Write [0] = 1 to clear the statistics of the stream, the match statistics
+       included. A read returns zero and completes without ``pslverr``.
    * - ``0x80``
      - ``STAT_CANDIDATES``
      - RO
-     - Candidates from suppression. Reading it snapshots ``0x84`` to ``0xC0``.
+     - Candidates from suppression. Reading it snapshots ``0x84`` to ``0xC0`` and
+       ``0xE4`` to ``0xF8``.
    * - ``0x84``
      - ``STAT_ADMITTED``
      - RO
@@ -480,6 +495,52 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
      - ``STAT_FRAMES``
      - RO
      - Frames done
+   * - ``0xC4``
+     - ``MATCH_CFG``
+     - RW shadow
+     - [0] ``MATCH_EN``, [1] ``SIGN``, [6:4] ``BUCKET_SHIFT`` k, 5 to 7, [15:8] ``RADIUS``
+       R in pixels, 1 to 2\ :sup:`k`, [23:16] ``VISIT_MAX``, 1 to 128, [31:24] ``RATIO``.
+       A field written outside its range is stored as the nearest value in range, and
+       ``RADIUS`` above 2\ :sup:`k` is taken as 2\ :sup:`k` when the settings take effect.
+   * - ``0xC8``, ``0xCC``
+     - ``MATCH_BASE_LO``, ``_HI``
+     - RW shadow
+     - Match ring base address, bits 31:4 and 39:32 (bits 3:0 read zero)
+   * - ``0xD0``
+     - ``MATCH_SIZE``
+     - RW shadow
+     - [15:0] match ring size M in entries, 2 to 32768
+   * - ``0xD4``
+     - ``MATCH_PROD``
+     - RO
+     - [15:0] match producer index, [17:16] match ring epoch
+   * - ``0xD8``
+     - ``MATCH_CONS``
+     - RW
+     - [15:0] match consumer index, [17:16] match ring epoch the write is meant for.
+       Reads the consumer index in use and the match ring epoch.
+   * - ``0xDC``
+     - ``MATCH_STATUS``
+     - RO
+     - [16:0] fill level, [24] full
+   * - ``0xE4``
+     - ``STAT_MATCH_ENTRIES``
+     - RO
+     - Match entries written and acknowledged
+   * - ``0xE8``
+     - ``STAT_MATCH_FOUND``
+     - RO
+     - Match entries written with ``FOUND`` set
+   * - ``0xEC``
+     - ``STAT_MATCH_NOT_STORED``
+     - RO
+     - Committed records that the matcher did not store and that got no entry
+   * - ``0xF0``, ``0xF4``, ``0xF8``
+     - ``STAT_MATCH_DROP_FULL``, ``_WINDOW``, ``_BUS``
+     - RO
+     - Match entries dropped because the match ring was full, because the entry was
+       outside the window, and because the stream's output was halted by a bus error
+       (the entry that got the error response included)
 
 Ring indices count records modulo 2N, and index i is stored at ``RING_BASE + (i mod N) *
 144``. The fill level is the producer index minus the consumer index, modulo 2N, and the
@@ -513,6 +574,21 @@ Requests that meet
      - The bank gets the value from before the write, and the shadow keeps the new value.
    * - W1C write and a new event on the same bit
      - The bit stays set.
+   * - ``MATCH_CONS`` write and a match producer advance
+     - Both are kept, and the order is free. The fill level uses both two cycles later.
+   * - ``MATCH_CONS`` write and a match ring switch
+     - As for ``RING_CONS``: the write is taken only if its epoch equals the match ring
+       epoch after the switch.
+   * - A match entry and a record of one stream both ready to issue
+     - Records and entries take turns, so neither waits for more than one burst of the
+       other. Their order on AW, W and B is free, and each ring's producer index follows
+       its own ring order.
+   * - ``STAT_CLEAR`` and match entry events
+     - As for the other counters: events up to the cycle before the access phase are
+       cleared, events from the access phase on are counted.
+   * - The last insert of frame n - 1 and a query of frame n on the same bucket
+     - The query sees the insert. A query of frame n starts only after frame n - 1 is
+       complete for matching, which comes after its last insert has landed.
    * - ``STAT_CANDIDATES`` read and counter events
      - A read with its setup phase in cycle s returns, and snapshots, every event up to
        cycle s - 2. Every later event is counted and shows in the next snapshot.
@@ -564,3 +640,88 @@ Every record is 144 bytes, nine 128-bit beats, little endian. Beat 0 is the head
      - descriptor
      - 64 x int16. Subregion (i, j), i the row and j the column of the 4x4 grid, holds
        sum dx, sum dy, sum abs(dx), sum abs(dy) at index 16i + 4j + 0 to 3
+
+Previous-frame matching
+-----------------------
+
+For every record of frame n of a stream whose output settings have ``MATCH_EN`` set, the
+block looks up the keypoints of frame n - 1 of the same stream within ``RADIUS`` pixels
+of the record's position and writes one 16-byte entry into the stream's match ring. The
+entry names the record by its ring index and the best match by the ring index of its
+record in frame n - 1, so software finds both keypoints in the record ring. Records never
+wait for the matcher, and the record ring behaves as it does with matching off.
+
+Descriptors are compared in int8: each int16 component is shifted right by 7 with
+rounding half up and saturated to [-128, 127]. The distance of two keypoints is the sum
+of the 64 squared differences, and a candidate lies within the radius when
+``dx^2 + dy^2 <= (16 * R)^2`` on the 12.4 positions and, with ``SIGN`` set, has the same
+Laplacian sign. The keypoints of frame n - 1 are kept in square buckets of
+2\ :sup:`k` pixels, and a query visits the buckets near its own in a fixed order, at most
+``VISIT_MAX`` stored keypoints. The matcher unit specification gives the exact rules
+(Previous-frame matching, Matching rules), which decide every field of every entry.
+
+Each stream stores the first ``MATCH_PTS`` records of a frame. Later records of that
+frame get no entry and count in ``STAT_MATCH_NOT_STORED``, and the entries of the next
+frame have ``PREV_CUT`` set. A frame has no previous frame, and its entries have
+``NO_PREV`` set, when it is the first frame after reset, the first frame of new output
+settings, or when the frame before it had no records.
+
+Entries of a stream are written in the ring order of their records, after the frame
+before theirs is done. They are written as single-beat bursts with the stream's AXI ID.
+Entry i of the match ring is at ``MATCH_BASE + 16 * (i mod M)``. Indices count modulo 2M,
+the ring is full when the fill level equals M, and an entry that finds the ring full is
+dropped and counted, so the matcher never waits for software. An entry outside the
+stream's window ``[WIN_BASE, WIN_LIMIT)`` is dropped, counted, and sets the stream's
+window error as a record does. An error response to an entry halts the stream's output as
+for a record: later records and entries are dropped until the stream is armed again.
+``MATCH_PROD`` advances, in ring order, when an entry's response returns OKAY. The match
+ring's indices restart at 0 when new output settings move the match ring or change its
+size, as for the record ring, and ``MATCH_CONS`` writes carry the match ring epoch.
+
+``MATCH_DONE`` is set when the newest frame done that the matcher has taken for the
+stream has every entry of a record committed before it written or dropped. This holds for
+a frame without records too. A handler that reads ``MATCH_PROD`` after ``MATCH_DONE``
+finds every entry of the frames done so far.
+
+The switch to new output settings waits for the matcher: it happens only once every
+record of the older settings that the matcher took has its entry written or dropped. The
+compare engine needs at most ``VISIT_MAX`` + 16 cycles per query, so after the last
+record of the old settings the switch waits at most that many cycles for each query then
+waiting in the block, plus the write of the last entry.
+
+Match entry layout
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Format
+   * - 0 to 1
+     - record index
+     - ring index of the record this entry belongs to
+   * - 2 to 3
+     - frame number
+     - the record's frame number
+   * - 4 to 5
+     - best index
+     - ring index of the best match's record in frame n - 1, 0 without a match
+   * - 6
+     - flags
+     - [0] ``FOUND``, [1] ``RATIO`` passed, [2] ``NO_PREV``, [3] ``PREV_CUT``, [4]
+       ``CAPPED`` (the walked buckets held more than ``VISIT_MAX`` keypoints)
+   * - 7
+     - candidates
+     - visited keypoints within the radius and of the required sign, saturating at 255
+   * - 8 to 11
+     - best distance
+     - sum of squared int8 differences, ``0xFFFFFFFF`` without a match
+   * - 12 to 15
+     - second distance
+     - the second smallest distance, ``0xFFFFFFFF`` without a second candidate
+
+``RATIO`` is set when there is a best match and either no second candidate or
+``256 * best < RATIO * second``. The test is on squared distances, so a ratio of 0.8
+between Euclidean distances is ``RATIO`` = 164.
+

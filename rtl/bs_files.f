@@ -14,6 +14,9 @@ rtl/if/bs_ori_if.sv
 rtl/if/bs_vec_if.sv
 rtl/if/bs_rec_if.sv
 rtl/if/bs_credit_if.sv
+rtl/if/bs_mtap_if.sv
+rtl/if/bs_mentry_if.sv
+rtl/if/bs_mring_if.sv
 rtl/ram/bs_ram_1rw.sv
 rtl/ram/bs_ram_1r1w.sv
 rtl/ram/bs_ram_1r1w_small.sv

@@ -88,6 +88,22 @@ package bs_pkg;
   localparam int GRID_W = 5;
   localparam int GAIN_W = 5;
 
+  // Previous-frame matching
+  // Components are reduced to int8 by a rounded arithmetic shift of MATCH_DESC_SHIFT, so
+  // unit length (32767) becomes 256 and components up to 0.496 stay below saturation.
+  localparam int MATCH_DESC_SHIFT = 7;
+  localparam int MATCH_DESC_W = 8;
+  localparam int MATCH_DIST_W = 22;
+  localparam int MATCH_SHIFT_W = 3;
+  localparam int MATCH_RADIUS_W = 8;
+  localparam int MATCH_VISIT_W = 8;
+  localparam int MATCH_RATIO_W = 8;
+  localparam int MATCH_SHIFT_MIN = 5;
+  localparam int MATCH_SHIFT_MAX = 7;
+  localparam int MATCH_VISIT_MAX = 128;
+  localparam int MATCH_REGIONS = 3;
+  localparam int MATCH_ENTRY_BYTES = 16;
+
   // APB
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
@@ -126,6 +142,14 @@ package bs_pkg;
     logic [RING_IDX_W-1:0]    ring_thresh;
     logic [ADDR_W-1:0]        win_base;
     logic [ADDR_W-1:0]        win_limit;
+    logic                     match_enable;
+    logic                     match_sign;
+    logic [MATCH_SHIFT_W-1:0] match_shift;
+    logic [MATCH_RADIUS_W-1:0] match_radius;
+    logic [MATCH_VISIT_W-1:0] match_visit_max;
+    logic [MATCH_RATIO_W-1:0] match_ratio;
+    logic [ADDR_W-1:0]        match_base;
+    logic [RING_IDX_W-1:0]    match_size;
   } bs_cfg_t;
 
   // Candidate from non-maximum suppression
@@ -208,6 +232,23 @@ package bs_pkg;
 
   localparam int FLAG_LAP = 0;
   localparam int FLAG_UPRIGHT = 1;
+
+  // Match entry, 16 bytes little endian, one 128-bit beat
+  typedef struct packed {
+    logic [31:0]             second_dist;
+    logic [31:0]             best_dist;
+    logic [7:0]              candidates;
+    logic [7:0]              flags;
+    logic [RING_IDX_W-1:0]   best_idx;
+    logic [FRAME_NUM_W-1:0]  frame_num;
+    logic [RING_IDX_W-1:0]   ring_idx;
+  } bs_match_entry_t;
+
+  localparam int MFLAG_FOUND = 0;
+  localparam int MFLAG_RATIO = 1;
+  localparam int MFLAG_NO_PREV = 2;
+  localparam int MFLAG_PREV_CUT = 3;
+  localparam int MFLAG_CAPPED = 4;
 
   // Scale index to store cell size s0
   function automatic logic [2:0] bs_cell_size(input logic [SCALE_W-1:0] scale);

@@ -1,0 +1,299 @@
+Previous-frame matching (bs_match)
+==================================
+
+``bs_match`` finds, for every record of frame n of a stream, the nearest keypoint of
+frame n - 1 of the same stream within a search radius, and hands one 16-byte match entry
+per record to ``bs_wr``, which writes it into the stream's match ring. It is one unit
+shared by the streams. It takes the records from the writer's W channel as they leave,
+keeps each until the writer reports its commit or its discard, inserts the committed
+keypoints into a table of frame regions with a bucket index, and answers the queries in
+commit order on one compare engine that visits one table entry per clock.
+
+What software sees (settings, match ring, entry layout, statistics, ``MATCH_DONE``) is in
+the interface specification, section Previous-frame matching. This section gives the
+rules a model needs and the unit's structure.
+
+Matching rules
+--------------
+
+These rules decide the content of every entry. They depend on the order of the records
+in the ring and on the frames' settings alone, except where a rule below says that a
+case outside the load contract is decided by timing.
+
+Keypoints
+^^^^^^^^^
+
+The keypoint of a record is its x, y (12.4), the Laplacian sign (flags bit 0), the frame
+number, the epoch of its output settings and its 64 descriptor components, each reduced
+from int16 to int8:
+
+``c8 = clamp((c16 + 64) >>> 7, -128, 127)``
+
+that is an arithmetic right shift by ``MATCH_DESC_SHIFT`` = 7 with rounding half up and
+saturation. Unit length (32767) becomes 256, so a component below 0.496 of the vector's
+length never saturates. For example -64 gives 0, -65 gives -1, 16320 gives 127 and 16352
+saturates to 127.
+
+The distance of two keypoints is the exact sum of the 64 squared differences of their
+int8 components, at most 64 x 255\ :sup:`2` = 4,161,600, 22 bits.
+
+Stored keypoints and regions
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each stream has three frame regions of ``MATCH_PTS`` entries. Only records of streams
+whose output settings have ``MATCH_EN`` set are taken. A frame takes the next region of
+its stream in turn (0, 1, 2, 0, ...) with its first committed record, and stores its
+committed records in ring order at slots 0, 1, 2, and so on, up to ``MATCH_PTS``. A
+record committed after the frame has stored ``MATCH_PTS`` is not stored. It gets no
+entry, it counts in ``STAT_MATCH_NOT_STORED``, and its frame is marked cut, so that the
+entries of the next frame carry ``PREV_CUT``.
+
+A region is released when the frame after its own (by frame number) has been done for
+matching and every query of that frame has finished its walk. Releasing a region clears its
+bucket heads, which takes ``2^(BX_W + BY_W)`` cycles. A frame whose first record finds its
+region still held or still clearing waits in the stream's pending queue (below).
+
+Which frame is the previous one
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Frame n of a stream is matched against the keypoints stored for frame n - 1 (frame
+numbers modulo 65536) when frame n - 1 holds a region whose epoch equals frame n's
+epoch. Otherwise the entries of frame n have ``NO_PREV`` set and no walk is made. This
+covers:
+
+- the first frame after reset (frame 0, whose frame n - 1 = 65535 holds no region),
+- the first frame of new output settings (the epoch differs),
+- a frame whose previous frame had no committed record.
+
+A frame that the front end refuses gets no frame number, so the frames before and after
+it are consecutive here, and a frame of a disabled stream always comes with new settings.
+Epochs are compared modulo 4, so four arms taken between two enabled frames, on frames of
+a disabled stream, would make them look like one setting. That case is a limit of the
+block.
+
+When a frame is complete for matching
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Frame n - 1 is complete for matching once its ``FRAME_DONE`` has arrived from the ledger
+and every record of that frame committed before it has passed the insert pipeline (its
+head write has landed, or it was not stored). The queries of frame n wait for that. Every
+frame that the front end numbers gets exactly one ``FRAME_DONE``, records or not, and the
+frame done of frame 65535 counts as taken from reset on, so frame 0 waits for nothing.
+
+Buckets
+^^^^^^^
+
+The stream's ``BUCKET_SHIFT`` k (5 to 7) sets square buckets of B = 2\ :sup:`k` pixels.
+The bucket of a keypoint is column ``bx = x >> (4 + k)`` and row ``by = y >> (4 + k)`` of
+its 12.4 position. Within a bucket the entries form a list, newest first.
+
+Walk
+^^^^
+
+A query walks the buckets of the previous frame's region in rows ``by - 1``, ``by``,
+``by + 1`` and, in each row, columns ``bx - 1``, ``bx``, ``bx + 1``, where (bx, by) is
+the query's own bucket. A bucket is skipped when its row or column is negative, or when
+it does not meet the query's square: column c is walked only if
+``16 * B * c <= x + 16 * R`` and ``16 * B * (c + 1) > x - 16 * R``, and rows likewise
+with y, all in 12.4 units. Because R <= B, the walked buckets cover every point within R.
+
+Every entry of a walked bucket is visited, newest first, bucket after bucket, until
+``VISIT_MAX`` entries have been visited. If the walked buckets hold more than
+``VISIT_MAX`` entries the walk is capped and the entry has ``CAPPED`` set.
+
+A visited entry is a candidate when
+
+- ``dx^2 + dy^2 <= (16 * R)^2``, with dx and dy the differences of the 12.4 positions, and
+- its Laplacian sign equals the query's, when ``SIGN`` is set.
+
+Candidates are counted, saturating at 255.
+
+Best and second best
+^^^^^^^^^^^^^^^^^^^^
+
+Candidates are taken in visit order. The best distance starts at none, and so does the
+second. A candidate of distance d becomes the best when there is none or d is below the
+best, and the old best becomes the second. Otherwise it becomes the second when there is
+none or d is below the second. A tie with the best therefore keeps the earlier candidate
+as best and makes the later one the second, at equal distance.
+
+The entry reports the ring index of the best candidate's record, ``FOUND`` when there is
+a best, and ``RATIO`` when there is a best and either there is no second or
+``256 * best < RATIO * second``. ``RATIO`` compares squared distances, so a ratio r of
+Euclidean distances is ``RATIO = round(256 * r^2)``, and 0.8 is 164.
+
+Query order
+^^^^^^^^^^^
+
+Entries of a stream are handed to the writer in the order of their records in the ring.
+The queries of a stream run in that order. A query waits until its previous frame is
+complete for matching, and the queries behind it wait too. Streams with a query ready
+are served in round robin, one query at a time on the compare engine. ``HALT`` stops new
+queries. The running query finishes and its entry is handed over.
+
+The queue of keypoints waiting for their insert (the pending queue) has 16 places per
+stream, shared with the records whose beats have left and whose commit has not come
+back. It fills only when a frame waits for its region, which the load contract does not
+allow (see Load contract). When a record's first beat finds the stream's pending queue
+full, the oldest committed keypoint in it is removed and counted as not stored, and so
+is a committed record whose frame is older than the stream's newest stored frame and
+holds no region. These two cases are the only ones in which storage depends on timing.
+
+Load contract
+^^^^^^^^^^^^^
+
+Within the ingress contract, the stale rule keeps at most two frames of a stream live,
+and every record of frame n - 1 is issued before the first record of frame n + 1, so a
+frame's first record always finds its region released. The pending queue then holds only
+records in flight, at most eight, because the writer has at most eight bursts
+outstanding.
+
+Timing and throughput
+---------------------
+
+The compare engine visits one entry per clock. A query of V visited entries keeps the
+engine for at most V + 16 cycles, counted from its start to the start of the next query
+when one is ready. At ``VISIT_MAX`` = 128 that is one query per 144 cycles or better,
+faster than the pool's one record per 214 cycles. From a query's start to its entry on
+``bs_mentry_if`` takes at most V + 32 cycles, and the entry then waits only for the
+writer.
+
+The output settings of a stream switch (``out_epoch`` of the scheduler's ledger) only
+when the matcher holds no record of the stream that it took and that has not yet ended
+(``match_busy[k]`` low). A record ends when its entry is written or dropped by the
+writer, when it is not stored, or when it is discarded. The switch therefore waits, after
+the old settings' last record is committed, for at most the queries then waiting in every
+stream times ``VISIT_MAX`` + 16 cycles, plus the write of the last entry.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Job
+   * - ``bs_match``
+     - Instances, the table RAMs and their port multiplexers
+   * - ``bs_match_pkg``
+     - Widths, table words, queue elements and the query descriptor
+   * - ``bs_match_capture``
+     - int8 reduction of the W beats, the pending queue in one RAM, commit and discard
+       marks, the full-queue rule, per-tag commit counts, ``match_busy``
+   * - ``bs_match_frames``
+     - Regions per stream (frame, epoch, stored count, cut, state), region take and
+       release, head clearing after reset and at release, frame done processing
+   * - ``bs_match_insert``
+     - One insert at a time: reads the nine words of the pending queue head, writes the
+       table entry and the bucket head, pushes the query into the order
+   * - ``bs_match_order``
+     - Query order per stream in one RAM, readiness, round robin, ``HALT``, release and
+       ``MATCH_DONE`` at the done markers
+   * - ``bs_match_walk``
+     - Reads the query's own entry and the heads of the walked buckets, then one entry per
+       clock alternating the two chains of a bucket, ``VISIT_MAX``
+   * - ``bs_match_dist``
+     - Radius and sign test, squared differences and the adder tree
+   * - ``bs_match_best``
+     - Best and second best, candidate count, flags, the entry and its hand-over FIFO
+   * - ``bs_match_sva``
+     - Bound checker
+
+Table
+^^^^^
+
+Each stream has its own two RAMs, both behind ``bs_ram_1r1w`` with a read latency of
+two cycles.
+
+The entry RAM has ``3 * MATCH_PTS`` rows, one per region and slot (address ``region *
+MATCH_PTS + slot``). A row holds x (16 bits), y (16), the sign (1), the record's ring
+index (16), the 64 int8 components (512) and the link (``SLOT_W`` =
+``clog2(MATCH_PTS)`` bits), which names the entry two places further down the same
+bucket's list. The insert writes it, the walker reads it.
+
+The head RAM has ``3 * 2^(BX_W + BY_W)`` rows, one per region and bucket (address
+``{region, by, bx}``), with ``BX_W = clog2(MAX_WIDTH / 32 + 2)`` and ``BY_W =
+clog2(MAX_HEIGHT / 32 + 2)`` (6 and 5 at full size, so that ``bx + 1`` and ``by + 1`` of
+any keypoint at k = 5 are still addresses). A head holds the bucket's entry count
+(``SLOT_W + 1`` bits) and its two newest slots h0 and h1. Buckets past the frame's edge
+are never written and stay empty.
+
+An insert of slot s into bucket b reads the head {count, h0, h1}, writes the entry with
+link h1 and writes the head {count + 1, s, h0}. The walk of a bucket of count c visits
+h0, h1, link(h0), link(h1), link(link(h0)), and so on, c entries in all. Entry i + 2 of
+the list is the link of entry i, and a link read in cycle t is usable in cycle t + 2, so
+alternating the two chains gives one visit per clock. The count tells the walker where a
+bucket ends, so the next bucket's first entry follows the last one of the bucket before
+without a gap.
+
+Head clearing
+^^^^^^^^^^^^^
+
+RAM contents survive reset. After reset every region of every stream is cleared, the
+three regions of a stream one after the other, one head per cycle, and a region takes no
+insert before its clear has finished. A released region is cleared at once. The clear
+writes share the head RAM's write port with the inserts, which go first.
+
+Insert pipeline
+^^^^^^^^^^^^^^^
+
+The insert stage takes the oldest committed keypoint of the streams in round robin, reads
+its nine words from the pending queue, finds or takes its frame's region, reads the
+bucket head, and writes the entry and the head. It starts the next insert only after the
+head write, so two inserts into one bucket never overlap. A frame done is taken by the
+frames module once every committed record of that frame tag has passed the insert stage,
+and it pushes a done marker into the stream's query order behind the frame's queries.
+
+Query order
+^^^^^^^^^^^
+
+One RAM holds a FIFO per stream of ``MATCH_QDEPTH`` = ``2 * MATCH_PTS`` elements, each a
+query (the region of the record, whose slot is the region's next query slot) or a done
+marker (the frame number). An insert whose stream's FIFO is full waits. A query at the
+head is ready when its previous frame is complete for matching. A done marker of frame n
+leaves the head once it gets there and the walker holds no query, releases every region
+of the stream whose frame is n - 1 or older, and arms ``MATCH_DONE`` of the stream
+(below). ``HALT`` holds queries, not markers.
+
+``MATCH_DONE[k]`` is set when, for the newest done marker that has left stream k's
+order, every entry of a query that started before it has ended in the writer.
+
+Compare engine
+^^^^^^^^^^^^^^
+
+The walker reads the query's own entry (position, sign, ring index and components), then
+the heads of the walked buckets one per cycle, then visits entries one per clock. Each
+visited entry goes through the radius and sign test and the distance pipeline (squared
+differences, then a 64-input adder tree with one add per stage). The best stage keeps
+best and second best, the candidate count and the capped flag, and builds the entry in
+the cycle after the query's last visit leaves the pipeline. Entries wait in a four-place
+FIFO for ``bs_mentry_if.ready``. The walker does not start a query while that FIFO has
+no free place counting the queries in the pipeline.
+
+Reset
+-----
+
+Reset empties the pending queues, the query orders, the regions, the compare engine and
+the entry FIFO, and starts the head clearing. Queries that were waiting are lost.
+``idle`` is low during reset, and high when no query is in the compare engine and no
+entry waits for the writer. Queries held by ``HALT`` or waiting for their previous frame
+do not hold ``idle`` low.
+
+Checked properties
+------------------
+
+The bound checker states these properties, and a model of the unit must satisfy them:
+
+- Every record whose beats were captured ends exactly once: an entry handed over, a
+  count of not stored, or a discard.
+- Entries of a stream leave in the order of their record ring indices.
+- A walk reads only the region of the query's previous frame, and only slots below that
+  region's stored count.
+- No head of a region is read by an insert or a walk before the region's clear has
+  finished since reset or since its release.
+- A query starts only when its previous frame is complete for matching, never while
+  ``halt`` is high.
+- The pending queue, the query order and the entry FIFO never overflow or underflow, and
+  ``bs_mentry_if.valid`` holds with its data stable until ``ready``.
+- A query of V visits keeps the compare engine at most V + 16 cycles.

@@ -1,0 +1,31 @@
+// Record beats from bs_wr to bs_match as they leave on the W channel, and the end of every
+// record that left, per stream in ring order, with frame done behind the commits.
+// No backpressure.
+interface bs_mtap_if;
+  import bs_pkg::*;
+
+  // Record beats, beat 0 (header) to beat 8, in the order they are sent
+  logic                                     beat_valid;
+  logic [STREAM_W-1:0]                      beat_stream;
+  logic [EPOCH_W-1:0]                       beat_epoch;
+  logic [BEAT_W-1:0]                        beat;
+  logic [AXI_DATA_W-1:0]                    beat_data;
+
+  // Ends of records whose beats were sent: commit (producer index advanced) or discard
+  logic [MAX_STREAMS-1:0]                   commit;
+  logic [MAX_STREAMS-1:0][RING_IDX_W-1:0]   commit_idx;
+  logic [MAX_STREAMS-1:0]                   discard;
+
+  // Frame done of the ledger, with the frame's tag
+  logic [MAX_STREAMS-1:0]                   done;
+  logic [MAX_STREAMS-1:0][FTAG_W-1:0]       done_tag;
+
+  modport src(
+      output beat_valid, beat_stream, beat_epoch, beat, beat_data,
+      output commit, commit_idx, discard, done, done_tag
+  );
+  modport dst(
+      input beat_valid, beat_stream, beat_epoch, beat, beat_data,
+      input commit, commit_idx, discard, done, done_tag
+  );
+endinterface
