@@ -297,3 +297,50 @@ The bound checker states these properties, and a model of the unit must satisfy 
 - The pending queue, the query order and the entry FIFO never overflow or underflow, and
   ``bs_mentry_if.valid`` holds with its data stable until ``ready``.
 - A query of V visits keeps the compare engine at most V + 16 cycles.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg[k][b]``
+     - in
+     - Both settings banks of every stream. A record of epoch e uses bank ``e[0]``.
+   * - ``halt``
+     - in
+     - No new query starts while high
+   * - ``idle``
+     - out
+     - No query in the compare engine and no entry waiting for the writer
+   * - ``tap``
+     - in
+     - ``bs_mtap_if.dst``: record beats as they leave on W, commits and discards per
+       stream in ring order, frame done with its tag
+   * - ``entry``
+     - out
+     - ``bs_mentry_if.src``: entries to the writer, and the end of each entry back
+   * - ``match_busy[k]``
+     - out
+     - The matcher holds a record of stream k that has not ended. The ledger's output
+       epoch waits for it to be low.
+   * - ``not_stored[k]``
+     - out
+     - Pulse per committed record that is not stored
+   * - ``match_done[k]``
+     - out
+     - Pulse that sets ``MATCH_DONE`` of stream k
+
+Parameters are ``NUM_STREAMS``, ``MAX_WIDTH``, ``MAX_HEIGHT`` and ``MATCH_PTS``. The
+record beats arrive as on the W channel: beat 0 carries x, y, flags and the frame number
+(record layout of the interface specification), beats 1 to 8 carry components 8(b - 1)
+to 8(b - 1) + 7, component j of a beat in bits 16j + 15 to 16j. A record's beats arrive in
+order, not always in consecutive cycles, and records of different streams never
+interleave. Every record whose beats arrived gets exactly one commit or one discard on its
+stream, in the order of the records, after its beat 8. ``commit_idx[k]`` is the record's
+ring index. A frame done follows the commit of the frame's last record by at least one
+cycle.

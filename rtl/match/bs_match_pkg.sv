@@ -1,0 +1,58 @@
+// Table words, queue elements and the query descriptor of the matcher.
+package bs_match_pkg;
+  import bs_pkg::*;
+
+  // Slot and region numbers at their largest (MATCH_PTS up to 4096)
+  localparam int MSLOT_W = 12;
+  localparam int MREGION_W = 2;
+  localparam int MCOUNT_W = MSLOT_W + 1;
+
+  localparam int DESC8_W = DESC_DIM * MATCH_DESC_W;
+
+  // Pending queue: 16 places per stream, nine 64-bit words per keypoint
+  localparam int PEND_DEPTH = 16;
+  localparam int PEND_WORD_W = 64;
+  localparam int PEND_WORDS = REC_BEATS;
+
+  // Entry FIFO towards the writer
+  localparam int ENTRY_FIFO_DEPTH = 4;
+
+  // Keypoint header as kept in the pending queue (word 0)
+  typedef struct packed {
+    logic [EPOCH_W-1:0]     epoch;
+    logic [FRAME_NUM_W-1:0] frame_num;
+    logic                   sign;
+    logic [COORD_W-1:0]     y;
+    logic [COORD_W-1:0]     x;
+  } kp_hdr_t;
+
+  // Entry RAM row
+  typedef struct packed {
+    logic [MSLOT_W-1:0]    link;
+    logic [DESC8_W-1:0]    desc;
+    logic [RING_IDX_W-1:0] ring_idx;
+    logic                  sign;
+    logic [COORD_W-1:0]    y;
+    logic [COORD_W-1:0]    x;
+  } entry_row_t;
+
+  // Head RAM row: entries in the bucket and its two newest slots
+  typedef struct packed {
+    logic [MCOUNT_W-1:0] count;
+    logic [MSLOT_W-1:0]  h0;
+    logic [MSLOT_W-1:0]  h1;
+  } head_row_t;
+
+  // Query from the order to the compare engine
+  typedef struct packed {
+    logic [STREAM_W-1:0]    stream;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [FRAME_NUM_W-1:0] frame_num;
+    logic [MREGION_W-1:0]   q_region;
+    logic [MSLOT_W-1:0]     q_slot;
+    logic                   prev_valid;
+    logic [MREGION_W-1:0]   p_region;
+    logic                   prev_cut;
+  } query_t;
+
+endpackage
