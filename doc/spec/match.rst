@@ -190,6 +190,8 @@ Structure
    * - ``bs_match_order``
      - Query order per stream in one RAM, readiness, round robin, ``HALT``, release and
        ``MATCH_DONE`` at the done markers
+   * - ``bs_match_engine``
+     - The compare engine: walker, distance pipeline and best stage
    * - ``bs_match_walk``
      - Reads the query's own entry and the heads of the walked buckets, then one entry per
        clock alternating the two chains of a bucket, ``VISIT_MAX``

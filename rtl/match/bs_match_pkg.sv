@@ -17,6 +17,15 @@ package bs_match_pkg;
   // Entry FIFO towards the writer
   localparam int ENTRY_FIFO_DEPTH = 4;
 
+  // Bucket address fields at k = 5, with room for bx + 1 and by + 1 of any keypoint
+  function automatic int bucket_x_w(input int max_width);
+    return $clog2(max_width / 32 + 2);
+  endfunction
+
+  function automatic int bucket_y_w(input int max_height);
+    return $clog2(max_height / 32 + 2);
+  endfunction
+
   // Keypoint header as kept in the pending queue (word 0)
   typedef struct packed {
     logic [EPOCH_W-1:0]     epoch;
