@@ -64,7 +64,7 @@ clean:
 
 # Layout and synthesis with the OpenROAD flow on ASAP7 (outside the per-landing CI)
 FLOW_HOME     ?= /opt/orfs/flow
-LAYOUT_PARAMS := NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1
+LAYOUT_PARAMS := NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 MATCH_PTS 256
 PNR_TOP       ?= bs_top
 PNR_PARAMS    ?= $(LAYOUT_PARAMS)
 PNR_NAME      ?= bs_layout

@@ -34,4 +34,5 @@ rtl/ram/bs_ram_1r1w_pack.sv
 -f rtl/engine/files.f
 -f rtl/wr/files.f
 -f rtl/regs/files.f
+-f rtl/match/files.f
 rtl/top/bs_top.sv

@@ -11,3 +11,4 @@
 -f rtl/engine/sva.f
 -f rtl/wr/sva.f
 -f rtl/regs/sva.f
+-f rtl/match/sva.f

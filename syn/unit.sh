@@ -25,6 +25,7 @@ else
     bs_iig | bs_msr) params="MAX_WIDTH 320" ;;
     bs_adm) params="MAX_WIDTH 320 QUEUE_DEPTH 64" ;;
     bs_sched | bs_sri | bs_wr) params="NUM_STREAMS 2 NUM_ENGINES 1" ;;
+    bs_match) params="NUM_STREAMS 2 MAX_WIDTH 320 MATCH_PTS 256" ;;
     *) params="" ;;
   esac
 fi

@@ -13,7 +13,8 @@ module bs_top
     parameter int DET_LANES = 2,
     parameter int QUEUE_DEPTH = 64,
     parameter int AXI_ADDR_W = 40,
-    parameter int AXI_ID_W = 2
+    parameter int AXI_ID_W = 2,
+    parameter int MATCH_PTS = 2560
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,6 +75,7 @@ module bs_top
   logic                                 halt;
   logic                                 sched_idle;
   logic                                 wr_idle;
+  logic                                 match_idle;
 
   // Ring indices
   logic [NUM_STREAMS-1:0]                 cons_wr;
@@ -96,6 +98,10 @@ module bs_top
   logic        [NUM_STREAMS-1:0]              ring_thresh;
   logic        [NUM_STREAMS-1:0]              out_error;
   logic        [NUM_ENGINES-1:0]              eng_busy;
+  logic        [NUM_STREAMS-1:0][FTAG_W-1:0]  frame_done_tag;
+  logic        [NUM_STREAMS-1:0]              match_busy;
+  logic        [NUM_STREAMS-1:0]              match_not_stored;
+  logic        [NUM_STREAMS-1:0]              match_done;
 
   // Unit interfaces
   bs_int_if int_if[NUM_STREAMS] ();
@@ -113,6 +119,9 @@ module bs_top
   bs_smp_if #(.DATA_W(2 * HAARI_W)) desc_lane_if[NUM_ENGINES] ();
   bs_rec_if rec_if[NUM_ENGINES] ();
   bs_credit_if credit_if ();
+  bs_mtap_if mtap_if ();
+  bs_mentry_if mentry_if ();
+  bs_mring_if mring_if ();
 
   // Register file
   bs_regs #(
@@ -123,7 +132,8 @@ module bs_top
       .ORIENT_EN  (ORIENT_EN),
       .OCTAVE2_EN (OCTAVE2_EN),
       .DET_LANES  (DET_LANES),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .MATCH_PTS  (MATCH_PTS)
   ) u_regs (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -163,6 +173,10 @@ module bs_top
       .ring_thresh  (ring_thresh),
       .out_error    (out_error),
       .eng_busy     (eng_busy),
+      .mring        (mring_if),
+      .match_idle   (match_idle),
+      .match_not_stored(match_not_stored),
+      .match_done   (match_done),
       .irq          (irq)
   );
 
@@ -274,6 +288,8 @@ module bs_top
       .resolve    (sched_resolve),
       .out_epoch  (out_epoch),
       .frame_done (frame_done),
+      .frame_done_tag(frame_done_tag),
+      .match_busy (match_busy),
       .idle       (sched_idle)
   );
 
@@ -334,6 +350,11 @@ module bs_top
       .ring_full_evt(ring_full_evt),
       .ring_thresh  (ring_thresh),
       .out_error    (out_error),
+      .frame_done   (frame_done),
+      .frame_done_tag(frame_done_tag),
+      .tap          (mtap_if),
+      .mentry       (mentry_if),
+      .mring        (mring_if),
       .awvalid      (m_axi_awvalid),
       .awready      (m_axi_awready),
       .awid         (m_axi_awid),
@@ -354,6 +375,25 @@ module bs_top
       .bready       (m_axi_bready),
       .bid          (m_axi_bid),
       .bresp        (m_axi_bresp)
+  );
+
+  // Previous-frame matching
+  bs_match #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_WIDTH  (MAX_WIDTH),
+      .MAX_HEIGHT (MAX_HEIGHT),
+      .MATCH_PTS  (MATCH_PTS)
+  ) u_match (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .halt       (halt),
+      .idle       (match_idle),
+      .tap        (mtap_if),
+      .entry      (mentry_if),
+      .match_busy (match_busy),
+      .not_stored (match_not_stored),
+      .match_done (match_done)
   );
 
 endmodule
