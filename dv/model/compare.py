@@ -7,10 +7,16 @@ Exit status 0 only when every target is met.
 """
 import argparse
 import math
+import os
 import sys
 from pathlib import Path
 
-import numpy as np
+# One BLAS thread: the arrays are small, and idle BLAS threads cost processor time that
+# the other test jobs need
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import surf_float  # noqa: E402
@@ -118,15 +124,20 @@ def accuracy(records, frames, float_threshold):
             desc_err.extend(np.abs(expect - r.desc))
             turn = (r.angle - q.angle + math.pi) % (2 * math.pi) - math.pi
             angle_err.append(abs(turn))
-            # Diagnostic: the same descriptor at the record's own angle
-            store = stores[r.scale]
-            u, v = surf_float.to_grid(r.x, store.cell), surf_float.to_grid(r.y, store.cell)
-            angle = 0.0 if r.upright else r.angle
+        # Diagnostics: the same descriptors at the record's own angle, and also at the
+        # engine's rounded grid positions
+        for scale, store in enumerate(stores):
+            chosen = [r for r, _ in pairs if r.scale == scale]
+            if not chosen:
+                continue
+            u = np.array([surf_float.to_grid(r.x, store.cell) for r in chosen])
+            v = np.array([surf_float.to_grid(r.y, store.cell) for r in chosen])
+            angle = np.array([0.0 if r.upright else r.angle for r in chosen])
+            engine = np.array([r.desc for r in chosen])
             own = surf_float.descriptor(store, u, v, angle)
-            own_err.extend(np.abs(np.rint(own * surf_float.DESC_LSB).astype(int) - r.desc))
-            # Diagnostic: and at the engine's rounded grid positions
+            own_err.extend(np.abs(np.rint(own * surf_float.DESC_LSB).astype(int) - engine).ravel())
             grid = surf_float.descriptor(store, u, v, angle, GRID_STEP)
-            grid_err.extend(np.abs(np.rint(grid * surf_float.DESC_LSB).astype(int) - r.desc))
+            grid_err.extend(np.abs(np.rint(grid * surf_float.DESC_LSB).astype(int) - engine).ravel())
         kept = [p for p in points if p.response > float_threshold]
         found = by_scale([Described(r) for r in recs])
         missed += sum(1 for p in kept if nearest(found, p.scale, p.x, p.y)[0] is None)

@@ -8,10 +8,15 @@ and reference (the name of the unwarped frame, or "none").
 """
 import argparse
 import math
+import os
 import sys
 from pathlib import Path
 
-import numpy as np
+# One BLAS thread, as in compare.py
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 KINDS = ("blobs", "grating", "texture", "mixed", "flat")
 

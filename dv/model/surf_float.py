@@ -199,13 +199,16 @@ def to_grid(coord, cell):
 
 
 def orientation(store, u, v):
-    """Angle in radians of the direction (cos a, sin a) in (x, y), y down the rows, in [0, 2 pi)."""
+    """Angles in radians of the directions (cos a, sin a) in (x, y), y down the rows, in
+    [0, 2 pi), for grid positions u, v (arrays of one length)."""
     offsets = [(i, j) for j in range(-5, 6) for i in range(-5, 6) if i * i + j * j < ORI_RADIUS2]
     di = np.array([o[0] for o in offsets], float)
     dj = np.array([o[1] for o in offsets], float)
+    count = len(u)
     h = ORI_HAAR_HALF
     s = store.sii_interp
-    pu, pv = u + di, v + dj
+    pu = np.asarray(u, float)[:, None] + di
+    pv = np.asarray(v, float)[:, None] + dj
     right = s(pu + h, pv + h) - s(pu, pv + h) - s(pu + h, pv - h) + s(pu, pv - h)
     left = s(pu, pv + h) - s(pu - h, pv + h) - s(pu, pv - h) + s(pu - h, pv - h)
     lower = s(pu + h, pv + h) - s(pu - h, pv + h) - s(pu + h, pv) + s(pu - h, pv)
@@ -214,28 +217,36 @@ def orientation(store, u, v):
     hx, hy = right - left, lower - upper
     angles = np.mod(np.arctan2(hy, hx), 2 * math.pi)
     bins = np.minimum((angles / (2 * math.pi) * ORI_BINS).astype(int), ORI_BINS - 1)
-    bin_x = np.bincount(bins, weight * hx, ORI_BINS)
-    bin_y = np.bincount(bins, weight * hy, ORI_BINS)
-    best, best_norm = (0.0, 0.0), -1.0
-    for k in range(ORI_BINS):
-        idx = [(k + m) % ORI_BINS for m in range(ORI_SECTOR_BINS)]
-        sx, sy = bin_x[idx].sum(), bin_y[idx].sum()
-        if sx * sx + sy * sy > best_norm:
-            best, best_norm = (sx, sy), sx * sx + sy * sy
-    return math.atan2(best[1], best[0]) % (2 * math.pi)
+    bins += ORI_BINS * np.arange(count)[:, None]
+    bin_x = np.bincount(bins.ravel(), (weight * hx).ravel(), ORI_BINS * count).reshape(count, ORI_BINS)
+    bin_y = np.bincount(bins.ravel(), (weight * hy).ravel(), ORI_BINS * count).reshape(count, ORI_BINS)
+
+    # Sector sums added bin by bin, and the first sector of the largest norm wins
+    first = np.arange(ORI_BINS)
+    sx, sy = bin_x[:, first], bin_y[:, first]
+    for m in range(1, ORI_SECTOR_BINS):
+        sx = sx + bin_x[:, (first + m) % ORI_BINS]
+        sy = sy + bin_y[:, (first + m) % ORI_BINS]
+    best = np.argmax(sx * sx + sy * sy, axis=1)
+    return np.array([math.atan2(sy[n, k], sx[n, k]) % (2 * math.pi) for n, k in enumerate(best)])
 
 
 def descriptor(store, u, v, angle, grid_step=0.0):
-    """64 floats, unit length, in the record's order.
+    """64 floats of unit length per point, in the record's order, for grid positions u, v
+    and angles (arrays of one length).
 
     A nonzero grid_step floors u, v to that step and rounds every sample position to it,
     which compare.py uses to tell position rounding apart from the other arithmetic.
     """
-    co, si = math.cos(angle), math.sin(angle)
+    count = len(u)
+    co = np.array([math.cos(a) for a in angle])[:, None, None]
+    si = np.array([math.sin(a) for a in angle])[:, None, None]
+    u = np.asarray(u, float)[:, None, None]
+    v = np.asarray(v, float)[:, None, None]
     k = np.arange(DESC_SAMPLES) - (DESC_SAMPLES - 1) / 2
     a, b = np.meshgrid(k, k)  # a along the point's x axis (columns), b along its y axis (rows)
     if grid_step:
-        u, v = math.floor(u / grid_step) * grid_step, math.floor(v / grid_step) * grid_step
+        u, v = np.floor(u / grid_step) * grid_step, np.floor(v / grid_step) * grid_step
     # The point's x axis is (cos, sin) and its y axis (-sin, cos) in (u, v)
     pu = u + a * co - b * si
     pv = v + a * si + b * co
@@ -247,27 +258,36 @@ def descriptor(store, u, v, angle, grid_step=0.0):
     dy = hy * co - hx * si
     offset = np.arange(DESC_SUB_SIZE) - (DESC_SUB_SIZE - 1) / 2
     local = np.exp(-offset ** 2 / (2 * DESC_SIGMA ** 2))
-    out = np.zeros(64)
+    out = np.zeros((count, 64))
     for i in range(DESC_SUB):
         for j in range(DESC_SUB):
             rows = slice(i * DESC_SUB_STEP, i * DESC_SUB_STEP + DESC_SUB_SIZE)
             cols = slice(j * DESC_SUB_STEP, j * DESC_SUB_STEP + DESC_SUB_SIZE)
             w = (np.outer(local, local) * math.exp(-(i - 1.5) ** 2 / (2 * DESC_WINDOW_SIGMA ** 2))
                  * math.exp(-(j - 1.5) ** 2 / (2 * DESC_WINDOW_SIGMA ** 2)))
-            sx, sy = dx[rows, cols] * w, dy[rows, cols] * w
-            out[16 * i + 4 * j:16 * i + 4 * j + 4] = (sx.sum(), sy.sum(), np.abs(sx).sum(), np.abs(sy).sum())
-    norm = np.linalg.norm(out)
-    return out / norm if norm > 0 else out
+            sx = (dx[:, rows, cols] * w).reshape(count, -1)
+            sy = (dy[:, rows, cols] * w).reshape(count, -1)
+            out[:, 16 * i + 4 * j:16 * i + 4 * j + 4] = np.stack(
+                (sx.sum(axis=1), sy.sum(axis=1), np.abs(sx).sum(axis=1), np.abs(sy).sum(axis=1)), axis=1)
+    for n in range(count):
+        norm = np.linalg.norm(out[n])
+        if norm > 0:
+            out[n] /= norm
+    return out
 
 
 def describe(img, points, upright=False):
     ii = Integral(img)
-    stores = [Store(ii, c) for c in CELL]
-    for p in points:
-        store = stores[p.scale]
-        u, v = to_grid(p.x, store.cell), to_grid(p.y, store.cell)
-        p.angle = 0.0 if upright else orientation(store, u, v)
-        p.desc = descriptor(store, u, v, p.angle)
+    for scale, cell in enumerate(CELL):
+        chosen = [p for p in points if p.scale == scale]
+        if not chosen:
+            continue
+        store = Store(ii, cell)
+        u = np.array([to_grid(p.x, cell) for p in chosen])
+        v = np.array([to_grid(p.y, cell) for p in chosen])
+        angles = np.zeros(len(chosen)) if upright else orientation(store, u, v)
+        for p, angle, desc in zip(chosen, angles, descriptor(store, u, v, angles)):
+            p.angle, p.desc = float(angle), desc
     return points
 
 
