@@ -196,8 +196,8 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--threshold", type=float, default=0.0,
                         help="float detection threshold; the float model's pairs use this too")
-    parser.add_argument("--targets", choices=("all", "recall"), default="all",
-                        help="recall: position and descriptor figures are printed but not judged")
+    parser.add_argument("--min-matched", type=int, default=0,
+                        help="fail when fewer records match a float point over all frames")
     parser.add_argument("--min-correspondences", type=int, default=0,
                         help="fail when either model has fewer correspondences over all pairs")
     args = parser.parse_args()
@@ -211,15 +211,16 @@ def main():
     if len(pos_err) == 0:
         print("no record matched a float point: accuracy cannot be measured")
         return 1
+    if len(pos_err) < args.min_matched:
+        print(f"fewer than {args.min_matched} matched points: position and descriptor figures "
+              f"cannot be read to {1 - POS_TARGET:.2f}")
+        ok = False
     pos_frac = float(np.mean(pos_err <= POS_TOL))
     desc_frac = float(np.mean(desc_err <= DESC_TOL))
     print(f"position within {POS_TOL} px: {pos_frac:.4f} (target {POS_TARGET})")
     print(f"descriptor components within {DESC_TOL} LSB: {desc_frac:.4f} (target {DESC_TARGET}), "
           f"largest error {int(desc_err.max())}")
-    if args.targets == "all":
-        ok &= pos_frac >= POS_TARGET and desc_frac >= DESC_TARGET
-    else:
-        print("position and descriptor figures not judged here")
+    ok &= pos_frac >= POS_TARGET and desc_frac >= DESC_TARGET
     print(f"diagnostic: angle within 1 degree {float(np.mean(angle_err <= math.radians(1))):.4f}, "
           f"largest {math.degrees(float(angle_err.max())):.2f} degrees; components within {DESC_TOL} LSB "
           f"at the record's own angle {float(np.mean(own_err <= DESC_TOL)):.4f}, largest {int(own_err.max())}")
@@ -280,7 +281,7 @@ def main():
             ok = False
         else:
             print(f"largest recall gap {largest:.4f} (target {RECALL_TOL})")
-    elif args.targets == "recall":
+    elif args.min_correspondences:
         print("no warped pair in the manifest: recall cannot be measured")
         ok = False
     print("targets met" if ok else "targets not met")

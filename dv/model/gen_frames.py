@@ -110,8 +110,24 @@ def read_frame(path):
     width, height = int(info["width"]), int(info["height"])
     info["width"], info["height"] = width, height
     info["homography"] = np.array([float(v) for v in info["homography"].split()]).reshape(3, 3)
-    values = [int(v, 16) for v in path.with_suffix(".hex").read_text().split()]
-    return np.array(values, dtype=np.uint8).reshape(height, width), info
+    # Two hex digits a pixel, as write_frame writes them
+    values = bytes.fromhex("".join(path.with_suffix(".hex").read_text().split()))
+    return np.frombuffer(values, dtype=np.uint8).reshape(height, width), info
+
+
+def write_pair(args, seed, rotate, out):
+    """The frame of seed, warped by rotate and args.scale, and its reference with args.pair."""
+    homography = None
+    if rotate != 0.0 or args.scale != 1.0:
+        homography = warp_homography(args.width, args.height, rotate, args.scale)
+    reference = "none"
+    if args.pair:
+        reference = Path(out).name + "_ref"
+        write_frame(Path(out).parent / reference,
+                    frame(args.kind, args.width, args.height, seed, noise=args.noise),
+                    args.kind, seed)
+    img = frame(args.kind, args.width, args.height, seed, homography, args.noise)
+    write_frame(out, img, args.kind, seed, homography, reference)
 
 
 def main():
@@ -120,25 +136,23 @@ def main():
     parser.add_argument("--width", type=int, default=128)
     parser.add_argument("--height", type=int, default=96)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", default="",
+                        help="comma-separated seeds, one frame <out>K per seed instead of --seed, "
+                             "frame K turned by rotate + K * rotate-step degrees")
     parser.add_argument("--noise", type=float, default=0.0, help="Gaussian noise sigma, grey levels")
     parser.add_argument("--rotate", type=float, default=0.0, help="degrees, counter-clockwise")
+    parser.add_argument("--rotate-step", type=float, default=0.0)
     parser.add_argument("--scale", type=float, default=1.0)
     parser.add_argument("--pair", action="store_true",
                         help="also write <out>_ref, the unwarped frame the homography refers to")
     parser.add_argument("--out", required=True, help="output path without suffix")
     args = parser.parse_args()
 
-    homography = None
-    if args.rotate != 0.0 or args.scale != 1.0:
-        homography = warp_homography(args.width, args.height, args.rotate, args.scale)
-    reference = "none"
-    if args.pair:
-        reference = Path(args.out).name + "_ref"
-        write_frame(Path(args.out).parent / reference,
-                    frame(args.kind, args.width, args.height, args.seed, noise=args.noise),
-                    args.kind, args.seed)
-    img = frame(args.kind, args.width, args.height, args.seed, homography, args.noise)
-    write_frame(args.out, img, args.kind, args.seed, homography, reference)
+    if not args.seeds:
+        write_pair(args, args.seed, args.rotate, args.out)
+        return 0
+    for k, seed in enumerate(int(value) for value in args.seeds.split(",")):
+        write_pair(args, seed, args.rotate + k * args.rotate_step, f"{args.out}{k}")
     return 0
 
 

@@ -45,6 +45,12 @@ class Point:
                 f"sigma={self.sigma:.3f}, angle={self.angle:.4f})")
 
 
+def clamp(index, top):
+    """Integer indices limited to 0..top. np.clip does the same with more overhead a call,
+    which the many small calls of a pooled run notice."""
+    return np.minimum(np.maximum(index, 0), top)
+
+
 class Integral:
     """Integral image with the border rule: zero above and left, clamped right and below."""
 
@@ -55,8 +61,8 @@ class Integral:
 
     def at(self, px, py):
         """Integral up to and including pixel (px, py); integer arrays."""
-        ix = np.clip(np.asarray(px) + 1, 0, self.width)
-        iy = np.clip(np.asarray(py) + 1, 0, self.height)
+        ix = clamp(np.asarray(px) + 1, self.width)
+        iy = clamp(np.asarray(py) + 1, self.height)
         return self.table[iy, ix]
 
     def box(self, x0, y0, x1, y1):
@@ -81,7 +87,9 @@ def hessian(ii, size, xs, ys):
 def response_maps(ii, octave):
     """Response and Laplacian sign maps of one octave on its sample lattice, NaN where invalid."""
     step = OCTAVE_STEP[octave]
-    ys, xs = np.mgrid[0:ii.height:step, 0:ii.width:step]
+    # A row and a column of sample positions, broadcast to the lattice by the box sums
+    ys = np.arange(0, ii.height, step)[:, None]
+    xs = np.arange(0, ii.width, step)[None, :]
     maps, laps = [], []
     for size in OCTAVES[octave]:
         dxx, dyy, dxy = hessian(ii, size, xs, ys)
@@ -169,8 +177,8 @@ class Store:
         self.haar_grid = (hx, hy)
 
     def lookup(self, grid, u, v):
-        iu = np.clip(np.asarray(u) + self.PAD, 0, grid.shape[1] - 1)
-        iv = np.clip(np.asarray(v) + self.PAD, 0, grid.shape[0] - 1)
+        iu = clamp(np.asarray(u) + self.PAD, grid.shape[1] - 1)
+        iv = clamp(np.asarray(v) + self.PAD, grid.shape[0] - 1)
         return grid[iv, iu]
 
     def sii(self, u, v):

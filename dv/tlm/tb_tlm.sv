@@ -314,11 +314,12 @@ module tb_tlm;
     check("length at most 16386", longest <= 16386.0, 1);
   endtask
 
-  // Generated pairs against the floating-point model. Pair k uses seed + k and turns
-  // rotate_step degrees further than pair k - 1.
+  // Generated pairs against the floating-point model, pooled. Pair k uses seed + k * seed_step
+  // and turns rotate_step degrees further than pair k - 1.
   task automatic run_float(string name);
-    string kind = "mixed", targets = "all";
-    int width = 160, height = 120, seed = 1, upright = 0, pairs = 1, min_corr = 0;
+    string kind = "mixed", seed_list;
+    int width = 160, height = 120, seed = 1, seed_step = 1, upright = 0, pairs = 1;
+    int min_corr = 0, min_matched = 0;
     real rotate = 0.0, rotate_step = 0.0, scale = 1.0, noise = 0.0;
     longint th = 65536;
     string dir, cmd;
@@ -333,6 +334,7 @@ module tb_tlm;
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("height=%d", height));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("seed_step=%d", seed_step));
     void'($value$plusargs("upright=%d", upright));
     void'($value$plusargs("rotate=%f", rotate));
     void'($value$plusargs("rotate_step=%f", rotate_step));
@@ -340,8 +342,8 @@ module tb_tlm;
     void'($value$plusargs("noise=%f", noise));
     void'($value$plusargs("th=%d", th));
     void'($value$plusargs("pairs=%d", pairs));
-    void'($value$plusargs("targets=%s", targets));
     void'($value$plusargs("min_corr=%d", min_corr));
+    void'($value$plusargs("min_matched=%d", min_matched));
     dir = build_dir(name);
 
     // Threshold held constant so that the float model can use the same one
@@ -355,28 +357,35 @@ module tb_tlm;
     cfg.th_max  = th;
     model.set_cfg(cfg);
 
+    if (pairs < 1) begin
+      $display("TEST FAILED: +pairs=%0d", pairs);
+      $fatal(1);
+    end
+    seed_list = $sformatf("%0d", seed);
+    for (int k = 1; k < pairs; k++)
+      seed_list = $sformatf("%s,%0d", seed_list, seed + k * seed_step);
+    cmd = $sformatf(
+        {
+          "mkdir -p %s && python3 dv/model/gen_frames.py --kind %s --width %0d --height %0d",
+          " --seeds %s --rotate %f --rotate-step %f --scale %f --noise %f --pair --out %s/pair"
+        },
+        dir,
+        kind,
+        width,
+        height,
+        seed_list,
+        rotate,
+        rotate_step,
+        scale,
+        noise,
+        dir
+    );
+    rc = $system(cmd);
+    if (rc != 0) begin
+      $display("TEST FAILED: frame generator returned %0d", rc);
+      $fatal(1);
+    end
     for (int k = 0; k < pairs; k++) begin
-      cmd = $sformatf(
-          {
-            "mkdir -p %s && python3 dv/model/gen_frames.py --kind %s --width %0d",
-            " --height %0d --seed %0d --rotate %f --scale %f --noise %f --pair --out %s/pair%0d"
-          },
-          dir,
-          kind,
-          width,
-          height,
-          seed + k,
-          rotate + k * rotate_step,
-          scale,
-          noise,
-          dir,
-          k
-      );
-      rc = $system(cmd);
-      if (rc != 0) begin
-        $display("TEST FAILED: frame generator returned %0d", rc);
-        $fatal(1);
-      end
       read_frame($sformatf("%s/pair%0d_ref", dir, k), width, height, pix);
       model.run_frame(pix, width, height, pts);
       read_frame($sformatf("%s/pair%0d", dir, k), width, height, pix);
@@ -390,7 +399,7 @@ module tb_tlm;
       trig_sum = labs(pts[i].cos_a) + labs(pts[i].sin_a);
       check($sformatf("abs(cos) + abs(sin) of %s", pts[i].key()), trig_sum <= 23173, 1);
     end
-    $display("model points: %0d", emitted);
+    $display("pairs: %0d, model points: %0d", pairs, emitted);
     check("descriptor reads outside the admission window rows", model.window_misses, 0);
 
     fd = $fopen({dir, "/records.txt"}, "w");
@@ -421,12 +430,12 @@ module tb_tlm;
         $sformatf(
             {
               "python3 dv/model/compare.py --records %s/records.txt --manifest %s/manifest.txt",
-              " --threshold %f --targets %s --min-correspondences %0d"
+              " --threshold %f --min-matched %0d --min-correspondences %0d"
             },
             dir,
             dir,
             real'(th) / 65536.0,
-            targets,
+            min_matched,
             min_corr
         )
     );
