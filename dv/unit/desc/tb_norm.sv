@@ -109,11 +109,13 @@ module tb_norm;
   initial begin
     longint v[64];
     int mag;
+    int seed;
     cycle = 0;
     vectors = 0;
     rec_beat = 0;
     vec_if.valid = 1'b0;
-    void'($urandom(21));
+    if (!$value$plusargs("seed=%d", seed)) seed = 21;
+    void'($urandom(seed));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -151,7 +153,7 @@ module tb_norm;
     repeat (200) @(posedge clk);
     if (point_q.size() != 0) fail("records missing");
     if (busy) fail("busy at the end");
-    $display("vectors %0d, latency %0d cycles", vectors, NORM_LAT);
+    $display("seed %0d, vectors %0d, latency %0d cycles", seed, vectors, NORM_LAT);
     $display("TEST PASSED");
     $finish;
   end

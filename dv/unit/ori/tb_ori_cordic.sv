@@ -114,6 +114,9 @@ module tb_ori_cordic;
 
   initial begin
     case_t examples[3];
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     cycle = 0;
     checked = 0;
     largest_sum = 0;
@@ -154,7 +157,8 @@ module tb_ori_cordic;
     in_valid <= 1'b0;
     wait (expect_q.size() == 0);
     repeat (2) @(posedge clk);
-    $display("%0d vectors, largest abs(cos_a) + abs(sin_a) %0d", checked, largest_sum);
+    $display("seed %0d, %0d vectors, largest abs(cos_a) + abs(sin_a) %0d", seed, checked,
+             largest_sum);
     if (largest_sum > 23173) fail("abs(cos_a) + abs(sin_a) above 23173");
     $display("TEST PASSED");
     $finish;
