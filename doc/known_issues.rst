@@ -2,24 +2,14 @@ Known issues
 ============
 
 Every failing test, missed target and missing feature is listed here with its reason.
-The test runner and the CI script read the first table and report those tests and
-targets as known failures, which do not fail CI. Everything else in this file is a known
+The test runner and the CI script read the table under Failing tests and report those
+tests and targets as known failures, which do not fail CI. Everything else in this file is a known
 limit or weakness of the block.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - ``tlm_float_texture``
-     - Recall gap 0.04 at precision 0.8 and 0.9 on 25 correspondences, where one match
-       is worth 0.04. Positions (1.000 within 0.1 pixel) and descriptor components
-       (0.996 within 2 LSB) meet their targets. Recall is measured on the
-       ``tlm_recall_*`` sets, which have 241 to 727 correspondences each.
+No test is known to fail.
 
 Missed targets and missing features
 -----------------------------------
@@ -111,13 +101,23 @@ Limits and weaknesses
 
 Tests:
 
-- The float and recall tests of the model each read their targets from one run. On
-  new seeds, runs of about 250 correspondences missed the recall target five times
-  (gaps of 0.031 to 0.040 at one precision level), and the small sets missed position,
-  descriptor or recall figures on 16 of 30 seeds (``tlm_float_blobs``) and 23 of 30
-  (``tlm_float_texture``), because one point decides a run of about 20. Pooled over
-  those seeds every target is met. ``tb_norm`` and ``tb_ori_cordic`` do not read
-  ``+seed``, so their rows always run the same stimulus.
+- The float and recall tests of the model each pool pairs of fixed seeds (``seed``,
+  ``seed + 100`` and so on), from 2 pairs of 320 x 240 pixels to 90 pairs of 160 x 120.
+  ``compare.py`` fails a set with fewer than 200 matched points or 500 correspondences.
+  On the seeds of the suite every set has at least 1,144 matched points and 549
+  correspondences, so one match moves recall by less than 0.002, and every set meets
+  every target.
+- The recall of the small sets stays close to its target. We ran every set outside the
+  suite on four other seed bases, with each seed 30, 50, 1,000 or 2,000 higher (the last
+  two share some seeds with ``tlm_float_blobs``, ``tlm_float_texture`` and
+  ``tlm_float_upright``). Of these 36 runs, 34 met every target. ``tlm_float_blobs``
+  with seeds 50 higher missed recall by 0.038 at precision 0.8 and by 0.031 at 0.9 on
+  534 correspondences, and on all five bases the engine's recall on blob pairs is below
+  the float model's at precision 0.7, by 0.009 to 0.019. ``tlm_float_texture`` with
+  seeds 1,000 higher missed by 0.111 at precision 0.9 (engine 0.017, float 0.128 on 587
+  correspondences). Both models' precision stays close to 0.9 over their first hundred
+  matches there, and one wrong match among the engine's first ten moves the largest
+  recall at that precision from 75 matches to 10.
 
 Layout:
 
@@ -251,8 +251,13 @@ Engines and writer:
 - One engine is 181,442 standard cells after synthesis (``bs_ori`` 83,159, ``bs_desc``
   65,379, ``bs_norm`` 32,902), large for the reduced layout build, and its synthesis
   takes over half an hour on a loaded machine.
-- The orientation of one or two points per generated set is up to 8 degrees off the
-  float model, where a Haar sample near a bin edge falls in the other bin.
+- In the pooled model sets, 17 of 22,492 oriented records have an angle more than 1
+  degree off the float model's, 5 of them more than 10 degrees and the largest 137.5
+  degrees (``tlm_float_wide``). Either a heavily weighted Haar sample lies on a bin edge
+  and falls in the other bin, or two sectors far apart have nearly equal sums and the
+  engine's rounding picks the other one. Such a point loses most of its 64 components,
+  which is most of what ``tlm_float_blobs`` loses (0.9916 of components within 2 LSB,
+  0.9988 at the record's own angle).
 
 Testbench:
 

@@ -323,8 +323,10 @@ reach the block whole.
        that the starting threshold lies well below the usual responses of the
        generated frames and every stream carries traffic.
    * - Accuracy and recall against the float model
-     - ``top_accuracy``
-     - ``dv/model/compare.py`` reports every target met
+     - ``top_accuracy``, and on the model ``tlm_float_*`` and ``tlm_recall_*``
+     - ``dv/model/compare.py`` reports every target met. Each model set pools generated
+       pairs of fixed seeds and fails with fewer than 200 matched points or 500
+       correspondences.
    * - 640 cycles per descriptor per engine, B latency 300
      - ``top_perf_engine``
      - Record interval at most 640 cycles
