@@ -19,6 +19,8 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 import numpy as np  # noqa: E402
 
 KINDS = ("blobs", "grating", "texture", "mixed", "flat")
+# Tile side in pixels for the blob search of render
+TILE = 16
 
 
 def make_scene(kind, width, height, seed):
@@ -48,11 +50,31 @@ def make_scene(kind, width, height, seed):
 def render(scene, xs, ys):
     """Evaluate the scene at reference coordinates xs, ys (arrays of one shape)."""
     img = np.full(xs.shape, scene["background"])
+
+    # Coordinate ranges of each tile, so that a blob is evaluated only on the tiles it
+    # can reach. The test on the pixels themselves is unchanged, and so is every value.
+    rows = np.arange(0, xs.shape[0], TILE)
+    cols = np.arange(0, xs.shape[1], TILE)
+    x_lo = np.minimum.reduceat(np.minimum.reduceat(xs, rows, axis=0), cols, axis=1)
+    x_hi = np.maximum.reduceat(np.maximum.reduceat(xs, rows, axis=0), cols, axis=1)
+    y_lo = np.minimum.reduceat(np.minimum.reduceat(ys, rows, axis=0), cols, axis=1)
+    y_hi = np.maximum.reduceat(np.maximum.reduceat(ys, rows, axis=0), cols, axis=1)
+
     for bx, by, sigma, amp in scene["blobs"]:
-        near = (np.abs(xs - bx) < 5 * sigma) & (np.abs(ys - by) < 5 * sigma)
+        reach = 5 * sigma
+        # One pixel of slack, so that rounding never drops a tile the pixel test would take
+        hit = ((x_lo < bx + reach + 1) & (x_hi > bx - reach - 1)
+               & (y_lo < by + reach + 1) & (y_hi > by - reach - 1))
+        if not hit.any():
+            continue
+        tile_rows, tile_cols = np.nonzero(hit)
+        window = (slice(tile_rows.min() * TILE, (tile_rows.max() + 1) * TILE),
+                  slice(tile_cols.min() * TILE, (tile_cols.max() + 1) * TILE))
+        wx, wy = xs[window], ys[window]
+        near = (np.abs(wx - bx) < reach) & (np.abs(wy - by) < reach)
         if near.any():
-            d2 = (xs[near] - bx) ** 2 + (ys[near] - by) ** 2
-            img[near] += amp * np.exp(-d2 / (2 * sigma * sigma))
+            d2 = (wx[near] - bx) ** 2 + (wy[near] - by) ** 2
+            img[window][near] += amp * np.exp(-d2 / (2 * sigma * sigma))
     for kx, ky, phase, amp in scene["gratings"]:
         img += amp * np.sin(kx * xs + ky * ys + phase)
     return img

@@ -46,8 +46,7 @@ class Point:
 
 
 def clamp(index, top):
-    """Integer indices limited to 0..top. np.clip does the same with more overhead a call,
-    which the many small calls of a pooled run notice."""
+    """Integer indices limited to 0..top, cheaper than np.clip on many small arrays."""
     return np.minimum(np.maximum(index, 0), top)
 
 
@@ -277,6 +276,7 @@ def descriptor(store, u, v, angle, grid_step=0.0):
             sy = (dy[:, rows, cols] * w).reshape(count, -1)
             out[:, 16 * i + 4 * j:16 * i + 4 * j + 4] = np.stack(
                 (sx.sum(axis=1), sy.sum(axis=1), np.abs(sx).sum(axis=1), np.abs(sy).sum(axis=1)), axis=1)
+    # One norm per point, summed as for a point described alone
     for n in range(count):
         norm = np.linalg.norm(out[n])
         if norm > 0:
