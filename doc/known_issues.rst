@@ -3,8 +3,8 @@ Known issues
 
 Every failing test, missed target and missing feature is listed here with its reason.
 The test runner and the CI script read the table under Failing tests and report those
-tests and targets as known failures, which do not fail CI. Everything else in this file is a known
-limit or weakness of the block.
+tests and targets as known failures, which do not fail CI. Everything else in this file
+is a known limit or weakness of the block.
 
 Failing tests
 -------------
