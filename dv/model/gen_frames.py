@@ -8,12 +8,19 @@ and reference (the name of the unwarped frame, or "none").
 """
 import argparse
 import math
+import os
 import sys
 from pathlib import Path
 
-import numpy as np
+# One BLAS thread, as in compare.py
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 KINDS = ("blobs", "grating", "texture", "mixed", "flat")
+# Tile side in pixels for the blob search of render
+TILE = 16
 
 
 def make_scene(kind, width, height, seed):
@@ -43,11 +50,31 @@ def make_scene(kind, width, height, seed):
 def render(scene, xs, ys):
     """Evaluate the scene at reference coordinates xs, ys (arrays of one shape)."""
     img = np.full(xs.shape, scene["background"])
+
+    # Coordinate ranges of each tile, so that a blob is evaluated only on the tiles it
+    # can reach. The test on the pixels themselves is unchanged, and so is every value.
+    rows = np.arange(0, xs.shape[0], TILE)
+    cols = np.arange(0, xs.shape[1], TILE)
+    x_lo = np.minimum.reduceat(np.minimum.reduceat(xs, rows, axis=0), cols, axis=1)
+    x_hi = np.maximum.reduceat(np.maximum.reduceat(xs, rows, axis=0), cols, axis=1)
+    y_lo = np.minimum.reduceat(np.minimum.reduceat(ys, rows, axis=0), cols, axis=1)
+    y_hi = np.maximum.reduceat(np.maximum.reduceat(ys, rows, axis=0), cols, axis=1)
+
     for bx, by, sigma, amp in scene["blobs"]:
-        near = (np.abs(xs - bx) < 5 * sigma) & (np.abs(ys - by) < 5 * sigma)
+        reach = 5 * sigma
+        # One pixel of slack, so that rounding never drops a tile the pixel test would take
+        hit = ((x_lo < bx + reach + 1) & (x_hi > bx - reach - 1)
+               & (y_lo < by + reach + 1) & (y_hi > by - reach - 1))
+        if not hit.any():
+            continue
+        tile_rows, tile_cols = np.nonzero(hit)
+        window = (slice(tile_rows.min() * TILE, (tile_rows.max() + 1) * TILE),
+                  slice(tile_cols.min() * TILE, (tile_cols.max() + 1) * TILE))
+        wx, wy = xs[window], ys[window]
+        near = (np.abs(wx - bx) < reach) & (np.abs(wy - by) < reach)
         if near.any():
-            d2 = (xs[near] - bx) ** 2 + (ys[near] - by) ** 2
-            img[near] += amp * np.exp(-d2 / (2 * sigma * sigma))
+            d2 = (wx[near] - bx) ** 2 + (wy[near] - by) ** 2
+            img[window][near] += amp * np.exp(-d2 / (2 * sigma * sigma))
     for kx, ky, phase, amp in scene["gratings"]:
         img += amp * np.sin(kx * xs + ky * ys + phase)
     return img
@@ -105,8 +132,24 @@ def read_frame(path):
     width, height = int(info["width"]), int(info["height"])
     info["width"], info["height"] = width, height
     info["homography"] = np.array([float(v) for v in info["homography"].split()]).reshape(3, 3)
-    values = [int(v, 16) for v in path.with_suffix(".hex").read_text().split()]
-    return np.array(values, dtype=np.uint8).reshape(height, width), info
+    # Two hex digits a pixel, as write_frame writes them
+    values = bytes.fromhex("".join(path.with_suffix(".hex").read_text().split()))
+    return np.frombuffer(values, dtype=np.uint8).reshape(height, width), info
+
+
+def write_pair(args, seed, rotate, out):
+    """The frame of seed, warped by rotate and args.scale, and its reference with args.pair."""
+    homography = None
+    if rotate != 0.0 or args.scale != 1.0:
+        homography = warp_homography(args.width, args.height, rotate, args.scale)
+    reference = "none"
+    if args.pair:
+        reference = Path(out).name + "_ref"
+        write_frame(Path(out).parent / reference,
+                    frame(args.kind, args.width, args.height, seed, noise=args.noise),
+                    args.kind, seed)
+    img = frame(args.kind, args.width, args.height, seed, homography, args.noise)
+    write_frame(out, img, args.kind, seed, homography, reference)
 
 
 def main():
@@ -115,25 +158,23 @@ def main():
     parser.add_argument("--width", type=int, default=128)
     parser.add_argument("--height", type=int, default=96)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", default="",
+                        help="comma-separated seeds, one frame <out>K per seed instead of --seed, "
+                             "frame K turned by rotate + K * rotate-step degrees")
     parser.add_argument("--noise", type=float, default=0.0, help="Gaussian noise sigma, grey levels")
     parser.add_argument("--rotate", type=float, default=0.0, help="degrees, counter-clockwise")
+    parser.add_argument("--rotate-step", type=float, default=0.0)
     parser.add_argument("--scale", type=float, default=1.0)
     parser.add_argument("--pair", action="store_true",
                         help="also write <out>_ref, the unwarped frame the homography refers to")
     parser.add_argument("--out", required=True, help="output path without suffix")
     args = parser.parse_args()
 
-    homography = None
-    if args.rotate != 0.0 or args.scale != 1.0:
-        homography = warp_homography(args.width, args.height, args.rotate, args.scale)
-    reference = "none"
-    if args.pair:
-        reference = Path(args.out).name + "_ref"
-        write_frame(Path(args.out).parent / reference,
-                    frame(args.kind, args.width, args.height, args.seed, noise=args.noise),
-                    args.kind, args.seed)
-    img = frame(args.kind, args.width, args.height, args.seed, homography, args.noise)
-    write_frame(args.out, img, args.kind, args.seed, homography, reference)
+    if not args.seeds:
+        write_pair(args, args.seed, args.rotate, args.out)
+        return 0
+    for k, seed in enumerate(int(value) for value in args.seeds.split(",")):
+        write_pair(args, seed, args.rotate + k * args.rotate_step, f"{args.out}{k}")
     return 0
 
 
