@@ -395,7 +395,7 @@ def main():
               f"of {len(judged)}, {agree_rate:.4f} (target {AGREE_TARGET})")
         ok &= verdict
 
-    # (b) precision and recall against the homography, block entries and float matcher
+    # (b) precision and recall against the homography, entries and float matcher
     homs = homographies(frames, manifest)
     scored = [q for q in matched if (q.kp.stream, q.kp.frame) in homs]
     if len(scored) < len(matched):
@@ -403,38 +403,38 @@ def main():
               "left out of (b)")
     float_descriptors(frames, manifest)
     by_index = {(kp.stream, kp.index): kp for kp in keypoints}
-    corr = block_pass = block_ok = float_pass = float_ok = 0
+    corr = entry_pass = entry_ok = float_pass = float_ok = 0
     for q in scored:
         h = homs[(q.kp.stream, q.kp.frame)]
         if any(correct(kp, q.kp, h) for kp in q.prev.records if in_reach(kp, q.kp, settings)):
             corr += 1
         entry = q.entry if not args.entries else given.get((q.kp.stream, q.kp.index))
         if entry is not None and entry.flags & FLAG_RATIO:
-            block_pass += 1
+            entry_pass += 1
             best = by_index.get((q.kp.stream, entry.best))
-            block_ok += best is not None and correct(best, q.kp, h)
+            entry_ok += best is not None and correct(best, q.kp, h)
         best = float_match(q, settings)
         if best is not None:
             float_pass += 1
             float_ok += correct(best, q.kp, h)
     figures = {
-        "block": (rate(block_ok, block_pass), rate(block_ok, corr)),
+        "entries": (rate(entry_ok, entry_pass), rate(entry_ok, corr)),
         "float": (rate(float_ok, float_pass), rate(float_ok, corr)),
     }
     print(f"correspondences within {CORRECT_TOL} px {corr} of {len(scored)} queries")
-    print(f"block: ratio-passing matches {block_pass}, correct {block_ok}, precision "
-          f"{figures['block'][0]:.4f}, recall {figures['block'][1]:.4f}")
+    print(f"entries: ratio-passing matches {entry_pass}, correct {entry_ok}, precision "
+          f"{figures['entries'][0]:.4f}, recall {figures['entries'][1]:.4f}")
     print(f"float: ratio-passing matches {float_pass}, correct {float_ok}, precision "
           f"{figures['float'][0]:.4f}, recall {figures['float'][1]:.4f}")
     if args.targets == "agreement":
-        gaps = [abs(a - b) for a, b in zip(figures["block"], figures["float"])]
+        gaps = [abs(a - b) for a, b in zip(figures["entries"], figures["float"])]
         print(f"(b) not judged here: precision gap {gaps[0]:.4f}, recall gap {gaps[1]:.4f}")
-    elif min(corr, block_pass, float_pass) < args.min_queries:
+    elif min(corr, entry_pass, float_pass) < args.min_queries:
         print(f"(b) FAIL: fewer than {args.min_queries} correspondences or ratio-passing matches, "
               "too few to decide")
         ok = False
     else:
-        gaps = [abs(a - b) for a, b in zip(figures["block"], figures["float"])]
+        gaps = [abs(a - b) for a, b in zip(figures["entries"], figures["float"])]
         verdict = max(gaps) <= RATE_TOL
         print(f"(b) {'PASS' if verdict else 'FAIL'}: precision gap {gaps[0]:.4f}, recall gap {gaps[1]:.4f} "
               f"(target {RATE_TOL})")
