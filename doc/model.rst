@@ -388,3 +388,168 @@ stream before its first frame. One assumption remains:
      - The front-end section does not say whether octave 2 maxima are still emitted.
        The parameter table of the interface description leaves the second octave out.
      - None are emitted
+
+Match accuracy
+--------------
+
+The third target of previous-frame matching compares the block's int8 entries with two
+references on frame sequences whose motion is known. We measure it on the model's records,
+which are bit-exact with the block's, so that a run takes seconds.
+
+``dv/model/gen_sequence.py`` draws one scene from a seed, as ``gen_frames.py`` does, and
+renders a sequence from it. Each frame is the one before turned by up to ``--rotate``
+degrees, scaled by up to ``--scale`` (relative) and shifted by up to ``--shift`` pixels on
+each axis, about the frame centre, with every step drawn from the seed. The scene reaches
+half a frame past every edge, so that content moving into view is as dense as the rest, and
+every frame is rendered through its whole chain of homographies from the scene, so that no
+resampling blur builds up. The sidecar of frame k holds the homography from frame k - 1 into
+frame k and names frame k - 1 as its reference, and ``manifest.txt`` lists the frames in the
+manifest format above.
+
+``tb_match_accuracy`` runs the model on every frame of a sequence with the caps off and a
+fixed threshold, and writes the records in candidate order with ring indices from 0. That
+order stands for the ring order. ``dv/model/match_float.py`` then works out every entry by
+the matching rules of the matcher specification (buckets, walk order, ``VISIT_MAX``,
+radius, sign, ties and ``RATIO``) and measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is measured
+     - Target
+   * - Agreement
+     - Over the queries whose best candidate by exact int16 distance (the sum of squared
+       int16 differences over the same visited candidates, with the same tie rule) passes
+       the ratio test, the share whose entry names that same record as best
+     - 0.99 or more
+   * - Precision and recall
+     - Entries with ``RATIO`` set, against a float matcher. The float matcher takes the float
+       model's descriptors at the records' positions and scales, with its own orientation,
+       compares each query with every record of the previous frame within the radius and
+       of the required sign, and applies the same ratio rule to squared distances. A match
+       is correct when the homography takes the matched keypoint within 2 pixels of the
+       query. Recall divides by the queries that have such a keypoint within reach.
+     - Both within 0.02 of the float matcher's
+
+The float matcher has no visit cap and no ``MATCH_PTS`` limit. A figure that rests on fewer
+than 300 queries, correspondences or ratio-passing matches (``--min-queries``) fails the
+run, because one query should never decide it. The script also checks that every walk that
+is not capped finds every stored keypoint within the radius, and refuses a radius larger
+than the buckets.
+
+With ``--entries E`` the figures use the given entries, one per line as ``<stream> <32 hex
+digits>`` with byte 0 first, and every field of every entry is also compared with the rules,
+so that any difference fails the run. Record lines may carry the ring index between the
+stream and the bytes. The top-level test calls it like this, with the settings of its
+streams:
+
+.. code-block:: sh
+
+   python3 dv/model/match_float.py --records R --entries E --manifest M \
+       --radius 32 --bucket-shift 5 --visit-max 128 --sign 1 --ratio 164 --match-pts 2560
+
+The script treats each stream's dump as one epoch of output settings with frame numbers
+counted from reset. ``--write-entries F`` writes the rules' own entries, and ``--targets
+agreement`` prints the precision and recall figures without judging them.
+
+The tests are listed in ``dv/tlm/tests_match.txt``. Every set uses a radius of 32 pixels
+(24 in ``tlm_match_small``), buckets of 32 pixels, ``RATIO`` = 164, ``SIGN`` set (clear in
+``tlm_match_small``) and ``VISIT_MAX`` = 128 (32 in ``tlm_match_capped``). Unless the table
+says otherwise, a step turns by up to 3 degrees, scales by up to 3% and shifts by up to 4
+pixels, the noise has a sigma of 1.5 grey levels (3 in ``tlm_match_mixed``), and the
+threshold is 65536 (16384 in ``tlm_match_texture`` and ``tlm_match_blobs``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sequence
+     - Agreement
+     - Entries, precision and recall
+     - Float, precision and recall
+   * - ``tlm_match_texture``
+     - texture, 320 x 240, 4 frames, seed 31
+     - 989 of 989
+     - 0.927, 0.848 (991 matches)
+     - 0.929, 0.848 (989)
+   * - ``tlm_match_mixed``
+     - mixed, 320 x 240, 4 frames, seed 32, up to 4 degrees and 5%
+     - 879 of 879
+     - 0.904, 0.857 (878)
+     - 0.903, 0.857 (879)
+   * - ``tlm_match_blobs``
+     - blobs, 320 x 240, 9 frames, seed 33
+     - 470 of 470
+     - 0.826, 0.905 (471)
+     - 0.826, 0.902 (470)
+   * - ``tlm_match_small``
+     - texture, 160 x 120, 8 frames, seed 34, up to 5%
+     - 426 of 426
+     - 0.916, 0.907 (428)
+     - 0.918, 0.905 (426)
+   * - ``tlm_match_upright``
+     - mixed, 240 x 180, 6 frames, seed 35, upright, up to 1 degree
+     - 994 of 994
+     - 0.931, 0.971 (995)
+     - 0.933, 0.972 (994)
+   * - ``tlm_match_capped``
+     - texture, 320 x 240, 4 frames, seed 36
+     - 676 of 676
+     - 0.833, 0.537 (677), not judged
+     - 0.954, 0.901 (993)
+
+Correspondences number 1,084, 927, 430, 432, 954 and 1,051 in the order of the table. The
+six tests take about 45 s of processor time after a build of about 30 s.
+
+``tlm_match_capped`` shows what the cap costs. With ``VISIT_MAX`` = 32, 1,202 of its 1,344
+walks are capped, and a capped walk, which takes the bucket rows from the top, often stops
+before it reaches the true match. Agreement still holds there, because the
+int16 reference walks the same capped candidates, but recall falls to 0.537 against the
+float matcher's 0.901. The precision and recall target is therefore met only where walks are
+not capped, and at ``VISIT_MAX`` = 128 no walk of these sets is.
+
+We chose the shift of 7 from the same data. On the queries of the agreement figure, shifts
+of 6, 7 and 8 all agree on every query, so the target alone does not separate them. Over
+every query with two or more candidates, ratio test or not, shift 7 agrees at least as well
+as the other two in every set, as the table shows. A shift of 6 saturates components above 0.248 of the vector's
+length, and a shift of 8 loses resolution.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Queries
+     - Shift 6
+     - Shift 7
+     - Shift 8
+   * - ``tlm_match_texture``
+     - 1,454
+     - 0.959
+     - 0.994
+     - 0.989
+   * - ``tlm_match_mixed``
+     - 1,358
+     - 0.953
+     - 0.993
+     - 0.985
+   * - ``tlm_match_blobs``
+     - 470
+     - 0.985
+     - 0.996
+     - 0.996
+   * - ``tlm_match_small``
+     - 569
+     - 0.961
+     - 0.998
+     - 0.996
+   * - ``tlm_match_upright``
+     - 1,240
+     - 0.969
+     - 0.998
+     - 0.996
+   * - ``tlm_match_capped``
+     - 1,285
+     - 0.925
+     - 0.993
+     - 0.986
