@@ -261,101 +261,122 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
        fbase + 2``. At s0 = 5 both replays complete.
    * - ``tlm_float_blobs``, ``tlm_float_texture``, ``tlm_float_upright``,
        ``tlm_float_wide``
-     - ``compare.py`` on a generated pair, rotated or scaled, with the model's records,
-       and every target judged
+     - ``compare.py`` on 3 to 90 generated pairs, rotated or scaled, with the model's
+       records, every target judged
    * - ``tlm_recall_rot45``, ``tlm_recall_rot90``, ``tlm_recall_rot135``,
        ``tlm_recall_scale14``, ``tlm_recall_scale2``
-     - ``compare.py --targets recall --min-correspondences 200`` on one to four texture
-       pairs of 320 x 240 pixels, so that one match moves recall by less than 0.005
+     - The same on 2 to 10 texture pairs of 320 x 240 pixels, turned and scaled further
 
 Every float and recall test also checks the bound on ``abs(cos_a) + abs(sin_a)`` and that
 every descriptor read stays inside the Haar rows that admission works out for the point.
-``+pairs=N`` makes N pairs with seeds ``seed`` to ``seed + N - 1``, the pair k turned by
-``rotate + k * rotate_step`` degrees, and the run pools them for recall.
+``+pairs=N`` makes N pairs, the pair k from seed ``seed + k * seed_step`` (``seed_step`` is
+1 unless given, and 100 in every set of the list) and turned by ``rotate + k *
+rotate_step`` degrees. The run pools them for every figure, and ``compare.py`` fails a set
+with fewer than ``+min_matched`` matched points (200 in every set) or ``+min_corr``
+correspondences (500), so that one point or match cannot decide a target.
 
-Results of the last run (``BS_BUILD=build/tlm12 python3 dv/scripts/run_tests.py --list
-dv/tlm/tests.txt --jobs 2``), with lane positions in 1/4096 cell. Everything passes but
-``tlm_float_texture``, which fails on recall alone:
+Results of the last run (``BS_BUILD=build/tests python3 dv/scripts/run_tests.py --list
+dv/tlm/tests.txt --jobs 2``), with lane positions in 1/4096 cell. Everything passes:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Pairs
+     - Matched points
      - Position within 0.1 px
      - Components within 2 LSB
      - At the record's angle
      - Correspondences
      - Recall gap, largest
    * - ``tlm_float_blobs`` (160x120, 30 degrees)
-     - 1.000
-     - 1.000
-     - 1.000
-     - 8
-     - 0.000
+     - 90
+     - 1,844
+     - 0.9995
+     - 0.9916
+     - 0.9988
+     - 549
+     - 0.014
    * - ``tlm_float_texture`` (128x96, scale 1.2)
-     - 1.000
-     - 0.996
-     - 0.999
-     - 25
-     - 0.040
+     - 24
+     - 2,107
+     - 0.9995
+     - 0.9969
+     - 0.9990
+     - 593
+     - 0.005
    * - ``tlm_float_upright`` (96x64)
-     - 1.000
-     - 1.000
-     - 1.000
-     - 18
+     - 32
+     - 1,144
+     - 1.0000
+     - 1.0000
+     - 1.0000
+     - 574
      - 0.000
    * - ``tlm_float_wide`` (320x240, 45 degrees, scale 1.1, noise)
-     - 0.999
-     - 0.994
-     - 1.000
-     - 214
-     - 0.009
-   * - ``tlm_recall_rot45`` (one pair, 45 degrees)
-     - 1.000
-     - 0.999
-     - 1.000
-     - 270
-     - 0.015
-   * - ``tlm_recall_rot90`` (90 and 180 degrees)
-     - 0.999
-     - 0.998
-     - 1.000
-     - 727
-     - 0.006
-   * - ``tlm_recall_rot135`` (135 degrees, noise)
-     - 1.000
-     - 0.999
-     - 1.000
-     - 271
-     - 0.004
-   * - ``tlm_recall_scale14`` (scale 1.41 at 30 and 225 degrees)
-     - 0.999
-     - 0.998
-     - 1.000
-     - 294
-     - 0.011
-   * - ``tlm_recall_scale2`` (scale 2 at 0, 45, 90 and 135 degrees)
-     - 1.000
-     - 0.997
-     - 1.000
-     - 241
+     - 3
+     - 2,635
+     - 0.9992
+     - 0.9966
+     - 0.9998
+     - 737
      - 0.008
+   * - ``tlm_recall_rot45`` (45 degrees)
+     - 3
+     - 2,425
+     - 1.0000
+     - 0.9983
+     - 0.9995
+     - 762
+     - 0.009
+   * - ``tlm_recall_rot90`` (90 and 180 degrees)
+     - 2
+     - 1,601
+     - 1.0000
+     - 0.9957
+     - 0.9996
+     - 690
+     - 0.003
+   * - ``tlm_recall_rot135`` (135 degrees, noise)
+     - 3
+     - 2,529
+     - 0.9996
+     - 0.9983
+     - 0.9995
+     - 796
+     - 0.008
+   * - ``tlm_recall_scale14`` (scale 1.41 at 30, 225, 60 and 255 degrees)
+     - 4
+     - 3,071
+     - 0.9997
+     - 0.9966
+     - 0.9995
+     - 575
+     - 0.014
+   * - ``tlm_recall_scale2`` (scale 2 at 0 to 405 degrees in steps of 45)
+     - 10
+     - 6,142
+     - 0.9998
+     - 0.9976
+     - 0.9995
+     - 605
+     - 0.004
 
-Correspondences are the model's, and the float model's differ by at most three. In
-``tlm_recall_scale2`` 228 of the 241 correspondences land on octave 2 points of the
-warped frame, in the other recall sets 33 to 114. The recall tests take 26 to 58 s each
-(two at a time on eight shared cores), about four minutes together.
-
-``tlm_float_texture`` misses the recall target by one match: with 25 correspondences the
-model finds 2 correct matches at precision 0.8 and the float model 3, which is 0.04. The
-recall tests are the ones that measure the target.
+Correspondences are the model's, and the float model's differ by at most seven. In
+``tlm_recall_scale2`` 582 of the 605 correspondences land on octave 2 points of the
+warped frame, in the other recall sets 100 to 211. Run one at a time beside another run
+of the list on a loaded machine, the list took 57 processor seconds to compile and 109
+to run, against 51 and 112 for the single-pair sets before them. The pooled sets cost
+no more because the float model describes all points of a scale at once and the frame
+generator evaluates each blob only on the tiles it reaches, with the same results as
+before. ``tlm_float_blobs`` (23 s) and ``tlm_recall_scale2`` (26 s) are the longest.
 
 The descriptor figure depends mostly on how finely the engine places its samples. A
 shift of a few thousandths of a pixel moves components of a low-contrast window by a few
 LSB, and a point's position at cell sizes 3 and 5 is not a whole number of lane steps, so
 the engine floors it. With the lane at 1/256 cell the four float tests gave 0.847 to
 0.972 within 2 LSB, with 1/1024 cell 0.9873 (``tlm_float_texture``) and 0.9876
-(``tlm_float_wide``), and at 1/4096 cell every set is at 0.994 or better. At the coarser
+(``tlm_float_wide``), and at 1/4096 cell every set is at 0.9916 or better. At the coarser
 steps the position also moves the orientation. A point whose best two sectors are almost
 equal can take the other sector. In the blob pair of ``top_accuracy`` (seed 3000) one
 point has two sectors 128 degrees apart whose squared sums differ by 0.09% at the
@@ -364,9 +385,12 @@ same sector as the engine did. Angle differences of a hundredth of a degree alre
 components.
 
 What remains at 1/4096 cell comes from the orientation. At the record's own angle the
-model agrees with the float model to 0.999 or better everywhere. In ``tlm_float_wide``,
-``tlm_recall_rot90`` and ``tlm_recall_scale2`` one or two points per set still have an
-angle up to 8 degrees off, where a Haar sample near a bin edge falls in the other bin.
+model agrees with the float model to 0.9988 or better in every set. Of the 22,492
+oriented records of the sets, 17 have an angle more than 1 degree off and 5 more than 10
+degrees, up to 137.5 degrees in ``tlm_float_wide``. Either a heavily weighted Haar sample
+lies on a bin edge and falls in the other bin, or two sectors far apart have nearly
+equal sums and the engine's rounding picks the other one (Known issues, Limits and
+weaknesses).
 
 Assumptions
 -----------
