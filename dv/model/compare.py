@@ -7,10 +7,16 @@ Exit status 0 only when every target is met.
 """
 import argparse
 import math
+import os
 import sys
 from pathlib import Path
 
-import numpy as np
+# One BLAS thread: the arrays are small, and idle BLAS threads cost processor time that
+# the other test jobs need
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import surf_float  # noqa: E402
@@ -118,15 +124,20 @@ def accuracy(records, frames, float_threshold):
             desc_err.extend(np.abs(expect - r.desc))
             turn = (r.angle - q.angle + math.pi) % (2 * math.pi) - math.pi
             angle_err.append(abs(turn))
-            # Diagnostic: the same descriptor at the record's own angle
-            store = stores[r.scale]
-            u, v = surf_float.to_grid(r.x, store.cell), surf_float.to_grid(r.y, store.cell)
-            angle = 0.0 if r.upright else r.angle
+        # Diagnostics: the same descriptors at the record's own angle, and also at the
+        # engine's rounded grid positions
+        for scale, store in enumerate(stores):
+            chosen = [r for r, _ in pairs if r.scale == scale]
+            if not chosen:
+                continue
+            u = np.array([surf_float.to_grid(r.x, store.cell) for r in chosen])
+            v = np.array([surf_float.to_grid(r.y, store.cell) for r in chosen])
+            angle = np.array([0.0 if r.upright else r.angle for r in chosen])
+            engine = np.array([r.desc for r in chosen])
             own = surf_float.descriptor(store, u, v, angle)
-            own_err.extend(np.abs(np.rint(own * surf_float.DESC_LSB).astype(int) - r.desc))
-            # Diagnostic: and at the engine's rounded grid positions
+            own_err.extend(np.abs(np.rint(own * surf_float.DESC_LSB).astype(int) - engine).ravel())
             grid = surf_float.descriptor(store, u, v, angle, GRID_STEP)
-            grid_err.extend(np.abs(np.rint(grid * surf_float.DESC_LSB).astype(int) - r.desc))
+            grid_err.extend(np.abs(np.rint(grid * surf_float.DESC_LSB).astype(int) - engine).ravel())
         kept = [p for p in points if p.response > float_threshold]
         found = by_scale([Described(r) for r in recs])
         missed += sum(1 for p in kept if nearest(found, p.scale, p.x, p.y)[0] is None)
@@ -185,8 +196,8 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--threshold", type=float, default=0.0,
                         help="float detection threshold; the float model's pairs use this too")
-    parser.add_argument("--targets", choices=("all", "recall"), default="all",
-                        help="recall: position and descriptor figures are printed but not judged")
+    parser.add_argument("--min-matched", type=int, default=0,
+                        help="fail when fewer records match a float point over all frames")
     parser.add_argument("--min-correspondences", type=int, default=0,
                         help="fail when either model has fewer correspondences over all pairs")
     args = parser.parse_args()
@@ -200,15 +211,16 @@ def main():
     if len(pos_err) == 0:
         print("no record matched a float point: accuracy cannot be measured")
         return 1
+    if len(pos_err) < args.min_matched:
+        print(f"fewer than {args.min_matched} matched points: position and descriptor figures "
+              f"cannot be read to {1 - POS_TARGET:.2f}")
+        ok = False
     pos_frac = float(np.mean(pos_err <= POS_TOL))
     desc_frac = float(np.mean(desc_err <= DESC_TOL))
     print(f"position within {POS_TOL} px: {pos_frac:.4f} (target {POS_TARGET})")
     print(f"descriptor components within {DESC_TOL} LSB: {desc_frac:.4f} (target {DESC_TARGET}), "
           f"largest error {int(desc_err.max())}")
-    if args.targets == "all":
-        ok &= pos_frac >= POS_TARGET and desc_frac >= DESC_TARGET
-    else:
-        print("position and descriptor figures not judged here")
+    ok &= pos_frac >= POS_TARGET and desc_frac >= DESC_TARGET
     print(f"diagnostic: angle within 1 degree {float(np.mean(angle_err <= math.radians(1))):.4f}, "
           f"largest {math.degrees(float(angle_err.max())):.2f} degrees; components within {DESC_TOL} LSB "
           f"at the record's own angle {float(np.mean(own_err <= DESC_TOL)):.4f}, largest {int(own_err.max())}")
@@ -269,7 +281,7 @@ def main():
             ok = False
         else:
             print(f"largest recall gap {largest:.4f} (target {RECALL_TOL})")
-    elif args.targets == "recall":
+    elif args.min_correspondences:
         print("no warped pair in the manifest: recall cannot be measured")
         ok = False
     print("targets met" if ok else "targets not met")
