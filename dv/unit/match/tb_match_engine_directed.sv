@@ -111,20 +111,25 @@ module tb_match_engine_directed
   string                        test_name;
   int unsigned                  seed;
   int                           ready_pct;
+  int                           max_pts;
+  int                           held_off;
   int                           gap_pct;
   longint                       cycle;
-  entry_row_t                   stored             [NUM_STREAMS] [MATCH_REGIONS][$];
-  logic        [RING_IDX_W-1:0] ring_next          [NUM_STREAMS];
-  query_t                       pending            [          $];
-  expect_t                      walk_now           [          $];
-  expect_t                      out_expect         [          $];
-  int                           heads_seen         [          $];
-  int                           visits_seen        [          $];
+  entry_row_t                   stored              [NUM_STREAMS] [MATCH_REGIONS][$];
+  logic        [RING_IDX_W-1:0] ring_next           [NUM_STREAMS];
+  query_t                       pending             [          $];
+  expect_t                      walk_now            [          $];
+  expect_t                      out_expect          [          $];
+  int                           heads_seen          [          $];
+  int                           visits_seen         [          $];
   int                           own_seen;
   logic                         first_er;
   longint                       offered_since;
   longint                       last_start;
   int                           last_visits;
+  logic                         last_prev_valid;
+  int                           no_prev_gap_max;
+  int                           no_prev_latency_max;
   logic                         last_valid;
   logic                         head_was_valid;
   logic                         head_popped;
@@ -432,6 +437,9 @@ module tb_match_engine_directed
       if (cycle > 2 && mentry.valid) fail("entry valid in reset");
     end
 
+    // A query that waits only for a place in the entry FIFO
+    if (rst_n && q_valid && !q_ready && !walking) held_off++;
+
     // Reads
     if (rst_n && er_en) begin
       if (first_er) own_seen = int'(er_addr);
@@ -447,6 +455,9 @@ module tb_match_engine_directed
         if (out_expect.size() == 0) fail("entry without a query");
         excess = int'(cycle - out_expect[0].start) - out_expect[0].visits.size();
         if (excess > latency_excess_max) latency_excess_max = excess;
+        if (!out_expect[0].query.prev_valid && excess > no_prev_latency_max) begin
+          no_prev_latency_max = excess;
+        end
         if (ready_pct == 100 && excess > LATENCY_SLACK) begin
           fail($sformatf(
                "entry %0d cycles after its start with %0d visits",
@@ -480,13 +491,15 @@ module tb_match_engine_directed
         gap_sum += gap;
         if (gap > gap_max) gap_max = gap;
         if (gap - last_visits > gap_excess_max) gap_excess_max = gap - last_visits;
+        if (!last_prev_valid && gap > no_prev_gap_max) no_prev_gap_max = gap;
         if (ready_pct == 100 && gap > last_visits + OCCUPANCY_SLACK) begin
           fail($sformatf("next query %0d cycles after a query of %0d visits", gap, last_visits));
         end
       end
-      last_valid  = 1'b1;
-      last_start  = cycle;
+      last_valid = 1'b1;
+      last_start = cycle;
       last_visits = want.visits.size();
+      last_prev_valid = q.prev_valid;
       void'(pending.pop_front());
     end
 
@@ -858,6 +871,7 @@ module tb_match_engine_directed
     void'($urandom(seed));
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
+    if (!$value$plusargs("pts=%d", max_pts)) max_pts = 160;
     cycle = 0;
     rst_q = 1'b0;
     cfg = '0;
@@ -876,6 +890,9 @@ module tb_match_engine_directed
     gap_max = 0;
     gap_excess_max = -1000;
     latency_excess_max = -1000;
+    no_prev_gap_max = 0;
+    held_off = 0;
+    no_prev_latency_max = 0;
     found_count = 0;
     ratio_count = 0;
     capped_count = 0;
@@ -896,7 +913,7 @@ module tb_match_engine_directed
       "sign": scene_sign();
       "radius": scene_radius();
       "no_prev": scene_no_prev();
-      "random": scene_random(160);
+      "random": scene_random(max_pts);
       "reset": ;
       default: fail({"unknown test ", test_name});
     endcase
@@ -912,12 +929,18 @@ module tb_match_engine_directed
                gap_pairs, real'(gap_sum) / gap_pairs, gap_max, gap_excess_max);
     end
     $display("start to entry valid: at most V + %0d cycles", latency_excess_max);
+    $display("cycles a query waited for a place in the entry FIFO: %0d", held_off);
+    if (no_prev_count > 0) begin
+      $display("without a previous frame: next start after %0d cycles, entry valid after %0d",
+               no_prev_gap_max, no_prev_latency_max);
+    end
     case (test_name)
       "one_bucket": if (capped_count != checked) fail("a walk of the full bucket was not capped");
       "empty": if (found_count != 0) fail("a match in empty buckets");
       "ties": if (tie_count == 0) fail("no tie reached the entry");
       "no_prev": if (no_prev_count == 0) fail("no query without a previous frame");
       "sign", "radius": if (found_count == 0) fail("no match");
+      "random": if (ready_pct < 50 && held_off == 0) fail("the entry FIFO never held off a query");
       default: ;
     endcase
     $display("TEST PASSED");
