@@ -158,6 +158,36 @@ faster than the pool's one record per 214 cycles. From a query's start to its en
 ``bs_mentry_if`` takes at most V + 32 cycles, and the entry then waits only for the
 writer.
 
+The engine stays within both bounds. The figures below count from the cycle in which
+``q_valid`` and ``q_ready`` are both high, with the writer always ready. The next query
+can start in the cycle given, and the entry is valid on ``bs_mentry_if`` in the cycle
+given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Query
+     - Next start
+     - Entry valid
+   * - No previous frame
+     - 5
+     - 17
+   * - Nine walked buckets, all empty (V = 0)
+     - 15
+     - 27
+   * - V > 0 visits, all in the last of nine walked buckets
+     - V + 14
+     - V + 26
+   * - 200 entries in one bucket, ``VISIT_MAX`` = 128
+     - 142
+     - 154
+
+The last two rows are the worst cases, because a bucket's visits cannot start before its
+head has arrived. The engine's testbench measured them, and 16 back-to-back queries on
+the full bucket took 139.9 cycles each on average, half of them with the full bucket in
+the middle of the nine.
+
 The output settings of a stream switch (``out_epoch`` of the scheduler's ledger) only
 when the matcher holds no record of the stream that it took and that has not yet ended
 (``match_busy[k]`` low). A record ends when its entry is written or dropped by the
@@ -264,14 +294,34 @@ order, every entry of a query that started before it has ended in the writer.
 Compare engine
 ^^^^^^^^^^^^^^
 
-The walker reads the query's own entry (position, sign, ring index and components), then
-the heads of the walked buckets one per cycle, then visits entries one per clock. Each
-visited entry goes through the radius and sign test and the distance pipeline (squared
-differences, then a 64-input adder tree with one add per stage). The best stage keeps
-best and second best, the candidate count and the capped flag, and builds the entry in
-the cycle after the query's last visit leaves the pipeline. Entries wait in a four-place
-FIFO for ``bs_mentry_if.ready``. The walker does not start a query while that FIFO has
-no free place counting the queries in the pipeline.
+The walker takes a query in cycle 0 and reads the query's own entry (position, sign, ring
+index and components) in cycle 1. The row arrives in cycle 3, when the walker works out
+the query's bucket and which of its nine neighbours are walked, with the settings of the
+query's stream and epoch as they were in cycle 0. From cycle 4 it reads the heads of the
+walked buckets in walk order, one per cycle, and no other heads. A bucket's first visit
+can come in the cycle its head arrives, so cycle 6 at the earliest, and visits then
+follow one per clock. Heads that arrive while a bucket is still being visited wait in an
+eight-place buffer, so the next bucket starts in the cycle after the last visit of the
+one before, and an empty bucket costs no visit cycle. The walk ends in the cycle of its
+last read, its last visit or the arrival of its last head, whichever comes later, and
+``q_ready`` can rise in the next cycle. ``walking`` is high from the cycle after the
+start to the end of the walk. A query without a previous frame reads only its own entry
+and ends in cycle 4.
+
+Each visited entry goes through the radius and sign test and the distance pipeline,
+eight stages in all, which never stall. The descriptor side takes the 64 differences,
+their squares, then a 64-input adder tree with one add per stage. The radius side drops
+an entry whose ``|dx|`` or ``|dy|`` is above 16R, squares the 12-bit magnitudes, adds
+them and compares the sum with (16R)\ :sup:`2`. The best stage keeps best and second
+best, the candidate count and the capped flag. In the cycle after the query's last visit
+leaves the pipeline it multiplies ``RATIO`` by the second distance, and in the next it
+builds the entry and writes it into a four-place FIFO, 13 cycles after the end of the
+walk. The entry waits there for ``bs_mentry_if.ready``. A place in that FIFO is reserved
+when a query starts and freed when its entry leaves, and ``q_ready`` is low while all
+four are reserved, so nothing before the FIFO ever waits.
+
+The candidate count cannot reach its saturation at 255 within the settings, because
+``VISIT_MAX`` is at most 128.
 
 Reset
 -----
