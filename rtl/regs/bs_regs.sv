@@ -13,50 +13,55 @@ module bs_regs
     parameter bit ORIENT_EN   = 1'b1,
     parameter bit OCTAVE2_EN  = 1'b1,
     parameter int DET_LANES   = 2,
-    parameter int QUEUE_DEPTH = 16
+    parameter int QUEUE_DEPTH = 16,
+    parameter int MATCH_PTS   = 2560
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          psel,
-    input  logic                                          penable,
-    input  logic                                          pwrite,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              psel,
+    input  logic                                              penable,
+    input  logic                                              pwrite,
     // Byte address bits 1:0 and the protection type have no effect
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [ APB_ADDR_W-1:0]                 paddr,
-    input  logic        [ APB_DATA_W-1:0]                 pwdata,
-    input  logic        [            3:0]                 pstrb,
-    input  logic        [            2:0]                 pprot,
+    input  logic            [ APB_ADDR_W-1:0]                 paddr,
+    input  logic            [ APB_DATA_W-1:0]                 pwdata,
+    input  logic            [            3:0]                 pstrb,
+    input  logic            [            2:0]                 pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [ APB_DATA_W-1:0]                 prdata,
-    output logic                                          pready,
-    output logic                                          pslverr,
-    output bs_cfg_t     [NUM_STREAMS-1:0][           1:0] cfg,
-    output logic        [NUM_STREAMS-1:0]                 arm_pending,
-    input  logic        [NUM_STREAMS-1:0]                 epoch_switch,
-    input  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] in_epoch,
-    input  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] out_epoch,
-    output logic                                          halt,
-    input  logic                                          sched_idle,
-    input  logic                                          wr_idle,
-    output logic        [NUM_STREAMS-1:0]                 cons_wr,
-    output logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0] cons_wr_idx,
-    output logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] cons_wr_epoch,
-    input  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0] prod_idx,
-    input  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0] cons_idx,
-    input  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0] ring_epoch,
-    input  bs_iig_evt_t [NUM_STREAMS-1:0]                 iig_evt,
-    input  logic        [NUM_STREAMS-1:0]                 det_overrun,
-    input  bs_adm_evt_t [NUM_STREAMS-1:0]                 adm_evt,
-    input  logic        [NUM_STREAMS-1:0][    RESP_W-1:0] threshold,
-    input  bs_resolve_t [NUM_STREAMS-1:0]                 sched_resolve,
-    input  bs_resolve_t [NUM_ENGINES-1:0]                 eng_resolve,
-    input  bs_resolve_t                                   wr_resolve,
-    input  logic        [NUM_STREAMS-1:0]                 frame_done,
-    input  logic        [NUM_STREAMS-1:0]                 ring_full_evt,
-    input  logic        [NUM_STREAMS-1:0]                 ring_thresh,
-    input  logic        [NUM_STREAMS-1:0]                 out_error,
-    input  logic        [NUM_ENGINES-1:0]                 eng_busy,
-    output logic        [NUM_STREAMS-1:0]                 irq
+    output logic            [ APB_DATA_W-1:0]                 prdata,
+    output logic                                              pready,
+    output logic                                              pslverr,
+    output bs_cfg_t         [NUM_STREAMS-1:0][           1:0] cfg,
+    output logic            [NUM_STREAMS-1:0]                 arm_pending,
+    input  logic            [NUM_STREAMS-1:0]                 epoch_switch,
+    input  logic            [NUM_STREAMS-1:0][   EPOCH_W-1:0] in_epoch,
+    input  logic            [NUM_STREAMS-1:0][   EPOCH_W-1:0] out_epoch,
+    output logic                                              halt,
+    input  logic                                              sched_idle,
+    input  logic                                              wr_idle,
+    output logic            [NUM_STREAMS-1:0]                 cons_wr,
+    output logic            [NUM_STREAMS-1:0][RING_IDX_W-1:0] cons_wr_idx,
+    output logic            [NUM_STREAMS-1:0][   EPOCH_W-1:0] cons_wr_epoch,
+    input  logic            [NUM_STREAMS-1:0][RING_IDX_W-1:0] prod_idx,
+    input  logic            [NUM_STREAMS-1:0][RING_IDX_W-1:0] cons_idx,
+    input  logic            [NUM_STREAMS-1:0][   EPOCH_W-1:0] ring_epoch,
+    input  bs_iig_evt_t     [NUM_STREAMS-1:0]                 iig_evt,
+    input  logic            [NUM_STREAMS-1:0]                 det_overrun,
+    input  bs_adm_evt_t     [NUM_STREAMS-1:0]                 adm_evt,
+    input  logic            [NUM_STREAMS-1:0][    RESP_W-1:0] threshold,
+    input  bs_resolve_t     [NUM_STREAMS-1:0]                 sched_resolve,
+    input  bs_resolve_t     [NUM_ENGINES-1:0]                 eng_resolve,
+    input  bs_resolve_t                                       wr_resolve,
+    input  logic            [NUM_STREAMS-1:0]                 frame_done,
+    input  logic            [NUM_STREAMS-1:0]                 ring_full_evt,
+    input  logic            [NUM_STREAMS-1:0]                 ring_thresh,
+    input  logic            [NUM_STREAMS-1:0]                 out_error,
+    input  logic            [NUM_ENGINES-1:0]                 eng_busy,
+    output logic            [NUM_STREAMS-1:0]                 irq,
+           bs_mring_if.regs                                   mring,
+    input  logic                                              match_idle,
+    input  logic            [NUM_STREAMS-1:0]                 match_not_stored,
+    input  logic            [NUM_STREAMS-1:0]                 match_done
 );
 
   localparam int NUM_SOURCES = NUM_STREAMS + NUM_ENGINES + 1;
@@ -110,14 +115,20 @@ module bs_regs
     kind = ACC_UNMAPPED;
     if (offset <= SREG_ARM || offset == SREG_RING_CONS || offset == SREG_IRQ_STATUS
         || offset == SREG_IRQ_ENABLE || offset == SREG_ERR_STATUS
-        || offset == SREG_STAT_CLEAR) begin
+        || offset == SREG_STAT_CLEAR
+        || (offset >= SREG_MATCH_CFG && offset <= SREG_MATCH_SIZE)
+        || offset == SREG_MATCH_CONS) begin
       kind = ACC_WRITABLE;
     end else if (offset == SREG_EPOCH || offset == SREG_RING_PROD
                  || offset == SREG_RING_STATUS || offset == SREG_RING_FINAL
-                 || offset == SREG_THRESHOLD
-                 || (offset >= SREG_STAT_FIRST
-                     && offset <= SREG_STAT_FIRST + 8'(4 * (NUM_STATS - 1)))) begin
+                 || offset == SREG_THRESHOLD || offset == SREG_MATCH_PROD
+                 || offset == SREG_MATCH_STATUS) begin
       kind = ACC_READ_ONLY;
+    end
+    for (int i = 0; i < NUM_STATS; i++) begin
+      if (offset == stat_offset(i)) begin
+        kind = ACC_READ_ONLY;
+      end
     end
     return kind;
   endfunction
@@ -127,7 +138,7 @@ module bs_regs
     kind = ACC_UNMAPPED;
     if (offset == REG_CTRL[7:0]) begin
       kind = ACC_WRITABLE;
-    end else if (offset <= REG_CYCLES[7:0]
+    end else if (offset <= REG_PARAM2[7:0]
                  || (offset >= REG_ENG_BUSY[7:0]
                      && offset < REG_ENG_BUSY[7:0] + 8'(4 * NUM_ENGINES))) begin
       kind = ACC_READ_ONLY;
@@ -164,6 +175,7 @@ module bs_regs
           4'(NUM_STREAMS)
         };
         REG_PARAM1[7:0]: read_word = {16'(MAX_HEIGHT), 16'(MAX_WIDTH)};
+        REG_PARAM2[7:0]: read_word = 32'(16'(MATCH_PTS));
         REG_CTRL[7:0]: read_word = 32'(ctrl_halt);
         REG_STATUS[7:0]: read_word = 32'(status_idle);
         REG_CYCLES[7:0]: read_word = cycles;
@@ -232,7 +244,7 @@ module bs_regs
       if (wr_ok && (acc_block == '0) && (acc_offset == REG_CTRL[7:0]) && pstrb[0]) begin
         ctrl_halt <= pwdata[0];
       end
-      status_idle <= sched_idle && wr_idle;
+      status_idle <= sched_idle && wr_idle && match_idle;
       cycles <= cycles + 1'b1;
       busy_q <= eng_busy;
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -255,6 +267,19 @@ module bs_regs
       resolves[NUM_STREAMS+e] = eng_resolve[e];
     end
     resolves[NUM_SOURCES-1] = wr_resolve;
+  end
+
+  // Match ring places of streams that are not built
+  for (genvar k = NUM_STREAMS; k < MAX_STREAMS; k++) begin : g_absent
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic absent_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign absent_unused = ^{mring.prod_idx[k], mring.cons_idx[k], mring.ring_epoch[k],
+                             mring.fill[k], mring.full[k], mring.written[k], mring.found[k],
+                             mring.drop_full[k], mring.drop_window[k], mring.drop_bus[k]};
+    assign mring.cons_wr[k] = 1'b0;
+    assign mring.cons_wr_idx[k] = '0;
+    assign mring.cons_wr_epoch[k] = '0;
   end
 
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_stream
@@ -282,6 +307,14 @@ module bs_regs
         .prod_idx(prod_idx[k]),
         .cons_idx(cons_idx[k]),
         .ring_epoch(ring_epoch[k]),
+        .match_cons_wr(mring.cons_wr[k]),
+        .match_cons_wr_idx(mring.cons_wr_idx[k]),
+        .match_cons_wr_epoch(mring.cons_wr_epoch[k]),
+        .match_prod_idx(mring.prod_idx[k]),
+        .match_cons_idx(mring.cons_idx[k]),
+        .match_ring_epoch(mring.ring_epoch[k]),
+        .match_fill(mring.fill[k]),
+        .match_full(mring.full[k]),
         .resolves(resolves),
         .wr_window    (wr_resolve.valid && (32'(wr_resolve.stream) == k)
                        && (wr_resolve.reason == RSN_WINDOW)),
@@ -295,6 +328,13 @@ module bs_regs
         .ring_full_evt(ring_full_evt[k]),
         .ring_thresh(ring_thresh[k]),
         .out_error(out_error[k]),
+        .match_written(mring.written[k]),
+        .match_found(mring.found[k]),
+        .match_not_stored(match_not_stored[k]),
+        .match_drop_full(mring.drop_full[k]),
+        .match_drop_window(mring.drop_window[k]),
+        .match_drop_bus(mring.drop_bus[k]),
+        .match_done(match_done[k]),
         .irq(irq[k])
     );
   end

@@ -2,7 +2,7 @@
 package bs_regs_pkg;
 
   localparam logic [31:0] BS_ID = 32'h4253_5246;
-  localparam logic [31:0] BS_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BS_VERSION = 32'h0001_0001;
 
   // Global registers, byte offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -12,6 +12,7 @@ package bs_regs_pkg;
   localparam logic [11:0] REG_CTRL = 12'h010;
   localparam logic [11:0] REG_STATUS = 12'h014;
   localparam logic [11:0] REG_CYCLES = 12'h018;
+  localparam logic [11:0] REG_PARAM2 = 12'h01C;
   localparam logic [11:0] REG_ENG_BUSY = 12'h020;
 
   // Stream registers, byte offsets inside the block of stream k at 0x100 * (k + 1)
@@ -45,12 +46,21 @@ package bs_regs_pkg;
   localparam logic [7:0] SREG_THRESHOLD = 8'h6C;
   localparam logic [7:0] SREG_STAT_CLEAR = 8'h7C;
   localparam logic [7:0] SREG_STAT_FIRST = 8'h80;
+  localparam logic [7:0] SREG_MATCH_CFG = 8'hC4;
+  localparam logic [7:0] SREG_MATCH_BASE_LO = 8'hC8;
+  localparam logic [7:0] SREG_MATCH_BASE_HI = 8'hCC;
+  localparam logic [7:0] SREG_MATCH_SIZE = 8'hD0;
+  localparam logic [7:0] SREG_MATCH_PROD = 8'hD4;
+  localparam logic [7:0] SREG_MATCH_CONS = 8'hD8;
+  localparam logic [7:0] SREG_MATCH_STATUS = 8'hDC;
+  localparam logic [7:0] SREG_MATCH_STAT_FIRST = 8'hE4;
 
   // Interrupt and error bits
   localparam int IRQ_FRAME_DONE = 0;
   localparam int IRQ_RING_THRESH = 1;
   localparam int IRQ_ERROR = 2;
-  localparam int IRQ_W = 3;
+  localparam int IRQ_MATCH_DONE = 3;
+  localparam int IRQ_W = 4;
 
   localparam int ERR_INGRESS = 0;
   localparam int ERR_TIMING = 1;
@@ -59,7 +69,7 @@ package bs_regs_pkg;
   localparam int ERR_BUS = 4;
   localparam int ERR_W = 5;
 
-  // Statistics, in register order from SREG_STAT_FIRST
+  // Statistics, in register order from SREG_STAT_FIRST, then from SREG_MATCH_STAT_FIRST
   localparam int STAT_W = 32;
   localparam int STAT_CANDIDATES = 0;
   localparam int STAT_ADMITTED = 1;
@@ -78,6 +88,20 @@ package bs_regs_pkg;
   localparam int STAT_TIMING_ERR = 14;
   localparam int STAT_OVERRUN_ERR = 15;
   localparam int STAT_FRAMES = 16;
-  localparam int NUM_STATS = 17;
+  localparam int STAT_MATCH_ENTRIES = 17;
+  localparam int STAT_MATCH_FOUND = 18;
+  localparam int STAT_MATCH_NOT_STORED = 19;
+  localparam int STAT_MATCH_DROP_FULL = 20;
+  localparam int STAT_MATCH_DROP_WINDOW = 21;
+  localparam int STAT_MATCH_DROP_BUS = 22;
+  localparam int NUM_STATS = 23;
+
+  // Register offset of statistic i
+  function automatic logic [7:0] stat_offset(input int i);
+    if (i < STAT_MATCH_ENTRIES) begin
+      return SREG_STAT_FIRST + 8'(4 * i);
+    end
+    return SREG_MATCH_STAT_FIRST + 8'(4 * (i - STAT_MATCH_ENTRIES));
+  endfunction
 
 endpackage

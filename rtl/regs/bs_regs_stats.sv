@@ -16,6 +16,12 @@ module bs_regs_stats
     input logic                          det_overrun,
     input logic                          ring_full_evt,
     input logic                          frame_done,
+    input logic                          match_written,
+    input logic                          match_found,
+    input logic                          match_not_stored,
+    input logic                          match_drop_full,
+    input logic                          match_drop_window,
+    input logic                          match_drop_bus,
 
     input logic clear,
     input logic snapshot,
@@ -61,6 +67,12 @@ module bs_regs_stats
     events[STAT_TIMING_ERR] = INC_W'(iig_evt.timing_err);
     events[STAT_OVERRUN_ERR] = INC_W'(det_overrun);
     events[STAT_FRAMES] = INC_W'(frame_done);
+    events[STAT_MATCH_ENTRIES] = INC_W'(match_written);
+    events[STAT_MATCH_FOUND] = INC_W'(match_found);
+    events[STAT_MATCH_NOT_STORED] = INC_W'(match_not_stored);
+    events[STAT_MATCH_DROP_FULL] = INC_W'(match_drop_full);
+    events[STAT_MATCH_DROP_WINDOW] = INC_W'(match_drop_window);
+    events[STAT_MATCH_DROP_BUS] = INC_W'(match_drop_bus);
   end
 
   // Count

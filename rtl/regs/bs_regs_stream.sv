@@ -35,6 +35,16 @@ module bs_regs_stream
     input  logic [RING_IDX_W-1:0] cons_idx,
     input  logic [   EPOCH_W-1:0] ring_epoch,
 
+    // Match ring
+    output logic                  match_cons_wr,
+    output logic [RING_IDX_W-1:0] match_cons_wr_idx,
+    output logic [   EPOCH_W-1:0] match_cons_wr_epoch,
+    input  logic [RING_IDX_W-1:0] match_prod_idx,
+    input  logic [RING_IDX_W-1:0] match_cons_idx,
+    input  logic [   EPOCH_W-1:0] match_ring_epoch,
+    input  logic [  RING_IDX_W:0] match_fill,
+    input  logic                  match_full,
+
     // Events
     input bs_resolve_t [NUM_SOURCES-1:0] resolves,
     input logic                          wr_window,
@@ -47,6 +57,13 @@ module bs_regs_stream
     input logic                          ring_full_evt,
     input logic                          ring_thresh,
     input logic                          out_error,
+    input logic                          match_written,
+    input logic                          match_found,
+    input logic                          match_not_stored,
+    input logic                          match_drop_full,
+    input logic                          match_drop_window,
+    input logic                          match_drop_bus,
+    input logic                          match_done,
 
     output logic irq
 );
@@ -102,13 +119,28 @@ module bs_regs_stream
       SREG_WIN_BASE_HI: word = 32'(c.win_base[ADDR_W-1:32]);
       SREG_WIN_LIMIT_LO: word = c.win_limit[31:0];
       SREG_WIN_LIMIT_HI: word = 32'(c.win_limit[ADDR_W-1:32]);
+      SREG_MATCH_CFG:
+      word = {
+        c.match_ratio,
+        c.match_visit_max,
+        c.match_radius,
+        1'b0,
+        c.match_shift,
+        2'd0,
+        c.match_sign,
+        c.match_enable
+      };
+      SREG_MATCH_BASE_LO: word = {c.match_base[31:4], 4'd0};
+      SREG_MATCH_BASE_HI: word = 32'(c.match_base[ADDR_W-1:32]);
+      SREG_MATCH_SIZE: word = 32'(c.match_size);
       default: word = '0;
     endcase
     return word;
   endfunction
 
   function automatic bs_cfg_t shadow_update(input bs_cfg_t c, input logic [7:0] offset,
-                                            input logic [APB_DATA_W-1:0] word);
+                                            input logic [APB_DATA_W-1:0] word,
+                                            input logic [2:0] bytes_written);
     bs_cfg_t next;
     next = c;
     case (offset)
@@ -120,8 +152,8 @@ module bs_regs_stream
         next.width  = word[POS_W-1:0];
         next.height = word[16+:POS_W];
       end
-      SREG_LINE_PERIOD: next.line_period = word[LINE_PERIOD_W-1:0];
-      SREG_WEIGHT: next.weight = word[WEIGHT_W-1:0];
+      SREG_LINE_PERIOD:   next.line_period = word[LINE_PERIOD_W-1:0];
+      SREG_WEIGHT:        next.weight = word[WEIGHT_W-1:0];
       SREG_PTS: begin
         next.min_pts = word[PTS_W-1:0];
         next.max_pts = word[16+:PTS_W];
@@ -130,21 +162,53 @@ module bs_regs_stream
         next.grid_x = word[GRID_W-1:0];
         next.grid_y = word[8+:GRID_W];
       end
-      SREG_TH_INIT: next.th_init = word;
-      SREG_TH_MIN: next.th_min = word;
-      SREG_TH_MAX: next.th_max = word;
-      SREG_TH_GAIN: next.th_gain = word[GAIN_W-1:0];
-      SREG_RING_BASE_LO: next.ring_base[31:0] = {word[31:4], 4'd0};
-      SREG_RING_BASE_HI: next.ring_base[ADDR_W-1:32] = word[ADDR_W-33:0];
-      SREG_RING_SIZE: next.ring_records = word[RING_IDX_W-1:0];
-      SREG_RING_THRESH: next.ring_thresh = word[RING_IDX_W-1:0];
-      SREG_WIN_BASE_LO: next.win_base[31:0] = word;
-      SREG_WIN_BASE_HI: next.win_base[ADDR_W-1:32] = word[ADDR_W-33:0];
-      SREG_WIN_LIMIT_LO: next.win_limit[31:0] = word;
-      SREG_WIN_LIMIT_HI: next.win_limit[ADDR_W-1:32] = word[ADDR_W-33:0];
-      default: next = c;
+      SREG_TH_INIT:       next.th_init = word;
+      SREG_TH_MIN:        next.th_min = word;
+      SREG_TH_MAX:        next.th_max = word;
+      SREG_TH_GAIN:       next.th_gain = word[GAIN_W-1:0];
+      SREG_RING_BASE_LO:  next.ring_base[31:0] = {word[31:4], 4'd0};
+      SREG_RING_BASE_HI:  next.ring_base[ADDR_W-1:32] = word[ADDR_W-33:0];
+      SREG_RING_SIZE:     next.ring_records = word[RING_IDX_W-1:0];
+      SREG_RING_THRESH:   next.ring_thresh = word[RING_IDX_W-1:0];
+      SREG_WIN_BASE_LO:   next.win_base[31:0] = word;
+      SREG_WIN_BASE_HI:   next.win_base[ADDR_W-1:32] = word[ADDR_W-33:0];
+      SREG_WIN_LIMIT_LO:  next.win_limit[31:0] = word;
+      SREG_WIN_LIMIT_HI:  next.win_limit[ADDR_W-1:32] = word[ADDR_W-33:0];
+      SREG_MATCH_CFG: begin
+        next.match_enable    = word[0];
+        next.match_sign      = word[1];
+        next.match_shift     = word[4+:MATCH_SHIFT_W];
+        next.match_radius    = word[8+:MATCH_RADIUS_W];
+        next.match_visit_max = word[16+:MATCH_VISIT_W];
+        next.match_ratio     = word[24+:MATCH_RATIO_W];
+
+        // Only the fields of written bytes are clamped, so a field left at its reset
+        // value of 0 by a partial write keeps reading 0.
+        if (bytes_written[0] && (next.match_shift < MATCH_SHIFT_W'(MATCH_SHIFT_MIN))) begin
+          next.match_shift = MATCH_SHIFT_W'(MATCH_SHIFT_MIN);
+        end
+        if (bytes_written[1] && (next.match_radius == '0)) begin
+          next.match_radius = MATCH_RADIUS_W'(1);
+        end
+        if (bytes_written[2]) begin
+          if (next.match_visit_max == '0) begin
+            next.match_visit_max = MATCH_VISIT_W'(1);
+          end else if (next.match_visit_max > MATCH_VISIT_W'(MATCH_VISIT_MAX)) begin
+            next.match_visit_max = MATCH_VISIT_W'(MATCH_VISIT_MAX);
+          end
+        end
+      end
+      SREG_MATCH_BASE_LO: next.match_base[31:0] = {word[31:4], 4'd0};
+      SREG_MATCH_BASE_HI: next.match_base[ADDR_W-1:32] = word[ADDR_W-33:0];
+      SREG_MATCH_SIZE:    next.match_size = word[RING_IDX_W-1:0];
+      default:            next = c;
     endcase
     return next;
+  endfunction
+
+  function automatic logic is_shadow(input logic [7:0] offset);
+    return (offset <= SREG_WIN_LIMIT_HI)
+        || ((offset >= SREG_MATCH_CFG) && (offset <= SREG_MATCH_SIZE));
   endfunction
 
   assign merged = (shadow_word(shadow, wr_offset) & ~wr_mask) | (wr_data & wr_mask);
@@ -159,8 +223,8 @@ module bs_regs_stream
       shadow.grid_y <= GRID_W'(1);
       cfg           <= '0;
     end else begin
-      if (wr_en && (wr_offset <= SREG_WIN_LIMIT_HI)) begin
-        shadow <= shadow_update(shadow, wr_offset, merged);
+      if (wr_en && is_shadow(wr_offset)) begin
+        shadow <= shadow_update(shadow, wr_offset, merged, {wr_mask[16], wr_mask[8], wr_mask[0]});
       end
       if (epoch_switch) begin
         cfg[~out_epoch[0]] <= shadow;
@@ -193,6 +257,21 @@ module bs_regs_stream
       if (wr_en && (wr_offset == SREG_RING_CONS)) begin
         cons_wr_idx   <= action[RING_IDX_W-1:0];
         cons_wr_epoch <= action[16+:EPOCH_W];
+      end
+    end
+  end
+
+  // Match consumer index
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      match_cons_wr       <= 1'b0;
+      match_cons_wr_idx   <= '0;
+      match_cons_wr_epoch <= '0;
+    end else begin
+      match_cons_wr <= wr_en && (wr_offset == SREG_MATCH_CONS);
+      if (wr_en && (wr_offset == SREG_MATCH_CONS)) begin
+        match_cons_wr_idx   <= action[RING_IDX_W-1:0];
+        match_cons_wr_epoch <= action[16+:EPOCH_W];
       end
     end
   end
@@ -240,12 +319,13 @@ module bs_regs_stream
     err_set[ERR_INGRESS] = iig_evt.ingress_err;
     err_set[ERR_TIMING] = iig_evt.timing_err;
     err_set[ERR_OVERRUN] = det_overrun;
-    err_set[ERR_WINDOW] = wr_window;
-    err_set[ERR_BUS] = wr_bus_error;
+    err_set[ERR_WINDOW] = wr_window || match_drop_window;
+    err_set[ERR_BUS] = wr_bus_error || match_drop_bus;
     irq_set = '0;
     irq_set[IRQ_FRAME_DONE] = frame_done;
     irq_set[IRQ_RING_THRESH] = ring_thresh;
     irq_set[IRQ_ERROR] = (err_set != '0) || out_error;
+    irq_set[IRQ_MATCH_DONE] = match_done;
   end
 
   always_ff @(posedge clk) begin
@@ -274,31 +354,31 @@ module bs_regs_stream
       .STREAM_ID  (STREAM_ID),
       .NUM_SOURCES(NUM_SOURCES)
   ) u_stats (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .resolves     (resolves),
-      .adm_evt      (adm_evt),
-      .iig_evt      (iig_evt),
-      .det_overrun  (det_overrun),
-      .ring_full_evt(ring_full_evt),
-      .frame_done   (frame_done),
-      .clear        (stat_clear),
-      .snapshot     (snapshot),
-      .live         (stat_live),
-      .held         (stat_held)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .resolves         (resolves),
+      .adm_evt          (adm_evt),
+      .iig_evt          (iig_evt),
+      .det_overrun      (det_overrun),
+      .ring_full_evt    (ring_full_evt),
+      .frame_done       (frame_done),
+      .match_written    (match_written),
+      .match_found      (match_found),
+      .match_not_stored (match_not_stored),
+      .match_drop_full  (match_drop_full),
+      .match_drop_window(match_drop_window),
+      .match_drop_bus   (match_drop_bus),
+      .clear            (stat_clear),
+      .snapshot         (snapshot),
+      .live             (stat_live),
+      .held             (stat_held)
   );
 
   // Read data
   always_comb begin
     rd_data = '0;
-    if (rd_offset <= SREG_WIN_LIMIT_HI) begin
+    if (is_shadow(rd_offset)) begin
       rd_data = shadow_word(shadow, rd_offset);
-    end else if (rd_offset >= SREG_STAT_FIRST) begin
-      for (int i = 0; i < NUM_STATS; i++) begin
-        if (rd_offset[7:2] == 6'(SREG_STAT_FIRST[7:2] + i)) begin
-          rd_data = (i == STAT_CANDIDATES) ? stat_live[i] : stat_held[i];
-        end
-      end
     end else begin
       case (rd_offset)
         SREG_ARM: rd_data = 32'(armed);
@@ -312,7 +392,16 @@ module bs_regs_stream
         SREG_IRQ_ENABLE: rd_data = 32'(irq_enable);
         SREG_ERR_STATUS: rd_data = 32'(err_status);
         SREG_THRESHOLD: rd_data = threshold;
-        default: rd_data = '0;
+        SREG_MATCH_PROD: rd_data = {14'd0, match_ring_epoch, match_prod_idx};
+        SREG_MATCH_CONS: rd_data = {14'd0, match_ring_epoch, match_cons_idx};
+        SREG_MATCH_STATUS: rd_data = {7'd0, match_full, 7'd0, match_fill};
+        default: begin
+          for (int i = 0; i < NUM_STATS; i++) begin
+            if (rd_offset == stat_offset(i)) begin
+              rd_data = (i == STAT_CANDIDATES) ? stat_live[i] : stat_held[i];
+            end
+          end
+        end
       endcase
     end
   end
