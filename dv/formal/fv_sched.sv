@@ -175,21 +175,23 @@ module fv_sched
       .NUM_ENGINES (NE),
       .BANK_POINTS(FV_BANK_POINTS)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .halt       (halt),
-      .q          (q_if),
-      .wm         (wm_if),
-      .disp       (disp_if),
-      .credit     (credit_if),
-      .claim      (claim_if),
-      .eng_resolve(eng_resolve),
-      .wr_resolve (wr_resolve),
-      .resolve    (resolve),
-      .out_epoch  (out_epoch),
-      .frame_done (frame_done),
-      .idle       (idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .halt          (halt),
+      .q             (q_if),
+      .wm            (wm_if),
+      .disp          (disp_if),
+      .credit        (credit_if),
+      .claim         (claim_if),
+      .eng_resolve   (eng_resolve),
+      .wr_resolve    (wr_resolve),
+      .match_busy    ('0),
+      .resolve       (resolve),
+      .out_epoch     (out_epoch),
+      .frame_done    (frame_done),
+      .frame_done_tag(),
+      .idle          (idle)
   );
 
   // Abstract engines: up to two points each, finished in order at free times

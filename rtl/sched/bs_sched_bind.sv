@@ -36,5 +36,7 @@ bind bs_sched bs_sched_sva #(
     .vt_inc      (vt_inc),
     .frame_count (frame_count),
     .epoch_count (epoch_count),
-    .eof_pending (u_ledger.eof_pending)
+    .eof_pending (u_ledger.eof_pending),
+    .match_busy  (match_busy),
+    .out_epoch   (out_epoch)
 );

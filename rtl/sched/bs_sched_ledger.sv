@@ -26,7 +26,9 @@ module bs_sched_ledger
     /* verilator lint_on UNUSEDSIGNAL */
     input  bs_resolve_t [NUM_ENGINES-1:0]                               eng_resolve,
     input  bs_resolve_t                                                 wr_resolve,
+    input  logic        [NUM_STREAMS-1:0]                               match_busy,
     output logic        [NUM_STREAMS-1:0]                               frame_done,
+    output logic        [NUM_STREAMS-1:0][    FTAG_W-1:0]               frame_done_tag,
     output logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0]               out_epoch,
     output logic        [NUM_STREAMS-1:0]                               newest_valid,
     output logic        [NUM_STREAMS-1:0][    FTAG_W-1:0]               newest_frame,
@@ -103,8 +105,9 @@ module bs_sched_ledger
   // Frame done, lowest tag first when several are done at once
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      eof_pending <= '0;
-      frame_done  <= '0;
+      eof_pending    <= '0;
+      frame_done     <= '0;
+      frame_done_tag <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic found;
@@ -117,6 +120,7 @@ module bs_sched_ledger
             found = 1'b1;
             taken[t] = 1'b1;
             frame_done[k] <= 1'b1;
+            frame_done_tag[k] <= FTAG_W'(t);
           end
         end
         for (int t = 0; t < NUM_TAGS; t++) begin
@@ -127,7 +131,8 @@ module bs_sched_ledger
     end
   end
 
-  // Output epoch and newest frame
+  // Output epoch and newest frame. The epoch also waits for the matcher to let go of the
+  // records of the older settings, because their match entries use the old match ring.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       newest_valid <= '0;
@@ -143,7 +148,7 @@ module bs_sched_ledger
             drained = 1'b0;
           end
         end
-        if (drained) begin
+        if (drained && !match_busy[k]) begin
           out_epoch[k] <= newest_epoch[k];
         end
         if (sof[k]) begin

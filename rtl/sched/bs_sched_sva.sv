@@ -45,7 +45,9 @@ module bs_sched_sva
     input logic        [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc,
     input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count,
     input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count,
-    input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][         2:0] eof_pending
+    input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][         2:0] eof_pending,
+    input logic        [ NUM_STREAMS-1:0]                                       match_busy,
+    input logic        [ NUM_STREAMS-1:0][           EPOCH_W-1:0]               out_epoch
 );
 
   localparam int HOLD_W = 2;
@@ -189,6 +191,20 @@ module bs_sched_sva
     end
   end
 
+  // The output epoch holds while the matcher is busy with the stream
+  logic [NUM_STREAMS-1:0] match_busy_q;
+  logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch_q;
+
+  always_ff @(posedge clk) begin
+    match_busy_q <= match_busy;
+    out_epoch_q  <= out_epoch;
+    if (rst_n && past_valid) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        assert (!match_busy_q[k] || (out_epoch[k] == out_epoch_q[k]));
+      end
+    end
+  end
+
 `ifndef FORMAL
   // Service time the deadline check relies on: dispatch to the last Haar read of a point is
   // at most T_ORI - SCHED_MARGIN, or T_UPRIGHT - SCHED_MARGIN upright. An engine finishes
@@ -327,6 +343,11 @@ module bs_sched_sva
 
   a_halt :
   assert property (@(posedge clk) disable iff (!rst_n) halt |-> !dispatch);
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_match
+    a_epoch_waits_for_matcher :
+    assert property (@(posedge clk) disable iff (!rst_n) match_busy[k] |=> $stable(out_epoch[k]));
+  end
 `endif
 
 endmodule
