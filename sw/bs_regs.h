@@ -5,8 +5,8 @@
 #include <stdint.h>
 
 #define BS_ID_VALUE 0x42535246u
-/* Release 1.0 */
-#define BS_VERSION_VALUE 0x00010000u
+/* Release 1.1 */
+#define BS_VERSION_VALUE 0x00010001u
 #define BS_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define BS_VERSION_MINOR(v) ((v) & 0xFFFFu)
 
@@ -18,9 +18,10 @@
 #define BS_REG_CTRL 0x010u
 #define BS_REG_STATUS 0x014u
 #define BS_REG_CYCLES 0x018u
+#define BS_REG_PARAM2 0x01Cu
 #define BS_REG_ENG_BUSY(e) (0x020u + 4u * (uint32_t)(e))
 
-/* PARAM0 and PARAM1 fields */
+/* PARAM0, PARAM1 and PARAM2 fields */
 #define BS_PARAM0_NUM_STREAMS(v) ((v) & 0xFu)
 #define BS_PARAM0_NUM_ENGINES(v) (((v) >> 4) & 0xFu)
 #define BS_PARAM0_ORIENT_EN(v) (((v) >> 8) & 0x1u)
@@ -29,6 +30,7 @@
 #define BS_PARAM0_QUEUE_DEPTH(v) (((v) >> 16) & 0xFFu)
 #define BS_PARAM1_MAX_WIDTH(v) ((v) & 0xFFFFu)
 #define BS_PARAM1_MAX_HEIGHT(v) (((v) >> 16) & 0xFFFFu)
+#define BS_PARAM2_MATCH_PTS(v) ((v) & 0xFFFFu)
 
 #define BS_CTRL_HALT (1u << 0)
 #define BS_STATUS_IDLE (1u << 0)
@@ -66,8 +68,15 @@
 #define BS_SREG_ERR_STATUS 0x68u
 #define BS_SREG_THRESHOLD 0x6Cu
 #define BS_SREG_STAT_CLEAR 0x7Cu
+#define BS_SREG_MATCH_CFG 0xC4u
+#define BS_SREG_MATCH_BASE_LO 0xC8u
+#define BS_SREG_MATCH_BASE_HI 0xCCu
+#define BS_SREG_MATCH_SIZE 0xD0u
+#define BS_SREG_MATCH_PROD 0xD4u
+#define BS_SREG_MATCH_CONS 0xD8u
+#define BS_SREG_MATCH_STATUS 0xDCu
 
-/* Statistics. Reading CANDIDATES snapshots the others. */
+/* Statistics. Reading CANDIDATES snapshots the others, the match statistics included. */
 #define BS_SREG_STAT_CANDIDATES 0x80u
 #define BS_SREG_STAT_ADMITTED 0x84u
 #define BS_SREG_STAT_REJ_CELL 0x88u
@@ -85,6 +94,12 @@
 #define BS_SREG_STAT_TIMING_ERR 0xB8u
 #define BS_SREG_STAT_OVERRUN_ERR 0xBCu
 #define BS_SREG_STAT_FRAMES 0xC0u
+#define BS_SREG_STAT_MATCH_ENTRIES 0xE4u
+#define BS_SREG_STAT_MATCH_FOUND 0xE8u
+#define BS_SREG_STAT_MATCH_NOT_STORED 0xECu
+#define BS_SREG_STAT_MATCH_DROP_FULL 0xF0u
+#define BS_SREG_STAT_MATCH_DROP_WINDOW 0xF4u
+#define BS_SREG_STAT_MATCH_DROP_BUS 0xF8u
 
 /* CFG, SIZE, PTS, GRID */
 #define BS_CFG_ENABLE (1u << 0)
@@ -118,6 +133,7 @@
 #define BS_IRQ_FRAME_DONE (1u << 0)
 #define BS_IRQ_RING_THRESH (1u << 1)
 #define BS_IRQ_ERROR (1u << 2)
+#define BS_IRQ_MATCH_DONE (1u << 3)
 
 /* ERR_STATUS */
 #define BS_ERR_INGRESS (1u << 0)
@@ -127,6 +143,28 @@
 #define BS_ERR_BUS (1u << 4)
 
 #define BS_STAT_CLEAR_ALL (1u << 0)
+
+/* MATCH_CFG fields. Out-of-range values are stored as the nearest value in range. */
+#define BS_MATCH_CFG_ENABLE (1u << 0)
+#define BS_MATCH_CFG_SIGN (1u << 1)
+#define BS_MATCH_CFG_SHIFT(v) (((v) >> 4) & 0x7u)
+#define BS_MATCH_CFG_RADIUS(v) (((v) >> 8) & 0xFFu)
+#define BS_MATCH_CFG_VISIT_MAX(v) (((v) >> 16) & 0xFFu)
+#define BS_MATCH_CFG_RATIO(v) (((v) >> 24) & 0xFFu)
+#define BS_MATCH_CFG(flags, shift, radius, visit_max, ratio)                  \
+    ((uint32_t)(flags) | (((uint32_t)(shift) & 0x7u) << 4) |                \
+     (((uint32_t)(radius) & 0xFFu) << 8) |                                    \
+     (((uint32_t)(visit_max) & 0xFFu) << 16) | (((uint32_t)(ratio) & 0xFFu) << 24))
+#define BS_MATCH_SHIFT_MIN 5u
+#define BS_MATCH_SHIFT_MAX 7u
+#define BS_MATCH_VISIT_MAX 128u
+/* A ratio r of Euclidean distances is round(256 * r * r), so 0.8 is 164 */
+#define BS_MATCH_RATIO_0_8 164u
+
+/* MATCH_PROD and MATCH_CONS use the ring index fields above, MATCH_STATUS these */
+#define BS_MATCH_STATUS_FILL(v) ((v) & 0x1FFFFu)
+#define BS_MATCH_STATUS_FULL (1u << 24)
+#define BS_MATCH_ENTRY_BYTES 16u
 
 /* Record slot of ring index i: indices count modulo 2 * ring_size */
 static inline uint32_t bs_ring_slot(uint32_t index, uint32_t ring_size)
@@ -158,5 +196,23 @@ typedef struct {
     bs_record_header_t header;
     int16_t descriptor[64];
 } bs_record_t;
+
+/* Match entry, 16 bytes, little endian */
+typedef struct {
+    uint16_t record_index;
+    uint16_t frame_num;
+    uint16_t best_index;
+    uint8_t flags;
+    uint8_t candidates;
+    uint32_t best_dist;
+    uint32_t second_dist;
+} bs_match_entry_t;
+
+#define BS_MATCH_FOUND (1u << 0)
+#define BS_MATCH_RATIO (1u << 1)
+#define BS_MATCH_NO_PREV (1u << 2)
+#define BS_MATCH_PREV_CUT (1u << 3)
+#define BS_MATCH_CAPPED (1u << 4)
+#define BS_MATCH_DIST_NONE 0xFFFFFFFFu
 
 #endif

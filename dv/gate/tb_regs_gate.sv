@@ -54,65 +54,72 @@ module tb_regs_gate;
   logic        [NUM_STREAMS-1:0]                      out_error;
   logic        [NUM_ENGINES-1:0]                      eng_busy;
   logic        [NUM_STREAMS-1:0]                      irq;
+  logic        [MAX_STREAMS-1:0]                      match_cons_wr;
+  logic        [MAX_STREAMS*RING_IDX_W-1:0]           match_cons_wr_idx;
+  logic        [NUM_STREAMS-1:0]                      match_done;
 
   always #1.1765 clk = !clk;
 
 `ifdef BS_GATE_RTL
-`ifdef BS_GATE_LAYOUT
-  bs_regs #(
-      .NUM_STREAMS(NUM_STREAMS),
-      .NUM_ENGINES(NUM_ENGINES),
-      .MAX_WIDTH  (320),
-      .DET_LANES  (1),
-      .QUEUE_DEPTH(64)
-  ) dut (
-`else
-  bs_regs #(
-      .QUEUE_DEPTH(64)
-  ) dut (
-`endif
+  bs_regs_flat dut (
 `else
   bs_regs dut (
 `endif
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .cfg          (cfg),
-      .arm_pending  (arm_pending),
-      .epoch_switch (epoch_switch),
-      .in_epoch     (in_epoch),
-      .out_epoch    (out_epoch),
-      .halt         (halt),
-      .sched_idle   (1'b1),
-      .wr_idle      (1'b1),
-      .cons_wr      (cons_wr),
-      .cons_wr_idx  (cons_wr_idx),
-      .cons_wr_epoch(cons_wr_epoch),
-      .prod_idx     (prod_idx),
-      .cons_idx     (cons_idx),
-      .ring_epoch   (ring_epoch),
-      .iig_evt      (iig_evt),
-      .det_overrun  (det_overrun),
-      .adm_evt      (adm_evt),
-      .threshold    (threshold),
-      .sched_resolve(sched_resolve),
-      .eng_resolve  (eng_resolve),
-      .wr_resolve   (wr_resolve),
-      .frame_done   (frame_done),
-      .ring_full_evt(ring_full_evt),
-      .ring_thresh  (ring_thresh),
-      .out_error    (out_error),
-      .eng_busy     (eng_busy),
-      .irq          (irq)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .paddr                (paddr),
+      .pwdata               (pwdata),
+      .pstrb                (pstrb),
+      .pprot                (pprot),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
+      .cfg                  (cfg),
+      .arm_pending          (arm_pending),
+      .epoch_switch         (epoch_switch),
+      .in_epoch             (in_epoch),
+      .out_epoch            (out_epoch),
+      .halt                 (halt),
+      .sched_idle           (1'b1),
+      .wr_idle              (1'b1),
+      .cons_wr              (cons_wr),
+      .cons_wr_idx          (cons_wr_idx),
+      .cons_wr_epoch        (cons_wr_epoch),
+      .prod_idx             (prod_idx),
+      .cons_idx             (cons_idx),
+      .ring_epoch           (ring_epoch),
+      .iig_evt              (iig_evt),
+      .det_overrun          (det_overrun),
+      .adm_evt              (adm_evt),
+      .threshold            (threshold),
+      .sched_resolve        (sched_resolve),
+      .eng_resolve          (eng_resolve),
+      .wr_resolve           (wr_resolve),
+      .frame_done           (frame_done),
+      .ring_full_evt        (ring_full_evt),
+      .ring_thresh          (ring_thresh),
+      .out_error            (out_error),
+      .eng_busy             (eng_busy),
+      .irq                  (irq),
+      .\mring.cons_wr       (match_cons_wr),
+      .\mring.cons_wr_idx   (match_cons_wr_idx),
+      .\mring.cons_wr_epoch (),
+      .\mring.prod_idx      ('0),
+      .\mring.cons_idx      ('0),
+      .\mring.ring_epoch    ('0),
+      .\mring.fill          ('0),
+      .\mring.full          ('0),
+      .\mring.written       ('0),
+      .\mring.found         ('0),
+      .\mring.drop_full     ('0),
+      .\mring.drop_window   ('0),
+      .\mring.drop_bus      ('0),
+      .match_idle           (1'b1),
+      .match_not_stored     ('0),
+      .match_done           (match_done)
   );
 
   int errors = 0;
@@ -131,6 +138,7 @@ module tb_regs_gate;
     if ($isunknown(arm_pending)) names = {names, " arm_pending"};
     if ($isunknown(halt)) names = {names, " halt"};
     if ($isunknown(cons_wr)) names = {names, " cons_wr"};
+    if ($isunknown(match_cons_wr)) names = {names, " mring.cons_wr"};
     if ($isunknown(irq)) names = {names, " irq"};
     return names;
   endfunction
@@ -212,6 +220,7 @@ module tb_regs_gate;
     ring_thresh = '0;
     out_error = '0;
     eng_busy = '0;
+    match_done = '0;
 
     // Reset from X
     repeat (10) @(posedge clk);
@@ -230,7 +239,7 @@ module tb_regs_gate;
 
     // Identity, shadow registers of the last stream, write-only and unmapped registers
     expect_read(12'h000, 32'h4253_5246, 1'b0);
-    expect_read(12'h004, 32'h0001_0000, 1'b0);
+    expect_read(12'h004, 32'h0001_0001, 1'b0);
     expect_read(12'h008, {8'd0, 8'd64, 4'd0, 2'(DET_LANES), 1'b1, 1'b1, 4'(NUM_ENGINES),
                           4'(NUM_STREAMS)}, 1'b0);
     expect_read(STREAM_BASE + 12'h00C, 32'd1, 1'b0);
@@ -247,6 +256,22 @@ module tb_regs_gate;
     expect_read(STREAM_BASE + 12'h07C, 32'd0, 1'b0);
     expect_read(12'h0FC, 32'd0, 1'b1);
     write(12'h000, 32'd5, 1'b1);
+
+    // Match settings are clamped on write, the match consumer index goes to the writer
+    write(STREAM_BASE + 12'h0C4, 32'hA4C8_0013, 1'b0);
+    expect_read(STREAM_BASE + 12'h0C4, 32'hA480_0153, 1'b0);
+    expect_read(STREAM_BASE + 12'h0E0, 32'd0, 1'b1);
+    expect_read(STREAM_BASE + 12'h0FC, 32'd0, 1'b1);
+    fork
+      write(STREAM_BASE + 12'h0D8, 32'h0002_0123, 1'b0);
+      begin
+        while (match_cons_wr[STREAM] !== 1'b1) @(posedge clk);
+        #0.1;
+        if (match_cons_wr_idx[16*STREAM+:16] !== 16'h0123) begin
+          fail($sformatf("match consumer index %h", match_cons_wr_idx[16*STREAM+:16]));
+        end
+      end
+    join
 
     // Arm the last stream and take the arm at a start of frame
     write(STREAM_BASE + 12'h048, 32'd1, 1'b0);

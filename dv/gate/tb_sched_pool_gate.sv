@@ -165,9 +165,11 @@ module tb_sched_pool_gate;
       .\claim.owner            (claim_owner),
       .eng_resolve             ('0),
       .wr_resolve              (wr_resolve),
+      .match_busy              ('0),
       .resolve                 (resolve),
       .out_epoch               (out_epoch),
       .frame_done              (frame_done),
+      .frame_done_tag          (),
       .idle                    (idle)
   );
 

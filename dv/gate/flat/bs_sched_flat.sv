@@ -109,9 +109,11 @@ module bs_sched_flat
     output logic        [MAX_STREAMS*NUM_SCALES*ENGINE_W-1:0] \claim.owner ,
     input  bs_resolve_t                       [NUM_ENGINES-1:0] eng_resolve,
     input  bs_resolve_t                                       wr_resolve,
+    input  logic                                        [1:0] match_busy,
     output bs_resolve_t                                 [1:0] resolve,
     output logic                           [1:0][EPOCH_W-1:0] out_epoch,
     output logic                                        [1:0] frame_done,
+    output logic                            [1:0][FTAG_W-1:0] frame_done_tag,
     output logic                                              idle
 );
   localparam int POINT_W = $bits(bs_point_t);
@@ -236,21 +238,23 @@ module bs_sched_flat
       .NUM_STREAMS(2),
       .NUM_ENGINES(NUM_ENGINES)
   ) u_sched (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .halt       (halt),
-      .q          (q),
-      .wm         (wm),
-      .disp       (disp),
-      .credit     (credit),
-      .claim      (claim),
-      .eng_resolve(eng_resolve),
-      .wr_resolve (wr_resolve),
-      .resolve    (resolve),
-      .out_epoch  (out_epoch),
-      .frame_done (frame_done),
-      .idle       (idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .halt          (halt),
+      .q             (q),
+      .wm            (wm),
+      .disp          (disp),
+      .credit        (credit),
+      .claim         (claim),
+      .eng_resolve   (eng_resolve),
+      .wr_resolve    (wr_resolve),
+      .match_busy    (match_busy),
+      .resolve       (resolve),
+      .out_epoch     (out_epoch),
+      .frame_done    (frame_done),
+      .frame_done_tag(frame_done_tag),
+      .idle          (idle)
   );
 
 endmodule

@@ -6,7 +6,10 @@ module tb_regs;
   localparam int NUM_STREAMS = 4;
   localparam int NUM_ENGINES = 3;
   localparam int NUM_SOURCES = NUM_STREAMS + NUM_ENGINES + 1;
-  localparam int NUM_STATS = 17;
+  localparam int NUM_STATS = 23;
+  localparam int NUM_BASE_STATS = 17;
+  localparam int NUM_SHADOW = 22;
+  localparam int MATCH_PTS = 2560;
   localparam int HIST = 16;
   localparam int WATCHDOG = 200000;
 
@@ -51,6 +54,11 @@ module tb_regs;
   logic        [NUM_STREAMS-1:0]                 out_error;
   logic        [NUM_ENGINES-1:0]                 eng_busy;
   logic        [NUM_STREAMS-1:0]                 irq;
+  logic                                          match_idle;
+  logic        [NUM_STREAMS-1:0]                 match_not_stored;
+  logic        [NUM_STREAMS-1:0]                 match_done;
+
+  bs_mring_if mring ();
 
   bs_regs #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -60,51 +68,57 @@ module tb_regs;
       .ORIENT_EN  (1'b1),
       .OCTAVE2_EN (1'b1),
       .DET_LANES  (2),
-      .QUEUE_DEPTH(16)
+      .QUEUE_DEPTH(16),
+      .MATCH_PTS  (MATCH_PTS)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .cfg          (cfg),
-      .arm_pending  (arm_pending),
-      .epoch_switch (epoch_switch),
-      .in_epoch     (in_epoch),
-      .out_epoch    (out_epoch),
-      .halt         (halt),
-      .sched_idle   (sched_idle),
-      .wr_idle      (wr_idle),
-      .cons_wr      (cons_wr),
-      .cons_wr_idx  (cons_wr_idx),
-      .cons_wr_epoch(cons_wr_epoch),
-      .prod_idx     (prod_idx),
-      .cons_idx     (cons_idx),
-      .ring_epoch   (ring_epoch),
-      .iig_evt      (iig_evt),
-      .det_overrun  (det_overrun),
-      .adm_evt      (adm_evt),
-      .threshold    (threshold),
-      .sched_resolve(sched_resolve),
-      .eng_resolve  (eng_resolve),
-      .wr_resolve   (wr_resolve),
-      .frame_done   (frame_done),
-      .ring_full_evt(ring_full_evt),
-      .ring_thresh  (ring_thresh),
-      .out_error    (out_error),
-      .eng_busy     (eng_busy),
-      .irq          (irq)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .cfg             (cfg),
+      .arm_pending     (arm_pending),
+      .epoch_switch    (epoch_switch),
+      .in_epoch        (in_epoch),
+      .out_epoch       (out_epoch),
+      .halt            (halt),
+      .sched_idle      (sched_idle),
+      .wr_idle         (wr_idle),
+      .cons_wr         (cons_wr),
+      .cons_wr_idx     (cons_wr_idx),
+      .cons_wr_epoch   (cons_wr_epoch),
+      .prod_idx        (prod_idx),
+      .cons_idx        (cons_idx),
+      .ring_epoch      (ring_epoch),
+      .iig_evt         (iig_evt),
+      .det_overrun     (det_overrun),
+      .adm_evt         (adm_evt),
+      .threshold       (threshold),
+      .sched_resolve   (sched_resolve),
+      .eng_resolve     (eng_resolve),
+      .wr_resolve      (wr_resolve),
+      .frame_done      (frame_done),
+      .ring_full_evt   (ring_full_evt),
+      .ring_thresh     (ring_thresh),
+      .out_error       (out_error),
+      .eng_busy        (eng_busy),
+      .irq             (irq),
+      .mring           (mring),
+      .match_idle      (match_idle),
+      .match_not_stored(match_not_stored),
+      .match_done      (match_done)
   );
 
   longint cycle;
   int unsigned seed;
+  string group;
   int checks;
 
   task automatic fail(input string msg);
@@ -190,11 +204,16 @@ module tb_regs;
     logic [31:0] reset;
   } shadow_reg_t;
 
-  shadow_reg_t shadow_def[18];
-  logic [31:0] shadow_val[NUM_STREAMS][18];
+  shadow_reg_t shadow_def[NUM_SHADOW];
+  logic [31:0] shadow_val[NUM_STREAMS][NUM_SHADOW];
+
+  // Shadow registers 0 to 17 sit at 4 * i, the match settings at 0xC4 to 0xD0
+  function automatic int shadow_offset(input int i);
+    return (i < 18) ? 4 * i : 'hC4 + 4 * (i - 18);
+  endfunction
 
   function automatic void define_shadow();
-    logic [31:0] masks[18] = '{
+    logic [31:0] masks[NUM_SHADOW] = '{
         32'h0000_0003,
         32'h0FFF_0FFF,
         32'h0000_FFFF,
@@ -212,9 +231,13 @@ module tb_regs;
         32'hFFFF_FFFF,
         32'h0000_00FF,
         32'hFFFF_FFFF,
-        32'h0000_00FF
+        32'h0000_00FF,
+        32'hFFFF_FF73,
+        32'hFFFF_FFF0,
+        32'h0000_00FF,
+        32'h0000_FFFF
     };
-    for (int i = 0; i < 18; i++) begin
+    for (int i = 0; i < NUM_SHADOW; i++) begin
       shadow_def[i].mask  = masks[i];
       shadow_def[i].reset = (i == 3) ? 32'h1 : (i == 5) ? 32'h0101 : 32'h0;
     end
@@ -241,6 +264,14 @@ module tb_regs;
     c.ring_thresh = shadow_val[k][13][15:0];
     c.win_base = {shadow_val[k][15][7:0], shadow_val[k][14]};
     c.win_limit = {shadow_val[k][17][7:0], shadow_val[k][16]};
+    c.match_enable = shadow_val[k][18][0];
+    c.match_sign = shadow_val[k][18][1];
+    c.match_shift = shadow_val[k][18][6:4];
+    c.match_radius = shadow_val[k][18][15:8];
+    c.match_visit_max = shadow_val[k][18][23:16];
+    c.match_ratio = shadow_val[k][18][31:24];
+    c.match_base = {shadow_val[k][20][7:0], shadow_val[k][19]};
+    c.match_size = shadow_val[k][21][15:0];
     return c;
   endfunction
 
@@ -248,11 +279,23 @@ module tb_regs;
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
+  // MATCH_CFG fields written out of range are stored as the nearest value in range. A field
+  // whose byte strobe is low is not written, so it keeps its value.
+  function automatic logic [31:0] match_cfg_clamp(input logic [31:0] value, input logic [3:0] strb);
+    logic [31:0] v = value;
+    if (strb[0] && v[6:4] < 3'd5) v[6:4] = 3'd5;
+    if (strb[1] && v[15:8] == 8'd0) v[15:8] = 8'd1;
+    if (strb[2] && v[23:16] == 8'd0) v[23:16] = 8'd1;
+    if (strb[2] && v[23:16] > 8'd128) v[23:16] = 8'd128;
+    return v;
+  endfunction
+
   task automatic shadow_write(input int k, input int i, input logic [31:0] data,
                               input logic [3:0] strb);
     logic [31:0] m = strobe_mask(strb) & shadow_def[i].mask;
-    wr(sreg(k, 4 * i), data, strb);
+    wr(sreg(k, shadow_offset(i)), data, strb);
     shadow_val[k][i] = (shadow_val[k][i] & ~m) | (data & m);
+    if (i == 18) shadow_val[k][i] = match_cfg_clamp(shadow_val[k][i], strb);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -275,6 +318,11 @@ module tb_regs;
       RSN_WINDOW,
       RSN_BUS_ERROR
   };
+
+  // Statistics 0 to 16 sit at 0x80 + 4 * i, the match statistics at 0xE4 to 0xF8
+  function automatic int stat_reg(input int i);
+    return (i < NUM_BASE_STATS) ? 'h80 + 4 * i : 'hE4 + 4 * (i - NUM_BASE_STATS);
+  endfunction
 
   function automatic int stat_of_reason(input bs_reason_e r);
     case (r)
@@ -322,6 +370,18 @@ module tb_regs;
   logic        [NUM_STREAMS-1:0] man_frame_done;
   logic        [NUM_STREAMS-1:0] man_out_error;
 
+  // Match ring state and entry events, index 0 to 5 in statistics order from 17
+  localparam int NUM_MATCH_EVENTS = 6;
+  logic        [NUM_MATCH_EVENTS-1:0][NUM_STREAMS-1:0] auto_match;
+  logic        [NUM_MATCH_EVENTS-1:0][NUM_STREAMS-1:0] man_match;
+  logic        [NUM_STREAMS-1:0]                       man_match_done;
+  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0]       match_prod;
+  logic        [NUM_STREAMS-1:0][RING_IDX_W-1:0]       match_cons;
+  logic        [NUM_STREAMS-1:0][   EPOCH_W-1:0]       match_epoch;
+  logic        [NUM_STREAMS-1:0][  RING_IDX_W:0]       match_fill;
+  logic        [NUM_STREAMS-1:0]                       match_full;
+  logic        [NUM_MATCH_EVENTS-1:0][NUM_STREAMS-1:0] match_evt;
+
   always_comb begin
     iig_evt = auto_iig;
     adm_evt = auto_adm;
@@ -333,6 +393,19 @@ module tb_regs;
     ring_full_evt = auto_ring_full;
     eng_busy = auto_busy;
     out_error = man_out_error;
+    match_evt = auto_match | man_match;
+    mring.written = match_evt[0];
+    mring.found = match_evt[1];
+    match_not_stored = match_evt[2];
+    mring.drop_full = match_evt[3];
+    mring.drop_window = match_evt[4];
+    mring.drop_bus = match_evt[5];
+    match_done = man_match_done;
+    mring.prod_idx = match_prod;
+    mring.cons_idx = match_cons;
+    mring.ring_epoch = match_epoch;
+    mring.fill = match_fill;
+    mring.full = match_full;
   end
 
   always @(negedge clk) begin
@@ -345,7 +418,11 @@ module tb_regs;
     auto_frame_done <= '0;
     auto_ring_full <= '0;
     auto_busy <= '0;
+    auto_match <= '0;
     if (events_on && rst_n) begin
+      for (int i = 0; i < NUM_MATCH_EVENTS; i++) begin
+        for (int k = 0; k < NUM_STREAMS; k++) auto_match[i][k] <= (urand(0, 99) < 20);
+      end
       for (int k = 0; k < NUM_STREAMS; k++) begin
         auto_iig[k] <= bs_iig_evt_t'(urand(0, 99) < 10 ? $urandom : 0);
         auto_adm[k] <= bs_adm_evt_t'(urand(0, 99) < 50 ? $urandom : 0);
@@ -379,6 +456,7 @@ module tb_regs;
         cum[k][14] += iig_evt[k].timing_err;
         cum[k][15] += det_overrun[k];
         cum[k][16] += frame_done[k];
+        for (int i = 0; i < NUM_MATCH_EVENTS; i++) cum[k][NUM_BASE_STATS+i] += match_evt[i][k];
         count_resolve(sched_resolve[k]);
       end
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -403,12 +481,15 @@ module tb_regs;
 
   task automatic test_reset_values();
     expect_rd(12'h000, 32'h4253_5246, "ID");
-    expect_rd(12'h004, 32'h0001_0000, "VERSION");
+    expect_rd(12'h004, 32'h0001_0001, "VERSION");
     expect_rd(12'h008, 32'h0010_0B34, "PARAM0");
     expect_rd(12'h00C, 32'h0320_0500, "PARAM1");
+    expect_rd(12'h01C, 32'(MATCH_PTS), "PARAM2");
     expect_rd(12'h010, 32'h0, "CTRL");
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      for (int i = 0; i < 18; i++) expect_rd(sreg(k, 4 * i), shadow_def[i].reset, "shadow reset");
+      for (int i = 0; i < NUM_SHADOW; i++) begin
+        expect_rd(sreg(k, shadow_offset(i)), shadow_def[i].reset, "shadow reset");
+      end
       expect_rd(sreg(k, 'h48), 0, "ARM");
       expect_rd(sreg(k, 'h4C), 0, "EPOCH");
       expect_rd(sreg(k, 'h50), 0, "RING_PROD");
@@ -419,10 +500,15 @@ module tb_regs;
       expect_rd(sreg(k, 'h64), 0, "IRQ_ENABLE");
       expect_rd(sreg(k, 'h68), 0, "ERR_STATUS");
       expect_rd(sreg(k, 'h7C), 0, "STAT_CLEAR");
-      for (int i = 0; i < NUM_STATS; i++) expect_rd(sreg(k, 'h80 + 4 * i), 0, "statistics");
+      expect_rd(sreg(k, 'hD4), 0, "MATCH_PROD");
+      expect_rd(sreg(k, 'hD8), 0, "MATCH_CONS");
+      expect_rd(sreg(k, 'hDC), 0, "MATCH_STATUS");
+      for (int i = 0; i < NUM_STATS; i++) expect_rd(sreg(k, stat_reg(i)), 0, "statistics");
       if (cfg[k] != '0 || arm_pending[k]) fail("active banks not zero after reset");
     end
-    if (irq != '0 || halt || cons_wr != '0) fail("outputs not idle after reset");
+    if (irq != '0 || halt || cons_wr != '0 || mring.cons_wr != '0) begin
+      fail("outputs not idle after reset");
+    end
   endtask
 
   task automatic test_decode_errors();
@@ -430,11 +516,21 @@ module tb_regs;
     wr(12'h000, 32'h1, 4'hF, 1'b1);
     wr(sreg(0, 'h50), 32'h1, 4'hF, 1'b1);
     wr(sreg(1, 'h80), 32'h1, 4'hF, 1'b1);
-    rd(12'h01C, data, 1'b1);
-    if (data != 0) fail("unmapped read not zero");
+    wr(12'h01C, 32'h1, 4'hF, 1'b1);
     rd(12'h02C, data, 1'b1);
+    if (data != 0) fail("unmapped read not zero");
     rd(sreg(2, 'h70), data, 1'b1);
-    rd(sreg(3, 'hC4), data, 1'b1);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      rd(sreg(k, 'hE0), data, 1'b1);
+      if (data != 0) fail("read of 0xE0 not zero");
+      rd(sreg(k, 'hFC), data, 1'b1);
+      if (data != 0) fail("read of 0xFC not zero");
+      wr(sreg(k, 'hE0), 32'h1, 4'hF, 1'b1);
+      wr(sreg(k, 'hFC), 32'h1, 4'hF, 1'b1);
+    end
+    wr(sreg(1, 'hD4), 32'h1, 4'hF, 1'b1);
+    wr(sreg(1, 'hDC), 32'h1, 4'hF, 1'b1);
+    for (int i = NUM_BASE_STATS; i < NUM_STATS; i++) wr(sreg(2, stat_reg(i)), 32'h1, 4'hF, 1'b1);
     rd(12'h500, data, 1'b1);
     wr(12'h5FC, 32'h1, 4'hF, 1'b1);
     expect_rd(12'h000, 32'h4253_5246, "ID after a write");
@@ -444,16 +540,18 @@ module tb_regs;
   task automatic test_shadow();
     for (int n = 0; n < 300; n++) begin
       int k = urand(0, NUM_STREAMS - 1);
-      int i = urand(0, 17);
+      int i = urand(0, NUM_SHADOW - 1);
       shadow_write(k, i, $urandom, 4'(urand(0, 15)));
       if (urand(0, 3) == 0) begin
         k = urand(0, NUM_STREAMS - 1);
-        i = urand(0, 17);
-        expect_rd(sreg(k, 4 * i), shadow_val[k][i], "shadow");
+        i = urand(0, NUM_SHADOW - 1);
+        expect_rd(sreg(k, shadow_offset(i)), shadow_val[k][i], "shadow");
       end
     end
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      for (int i = 0; i < 18; i++) expect_rd(sreg(k, 4 * i), shadow_val[k][i], "shadow");
+      for (int i = 0; i < NUM_SHADOW; i++) begin
+        expect_rd(sreg(k, shadow_offset(i)), shadow_val[k][i], "shadow");
+      end
       if (cfg[k] != '0) fail("shadow writes reached an active bank");
     end
   endtask
@@ -474,7 +572,7 @@ module tb_regs;
     int new_bank;
 
     // Armed set is copied into the bank of the new epoch
-    for (int i = 0; i < 18; i++) shadow_write(k, i, $urandom, 4'hF);
+    for (int i = 0; i < NUM_SHADOW; i++) shadow_write(k, i, $urandom, 4'hF);
     wr(sreg(k, 'h48), 32'h1);
     expect_rd(sreg(k, 'h48), 1, "ARM pending");
     if (!arm_pending[k]) fail("arm_pending low with the stream armed");
@@ -487,7 +585,7 @@ module tb_regs;
     expect_rd(sreg(k, 'h4C), {22'd0, out_epoch[k], 6'd0, in_epoch[k]}, "EPOCH");
 
     // While the old epoch drains, an arm waits
-    for (int i = 0; i < 18; i++) shadow_write(k, i, $urandom, 4'hF);
+    for (int i = 0; i < NUM_SHADOW; i++) shadow_write(k, i, $urandom, 4'hF);
     wr(sreg(k, 'h48), 32'h1);
     repeat (3) @(posedge clk);
     if (arm_pending[k]) fail("arm_pending while the previous switch drains");
@@ -707,7 +805,7 @@ module tb_regs;
       end
       for (int n = 0; n < 4; n++) begin
         int i = urand(1, NUM_STATS - 1);
-        expect_rd(sreg(k, 'h80 + 4 * i), 32'(snap[k][i]), $sformatf("statistic %0d", i));
+        expect_rd(sreg(k, stat_reg(i)), 32'(snap[k][i]), $sformatf("statistic %0d", i));
       end
     end
 
@@ -724,7 +822,7 @@ module tb_regs;
     wr(sreg(0, 'h7C), 32'h1);
     for (int i = 0; i < NUM_STATS; i++) base[0][i] = cum[0][i];
     expect_rd(sreg(0, 'h80), 0, "candidates after clear");
-    for (int i = 1; i < NUM_STATS; i++) expect_rd(sreg(0, 'h80 + 4 * i), 0, "after clear");
+    for (int i = 1; i < NUM_STATS; i++) expect_rd(sreg(0, stat_reg(i)), 0, "after clear");
     rd(sreg(1, 'h80), data);
     if (data != 32'(stat_at(last_setup, 1, 0))) fail("clear of stream 0 reached stream 1");
   endtask
@@ -737,7 +835,7 @@ module tb_regs;
     longint s;
     events_on = 1'b0;
     repeat (4) @(posedge clk);
-    wr(sreg(k, 'h60), 32'h7);
+    wr(sreg(k, 'h60), 32'hF);
     wr(sreg(k, 'h68), 32'h1F);
     wr(sreg(k, 'h64), 32'h1);
     @(negedge clk);
@@ -760,7 +858,7 @@ module tb_regs;
     rd(sreg(k, 'h80), data);
     s = last_setup;
     for (int i = 1; i < NUM_STATS; i++) begin
-      expect_rd(sreg(k, 'h80 + 4 * i), 32'(stat_at(s, k, i)), $sformatf("statistic %0d", i));
+      expect_rd(sreg(k, stat_reg(i)), 32'(stat_at(s, k, i)), $sformatf("statistic %0d", i));
     end
     expect_rd(sreg(k, 'h60), 32'h1, "IRQ_STATUS after the leave");
     expect_rd(sreg(k, 'h68), 32'h0, "ERR_STATUS after the leave");
@@ -774,9 +872,16 @@ module tb_regs;
     if (!halt) fail("HALT not driven");
     sched_idle = 1'b1;
     wr_idle = 1'b0;
+    match_idle = 1'b1;
     expect_rd(12'h014, 0, "IDLE with the writer busy");
     wr_idle = 1'b1;
+    match_idle = 1'b0;
+    expect_rd(12'h014, 0, "IDLE with the matcher busy");
+    match_idle = 1'b1;
     expect_rd(12'h014, 1, "IDLE");
+    sched_idle = 1'b0;
+    expect_rd(12'h014, 0, "IDLE with the scheduler busy");
+    sched_idle = 1'b1;
     wr(12'h010, 32'h0, 4'h0);
     expect_rd(12'h010, 1, "CTRL kept with no strobe");
     wr(12'h010, 32'h0);
@@ -797,7 +902,7 @@ module tb_regs;
     repeat (3) @(negedge clk);
     if (pready) fail("pready high in reset");
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      for (int i = 0; i < 18; i++) shadow_val[k][i] = shadow_def[i].reset;
+      for (int i = 0; i < NUM_SHADOW; i++) shadow_val[k][i] = shadow_def[i].reset;
       for (int i = 0; i < NUM_STATS; i++) base[k][i] = cum[k][i];
     end
     // Setup phase in the first cycle after rst_n rises
@@ -822,13 +927,323 @@ module tb_regs;
     shadow_val[1][3] = 32'h7;
     expect_rd(sreg(1, 'h0C), 32'h7, "write in the first cycle after reset");
     expect_rd(sreg(0, 'h0C), 32'h1, "WEIGHT back to its reset value");
+    expect_rd(sreg(0, 'hC4), 32'h0, "MATCH_CFG back to its reset value");
+    expect_rd(sreg(0, 'hD0), 32'h0, "MATCH_SIZE back to its reset value");
     if (cfg != '0) fail("active banks not cleared by reset");
     rd(sreg(0, 'h80), data);
     if (data != 0) fail("statistics not cleared by reset");
   endtask
 
+  // MATCH_CFG clamping on write, field by field and by byte strobe
+  task automatic test_match_clamp();
+    int k = 3;
+    // A write of byte 3 alone right after reset leaves the other fields at 0
+    shadow_write(k, 18, 32'h1100_0000, 4'b1000);
+    expect_rd(sreg(k, 'hC4), 32'h1100_0000, "MATCH_CFG ratio only");
+    k = 0;
+    shadow_write(k, 18, 32'h0000_0000, 4'hF);
+    expect_rd(sreg(k, 'hC4), 32'h0001_0150, "MATCH_CFG all zero");
+    shadow_write(k, 18, 32'hFFFF_FFFF, 4'hF);
+    expect_rd(sreg(k, 'hC4), 32'hFF80_FF73, "MATCH_CFG all ones");
+    shadow_write(k, 18, 32'h0081_0040, 4'hF);
+    expect_rd(sreg(k, 'hC4), 32'h0080_0150, "MATCH_CFG shift 4, radius 0, visits 129");
+    shadow_write(k, 18, 32'h0080_2060, 4'hF);
+    expect_rd(sreg(k, 'hC4), 32'h0080_2060, "MATCH_CFG in range");
+    shadow_write(k, 18, 32'hA400_0000, 4'b1000);
+    expect_rd(sreg(k, 'hC4), 32'hA480_2060, "MATCH_CFG ratio byte");
+    shadow_write(k, 18, 32'h0000_0000, 4'b0010);
+    expect_rd(sreg(k, 'hC4), 32'hA480_0160, "MATCH_CFG radius byte 0");
+    shadow_write(k, 18, 32'h0000_0030, 4'b0001);
+    expect_rd(sreg(k, 'hC4), 32'hA480_0150, "MATCH_CFG shift byte 3");
+    shadow_write(k, 18, 32'h00FF_0000, 4'b0100);
+    expect_rd(sreg(k, 'hC4), 32'hA480_0150, "MATCH_CFG visits 255");
+    shadow_write(k, 18, 32'h0000_0000, 4'b0100);
+    expect_rd(sreg(k, 'hC4), 32'hA401_0150, "MATCH_CFG visits 0");
+    for (int v = 0; v < 256; v += 17) begin
+      for (int shift = 0; shift < 8; shift++) begin
+        shadow_write(k, 18, {8'(v), 8'(v), 8'(v), 1'b0, 3'(shift), 4'(v)}, 4'hF);
+        expect_rd(sreg(k, 'hC4), shadow_val[k][18], "MATCH_CFG sweep");
+      end
+    end
+
+    // Match ring base and size
+    shadow_write(k, 19, 32'h8765_432F, 4'hF);
+    shadow_write(k, 20, 32'hFFFF_FF84, 4'hF);
+    shadow_write(k, 21, 32'hFFFF_8000, 4'hF);
+    expect_rd(sreg(k, 'hC8), 32'h8765_4320, "MATCH_BASE_LO");
+    expect_rd(sreg(k, 'hCC), 32'h0000_0084, "MATCH_BASE_HI");
+    expect_rd(sreg(k, 'hD0), 32'h0000_8000, "MATCH_SIZE");
+    for (int j = 0; j < NUM_STREAMS; j++) begin
+      if (cfg[j] != '0) fail("match settings reached an active bank without an arm");
+    end
+  endtask
+
+  // Match settings go through the shadow set into each bank in turn
+  task automatic test_match_arm();
+    int k = 0;
+    int bank;
+    bs_cfg_t first;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 18; i < NUM_SHADOW; i++) shadow_write(k, i, $urandom, 4'hF);
+      shadow_write(k, 0, 32'h1, 4'hF);
+      wr(sreg(k, 'h48), 32'h1);
+      bank = 1 - int'(out_epoch[k][0]);
+      take_arm(k);
+      if (cfg[k][bank] != expected_cfg(k)) begin
+        fail($sformatf("match settings not in bank %0d after arm %0d", bank, pass));
+      end
+      if (pass == 0) begin
+        first = cfg[k][bank];
+      end else if (cfg[k][1-bank] != first) begin
+        fail("the bank of the first arm changed with the second");
+      end
+      if (cfg[k][bank].match_visit_max == '0 || cfg[k][bank].match_visit_max > 8'd128 ||
+          cfg[k][bank].match_shift < 3'd5 || cfg[k][bank].match_radius == '0) begin
+        fail("match settings out of range in an active bank");
+      end
+      @(negedge clk);
+      out_epoch[k] = in_epoch[k];
+    end
+  endtask
+
+  // Match ring indices read back, consumer writes go to the writer with their epoch
+  task automatic test_match_ring();
+    int k = 1;
+    int seen;
+    @(negedge clk);
+    match_prod[k] = 16'h1234;
+    match_cons[k] = 16'h0456;
+    match_epoch[k] = 2'd2;
+    match_fill[k] = 17'h0_8000;
+    match_full[k] = 1'b1;
+    match_prod[2] = 16'hFFFF;
+    expect_rd(sreg(k, 'hD4), 32'h0002_1234, "MATCH_PROD");
+    expect_rd(sreg(k, 'hD8), 32'h0002_0456, "MATCH_CONS read");
+    expect_rd(sreg(k, 'hDC), 32'h0100_8000, "MATCH_STATUS full");
+    @(negedge clk);
+    match_fill[k] = 17'h1_0001;
+    match_full[k] = 1'b0;
+    expect_rd(sreg(k, 'hDC), 32'h0001_0001, "MATCH_STATUS fill");
+    expect_rd(sreg(2, 'hD4), 32'h0000_FFFF, "MATCH_PROD of stream 2");
+
+    // The epoch of the write is passed as written, whatever the current match ring epoch,
+    // so that the writer can drop a write meant for an old ring. Bytes with a low strobe
+    // are taken as zero.
+    for (int n = 0; n < 4; n++) begin
+      logic [31:0] value;
+      logic [3:0] strb;
+      logic [31:0] taken;
+      value = $urandom | 32'h0003_0101;
+      case (n)
+        0: strb = 4'hF;
+        1: strb = 4'b0011;
+        2: strb = 4'b0100;
+        default: strb = 4'(urand(0, 15));
+      endcase
+      taken = value & strobe_mask(strb);
+      seen = 0;
+      fork
+        wr(sreg(k, 'hD8), value, strb);
+        begin
+          repeat (6) begin
+            @(posedge clk);
+            if (mring.cons_wr[k]) begin
+              seen++;
+              if (mring.cons_wr_idx[k] != taken[15:0] ||
+                  mring.cons_wr_epoch[k] != taken[17:16]) begin
+                fail($sformatf("match consumer write %h epoch %0d, expected %h epoch %0d",
+                               mring.cons_wr_idx[k], mring.cons_wr_epoch[k], taken[15:0],
+                               taken[17:16]));
+              end
+            end
+            for (int j = 0; j < NUM_STREAMS; j++) begin
+              if (j != k && mring.cons_wr[j]) fail("match consumer write on the wrong stream");
+            end
+            if (cons_wr != '0) fail("match consumer write reached the record ring");
+          end
+        end
+      join
+      if (seen != 1) fail($sformatf("match consumer write passed %0d times", seen));
+    end
+    // The writer ignored the writes here, so the read still shows its index
+    expect_rd(sreg(k, 'hD8), 32'h0002_0456, "MATCH_CONS read after the writes");
+
+    // A record ring consumer write does not reach the match ring
+    fork
+      wr(sreg(k, 'h54), 32'h0001_0009);
+      begin
+        repeat (6) begin
+          @(posedge clk);
+          if (mring.cons_wr != '0) fail("record consumer write reached the match ring");
+        end
+      end
+    join
+    @(negedge clk);
+    match_prod = '0;
+    match_cons = '0;
+    match_epoch = '0;
+    match_fill = '0;
+    match_full = '0;
+  endtask
+
+  // MATCH_DONE, its W1C against a new event, and the error bits set by match entries
+  task automatic test_match_irq();
+    int k = 3;
+    logic [31:0] data;
+    wr(sreg(k, 'h64), 32'hFFFF_FFFF);
+    expect_rd(sreg(k, 'h64), 32'hF, "IRQ_ENABLE with MATCH_DONE");
+    wr(sreg(k, 'h64), 32'h8);
+    @(negedge clk);
+    man_match_done[k] = 1'b1;
+    @(negedge clk);
+    man_match_done[k] = 1'b0;
+    @(negedge clk);
+    if (!irq[k]) fail("irq low after MATCH_DONE");
+    if (irq[2]) fail("MATCH_DONE of stream 3 raised the irq of stream 2");
+    expect_rd(sreg(k, 'h60), 32'h8, "MATCH_DONE");
+    expect_rd(sreg(2, 'h60), 32'h0, "IRQ_STATUS of stream 2");
+    wr(sreg(k, 'h60), 32'h8);
+    repeat (2) @(negedge clk);
+    if (irq[k]) fail("irq high after clearing MATCH_DONE");
+    expect_rd(sreg(k, 'h60), 32'h0, "MATCH_DONE cleared");
+
+    // W1C in the cycle of a new MATCH_DONE keeps the bit
+    fork
+      wr(sreg(k, 'h60), 32'h8);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        man_match_done[k] = 1'b1;
+        @(negedge clk);
+        man_match_done[k] = 1'b0;
+      end
+    join
+    expect_rd(sreg(k, 'h60), 32'h8, "MATCH_DONE on the clearing edge kept");
+    wr(sreg(k, 'h60), 32'h8);
+    expect_rd(sreg(k, 'h60), 32'h0, "MATCH_DONE cleared again");
+
+    // Entry events that are not errors set no error bit
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) man_match[i][k] = 1'b1;
+    @(negedge clk);
+    man_match = '0;
+    @(negedge clk);
+    expect_rd(sreg(k, 'h68), 32'h0, "ERR_STATUS after entry events");
+    expect_rd(sreg(k, 'h60), 32'h0, "IRQ_STATUS after entry events");
+
+    // An entry outside the window, then an entry dropped for a bus error
+    wr(sreg(k, 'h64), 32'h4);
+    @(negedge clk);
+    man_match[4][k] = 1'b1;
+    @(negedge clk);
+    man_match = '0;
+    @(negedge clk);
+    if (!irq[k]) fail("irq low after an entry outside the window");
+    expect_rd(sreg(k, 'h68), 32'h08, "ERR_STATUS window from an entry");
+    expect_rd(sreg(k, 'h60), 32'h4, "ERROR from an entry");
+    wr(sreg(k, 'h68), 32'h08);
+    wr(sreg(k, 'h60), 32'h4);
+    @(negedge clk);
+    man_match[5][k] = 1'b1;
+    @(negedge clk);
+    man_match = '0;
+    expect_rd(sreg(k, 'h68), 32'h10, "ERR_STATUS bus error from an entry");
+    expect_rd(sreg(k, 'h60), 32'h4, "ERROR from an entry bus error");
+    for (int j = 0; j < NUM_STREAMS; j++) begin
+      if (j != k) expect_rd(sreg(j, 'h68), 32'h0, "ERR_STATUS of another stream");
+    end
+
+    // An entry error in the cycle of the W1C that clears the same bit keeps it
+    fork
+      wr(sreg(k, 'h68), 32'h10);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        man_match[5][k] = 1'b1;
+        @(negedge clk);
+        man_match = '0;
+      end
+    join
+    expect_rd(sreg(k, 'h68), 32'h10, "bus error bit on the clearing edge kept");
+    wr(sreg(k, 'h68), 32'h1F);
+    wr(sreg(k, 'h60), 32'hF);
+    wr(sreg(k, 'h64), 32'h0);
+    rd(sreg(k, 'h60), data);
+    if (data != 0) fail("IRQ_STATUS not clear at the end");
+  endtask
+
+  // STAT_CLEAR with match entry events in its setup phase (cleared), its access phase
+  // (counted) and the cycle after (counted), then the snapshot of the match counters
+  task automatic test_match_clear();
+    int k = 2;
+    longint s;
+    logic [31:0] data;
+    int expected[NUM_MATCH_EVENTS];
+    events_on = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = sreg(k, 'h7C);
+    pwdata = 32'h1;
+    pstrb = 4'hF;
+    s = cycle;
+    for (int i = 0; i < NUM_MATCH_EVENTS; i++) man_match[i][k] = 1'b1;
+    man_frame_done[k] = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    for (int i = 0; i < NUM_MATCH_EVENTS; i++) begin
+      man_match[i][k] = (i % 2 == 0);
+      expected[i] = (i % 2 == 0) ? 1 : 0;
+    end
+    man_frame_done[k] = 1'b1;
+    @(posedge clk);
+    if (!pready) fail("STAT_CLEAR access waited");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    for (int i = 0; i < NUM_MATCH_EVENTS; i++) begin
+      man_match[i][k] = (i < 2);
+      if (i < 2) expected[i]++;
+    end
+    man_frame_done[k] = 1'b0;
+    @(negedge clk);
+    man_match = '0;
+    for (int i = 0; i < NUM_STATS; i++) base[k][i] = cum_hist[int'(s % HIST)][k][i];
+
+    repeat (3) @(negedge clk);
+    rd(sreg(k, 'h80), data);
+    if (data != 0) fail("STAT_CANDIDATES after the clear");
+    for (int i = 0; i < NUM_MATCH_EVENTS; i++) begin
+      expect_rd(sreg(k, stat_reg(NUM_BASE_STATS + i)), 32'(expected[i]),
+                $sformatf("match statistic %0d after the clear", i));
+      if (stat_at(last_setup, k, NUM_BASE_STATS + i) != expected[i]) begin
+        fail("reference of the match statistics after the clear");
+      end
+    end
+    expect_rd(sreg(k, 'hC0), 32'h1, "STAT_FRAMES after the clear");
+
+    // New events are not in the snapshot until the next read of STAT_CANDIDATES
+    @(negedge clk);
+    for (int i = 0; i < NUM_MATCH_EVENTS; i++) man_match[i][k] = 1'b1;
+    @(negedge clk);
+    man_match = '0;
+    repeat (3) @(negedge clk);
+    expect_rd(sreg(k, stat_reg(NUM_BASE_STATS)), 32'(expected[0]), "snapshot held");
+    rd(sreg(k, 'h80), data);
+    for (int i = 0; i < NUM_MATCH_EVENTS; i++) begin
+      expect_rd(sreg(k, stat_reg(NUM_BASE_STATS + i)), 32'(expected[i] + 1),
+                $sformatf("match statistic %0d after the next snapshot", i));
+    end
+    wr(sreg(k, 'h60), 32'hF);
+    wr(sreg(k, 'h68), 32'h1F);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // +group=match runs the match register tests alone, after the reset and decode checks
+    if (!$value$plusargs("group=%s", group)) group = "all";
     void'($urandom(seed));
     cycle = 0;
     checks = 0;
@@ -845,6 +1260,14 @@ module tb_regs;
     out_epoch = '0;
     sched_idle = 1'b0;
     wr_idle = 1'b0;
+    match_idle = 1'b0;
+    match_prod = '0;
+    match_cons = '0;
+    match_epoch = '0;
+    match_fill = '0;
+    match_full = '0;
+    man_match = '0;
+    man_match_done = '0;
     prod_idx = '0;
     cons_idx = '0;
     ring_epoch = '0;
@@ -857,7 +1280,7 @@ module tb_regs;
     man_out_error = '0;
     define_shadow();
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      for (int i = 0; i < 18; i++) shadow_val[k][i] = shadow_def[i].reset;
+      for (int i = 0; i < NUM_SHADOW; i++) shadow_val[k][i] = shadow_def[i].reset;
       for (int i = 0; i < NUM_STATS; i++) begin
         cum[k][i]  = 0;
         base[k][i] = 0;
@@ -872,18 +1295,36 @@ module tb_regs;
     test_reset_values();
     $display("cycle %0d: decode_errors", cycle);
     test_decode_errors();
-    $display("cycle %0d: shadow", cycle);
-    test_shadow();
-    $display("cycle %0d: arm", cycle);
-    test_arm();
-    $display("cycle %0d: ring", cycle);
-    test_ring();
-    $display("cycle %0d: irq", cycle);
-    test_irq();
+    $display("cycle %0d: match_clamp", cycle);
+    test_match_clamp();
+    if (group == "all") begin
+      $display("cycle %0d: shadow", cycle);
+      test_shadow();
+      $display("cycle %0d: arm", cycle);
+      test_arm();
+    end
+    $display("cycle %0d: match_arm", cycle);
+    test_match_arm();
+    if (group == "all") begin
+      $display("cycle %0d: ring", cycle);
+      test_ring();
+    end
+    $display("cycle %0d: match_ring", cycle);
+    test_match_ring();
+    if (group == "all") begin
+      $display("cycle %0d: irq", cycle);
+      test_irq();
+    end
+    $display("cycle %0d: match_irq", cycle);
+    test_match_irq();
     $display("cycle %0d: stats", cycle);
     test_stats();
-    $display("cycle %0d: leave", cycle);
-    test_leave();
+    $display("cycle %0d: match_clear", cycle);
+    test_match_clear();
+    if (group == "all") begin
+      $display("cycle %0d: leave", cycle);
+      test_leave();
+    end
     $display("cycle %0d: halt", cycle);
     test_halt();
     $display("cycle %0d: reset_exit", cycle);
