@@ -2,8 +2,9 @@ Register file (bs_regs)
 =======================
 
 The register file is the APB4 slave of the block. It holds one shadow set of settings per
-stream, turns an armed shadow set into active settings at a frame boundary, keeps the
-statistics counters and drives one interrupt per stream. Offsets, fields and access types
+stream, turns an armed shadow set into active settings at a frame boundary, passes the
+consumer indices of the record and match rings to the writer, keeps the statistics
+counters and drives one interrupt per stream. Offsets, fields and access types
 are listed in the register map of the interface description, and this section gives the
 behaviour behind them.
 
@@ -20,8 +21,8 @@ Read data is taken in the setup phase of the transfer. A read therefore returns 
 register as it stood in the cycle where ``psel`` rose, and a read right after a write to
 the same register returns the new value. A write takes effect at the clock edge that ends
 its access phase. Strobes are honoured on read-write registers. On registers written for
-an action (``ARM``, ``RING_CONS``, ``STAT_CLEAR`` and the W1C registers) a byte whose strobe
-is low is taken as zero.
+an action (``ARM``, ``RING_CONS``, ``MATCH_CONS``, ``STAT_CLEAR`` and the W1C registers) a
+byte whose strobe is low is taken as zero.
 
 An address that maps no register, including stream registers of streams beyond
 ``NUM_STREAMS`` and ``ENG_BUSY`` of engines beyond ``NUM_ENGINES``, reads zero and completes
@@ -31,9 +32,9 @@ Unused bits read zero and ignore writes.
 Shadow and active settings
 --------------------------
 
-Each stream has a shadow set (``CFG`` to ``WIN_LIMIT_HI``) that software writes freely and
-reads back, and two active banks that the rest of the block uses, ``cfg[k][0]`` and
-``cfg[k][1]``. A frame runs under a configuration epoch, and the bank of epoch E is
+Each stream has a shadow set (``CFG`` to ``WIN_LIMIT_HI`` and ``MATCH_CFG`` to
+``MATCH_SIZE``) that software writes freely and reads back, and two active banks that the
+rest of the block uses, ``cfg[k][0]`` and ``cfg[k][1]``. A frame runs under a configuration epoch, and the bank of epoch E is
 ``cfg[k][E mod 2]``. At most two epochs of a stream are live, the one being ingested and the
 one whose points are still draining, so the bank of the older epoch stays untouched while
 it drains.
@@ -51,11 +52,25 @@ sends an epoch-only start token, so ``out_epoch[k]`` follows once the older poin
 drained, and a later arm with ``ENABLE`` = 1 is taken at a start of frame as usual.
 
 After reset both banks are zero, so no stream is enabled until its first arm is taken.
-Shadow registers reset to zero except ``WEIGHT`` (1) and ``GRID`` (1 by 1).
+Shadow registers reset to zero except ``WEIGHT`` (1) and ``GRID`` (1 by 1). ``MATCH_CFG``
+resets to zero too, although 0 is outside the range of three of its fields, and a set
+armed without a write to it has matching off.
 
-The output settings (ring, window and weight) of stream k are those of bank
-``out_epoch[k] mod 2``. The record writer switches to them when ``out_epoch[k]`` changes, as
-described for the writer.
+The output settings (ring, window, weight, the match settings and the match ring) of
+stream k are those of bank ``out_epoch[k] mod 2``. The record writer and the matcher
+switch to them when ``out_epoch[k]`` changes, as described for those units.
+
+Match settings
+--------------
+
+A write to ``MATCH_CFG`` stores each field of a written byte as the nearest value in its
+range: ``BUCKET_SHIFT`` below 5 becomes 5, ``RADIUS`` 0 becomes 1, and ``VISIT_MAX`` 0 becomes
+1 and above 128 becomes 128. The clamp applies to the value after the strobes are merged,
+and only to fields whose byte strobe is high. A field in a byte that is not written keeps
+its value, so a write of ``RATIO`` alone right after reset leaves the other fields at 0. For
+example, a full write of ``0x00C8_0040`` reads back as ``0x0080_0150``. The rule that
+``RADIUS`` is at most 2\ :sup:`k` depends on two fields and is applied by the matcher when
+the settings take effect, so ``MATCH_CFG`` reads back the radius as written.
 
 Ring registers
 --------------
@@ -75,10 +90,18 @@ the indices and the ring size of the output bank, two cycles behind the indices.
 set by the first record of the stream dropped for a bus error and cleared when
 ``out_epoch[k]`` changes.
 
+The match ring works the same way through ``bs_mring_if``. ``MATCH_PROD`` and
+``MATCH_CONS`` read ``mring.prod_idx[k]`` and ``mring.cons_idx[k]`` with
+``mring.ring_epoch[k]``. A write to ``MATCH_CONS`` pulses ``mring.cons_wr[k]`` on the clock
+edge that ends the access, with the index and the epoch of bits 17:16, and the writer takes
+it only if the epoch matches its match ring epoch, as for ``RING_CONS``. ``MATCH_STATUS``
+reads the writer's ``mring.fill[k]`` and ``mring.full[k]`` as they stand in the setup cycle
+of the read. There is no final index register for the match ring.
+
 Interrupts
 ----------
 
-``IRQ_STATUS`` of stream k has three bits:
+``IRQ_STATUS`` of stream k has four bits:
 
 .. list-table::
    :header-rows: 1
@@ -90,13 +113,36 @@ Interrupts
    * - 1 ``RING_THRESH``
      - every cycle in which ``ring_thresh[k]`` is high
    * - 2 ``ERROR``
-     - any event that sets a bit of ``ERR_STATUS``
+     - any event that sets a bit of ``ERR_STATUS``, and ``out_error[k]``
+   * - 3 ``MATCH_DONE``
+     - ``match_done[k]``, the matcher has ended every entry of the frames done so far
 
 ``RING_THRESH`` follows the level, so writing 1 to clear it only works once the ring has
 been drained below the threshold. This way a handler that leaves records behind is
-interrupted again. ``ERR_STATUS`` bits are set by an ingress line or frame error, a line
-period violation, a detector overrun, a record dropped for ``WINDOW`` and a record dropped
-for ``BUS_ERROR`` (from ``wr_resolve``), in bit order 0 to 4.
+interrupted again.
+
+``ERR_STATUS`` bits are set by these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - 0
+     - ``iig_evt[k].ingress_err``
+   * - 1
+     - ``iig_evt[k].timing_err``
+   * - 2
+     - ``det_overrun[k]``
+   * - 3
+     - a record dropped for ``WINDOW`` (from ``wr_resolve``), or ``mring.drop_window[k]``
+   * - 4
+     - a record dropped for ``BUS_ERROR`` (from ``wr_resolve``), or ``mring.drop_bus[k]``
+
+Entries are treated like records, so every entry dropped while the output is halted by a
+bus error sets bit 4 again, the entry that got the error response included. Bit 4 is not
+taken from ``out_error[k]``, because that pulse also comes with records dropped for
+``WINDOW``.
 
 A status bit is set on the clock edge after its event. ``irq[k]`` is a flop, high in the
 cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. A W1C write and a new event on
@@ -131,6 +177,12 @@ in one cycle adds 2.
      - ``det_overrun[k]``
    * - ``STAT_FRAMES``
      - ``frame_done[k]``
+   * - ``STAT_MATCH_ENTRIES``, ``_FOUND``
+     - ``mring.written[k]``, ``mring.found[k]``
+   * - ``STAT_MATCH_NOT_STORED``
+     - ``match_not_stored[k]``
+   * - ``STAT_MATCH_DROP_FULL``, ``_WINDOW``, ``_BUS``
+     - ``mring.drop_full[k]``, ``drop_window[k]``, ``drop_bus[k]``
 
 A resolve is matched by its ``stream`` field, not by the position of the input it came on.
 A read whose setup phase is in cycle s returns every event up to cycle s - 2, because an
@@ -138,10 +190,10 @@ event is registered once before it is added.
 
 Reading ``STAT_CANDIDATES`` returns its live value and, in the same setup cycle, copies
 every other counter of the stream into a snapshot, and the reads of ``0x84`` to ``0xC0``
-return the snapshot. A read of ``STAT_CANDIDATES`` and the other counters in a row thus
-gives one consistent set, cut at the same cycle s - 2. Later events show in the next
+and ``0xE4`` to ``0xF8`` return the snapshot. A read of ``STAT_CANDIDATES`` and the other
+counters in a row thus gives one consistent set, cut at the same cycle s - 2. Later events show in the next
 snapshot. Writing 1 to ``STAT_CLEAR`` zeroes the live counters and the snapshot of the
-stream on the edge that ends its access phase. Events up to the cycle before the access
+stream, the match counters included, on the edge that ends its access phase. Events up to the cycle before the access
 phase are cleared, and events from the access phase on are counted. ``STAT_CLEAR`` reads
 zero.
 
@@ -153,9 +205,9 @@ of ``ENG_BUSY[e]`` divided by the change of ``CYCLES`` between two such reads.
 Global control
 --------------
 
-``CTRL.HALT`` drives ``halt``. ``STATUS.IDLE`` is ``sched_idle & wr_idle``, taken through a
-flop. To reset the block alone, software sets ``HALT``, waits until ``IDLE`` reads 1, and
-then resets.
+``CTRL.HALT`` drives ``halt``. ``STATUS.IDLE`` is ``sched_idle & wr_idle & match_idle``,
+taken through a flop. To reset the block alone, software sets ``HALT``, waits until
+``IDLE`` reads 1, and then resets. ``PARAM2`` reads the build parameter ``MATCH_PTS``.
 
 ``THRESHOLD`` reads the admission threshold of the newest frame live. ``EPOCH`` reads
 ``in_epoch[k]`` and ``out_epoch[k]``.

@@ -345,18 +345,26 @@ by ``eng_resolve[e]`` (``ROW_LOST``) or by ``wr_resolve`` (``EMITTED``, ``WINDOW
 ``BUS_ERROR``), each of which carries the point's stream, frame tag and epoch.
 
 ``frame_done[k]`` pulses for one cycle once ``q.eof`` has arrived for a frame and that
-frame's count is 0. When several frames of one stream become done together, they pulse
-in successive cycles. Frames four apart share a tag. If records of frame f are still held
+frame's count is 0, and ``frame_done_tag[k]`` gives that frame's tag in the same cycle.
+When several frames of one stream become done together, they pulse in successive cycles.
+Frames four apart share a tag. If records of frame f are still held
 (for example by a long write stall) when the end of frame f + 4 arrives, both ends wait
 for the shared count to reach 0 and then pulse in successive cycles, so frame f can
 be reported late but is never lost. Up to six ends can wait on one tag.
 
 ``out_epoch[k]`` starts at 0. After ``q.sof`` with epoch ``p`` it moves to ``p`` in the cycle
-after the counts of every other epoch of the stream are all 0. Until then, heads of
-epoch ``p`` are not dispatched. A disabled frame that took an arm sends an epoch-only start
-token, which arrives here as ``q.sof`` with the new epoch and the tag of the stream's last
-frame. The stale rule sees no new frame in it, and the output epoch of a stopped stream
-follows its ingest epoch as it does for a running one.
+after the counts of every other epoch of the stream are all 0 and ``match_busy[k]`` is
+low. Until then, heads of epoch ``p`` are not dispatched. A disabled frame that took an arm
+sends an epoch-only start token, which arrives here as ``q.sof`` with the new epoch and the
+tag of the stream's last frame. The stale rule sees no new frame in it, and the output
+epoch of a stopped stream follows its ingest epoch as it does for a running one.
+
+``match_busy[k]`` is high while the matcher holds a record of the stream whose entry has
+not ended. Such a record belongs to the old settings, because no point of epoch ``p`` has
+been dispatched yet, so the wait keeps the old match ring in use until its last entry is
+written or dropped. The matcher must raise ``match_busy[k]`` no later than the cycle in
+which the record's resolve reaches the ledger, or the old epoch could look drained for a
+cycle. With ``match_busy`` tied low the ledger behaves as before.
 
 ``idle`` is high when no dispatched point is unresolved and no dispatch is pending in
 the decision stages.
@@ -377,6 +385,9 @@ model of the unit must also satisfy:
   slot, or of a stream and scale claimed by another engine.
 - Stream ``k`` loses at most ``n(k, j)`` contested decisions in a row to stream ``j``
   (see Bounded wait).
+- ``out_epoch[k]`` does not change in the cycle after one in which ``match_busy[k]`` is
+  high. The formal harnesses tie ``match_busy`` low, so this one is checked only in
+  simulations that drive it.
 - Every point reaches ``haar_done`` within ``T_ORI - SCHED_MARGIN`` cycles of its
   dispatch, or ``T_UPRIGHT - SCHED_MARGIN`` upright (simulation only, because the formal
   harness lets its engines finish at free times).
