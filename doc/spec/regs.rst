@@ -13,9 +13,9 @@ APB timing
 
 Every transfer completes without wait states, with ``pready`` high in its access phase.
 ``pready`` is low in every cycle in which ``rst_n`` is low, including the cycle before the
-first reset edge, and in the first cycle after ``rst_n`` rises. It is high from then on. A transfer whose access phase sees ``pready`` low
-simply waits, so an access that starts in the first cycle after reset completes one cycle
-later and is otherwise normal.
+first reset edge, and in the first cycle after ``rst_n`` rises. It is high from then on. A
+transfer whose access phase sees ``pready`` low simply waits, so an access that starts in
+the first cycle after reset completes one cycle later and is otherwise normal.
 
 Read data is taken in the setup phase of the transfer. A read therefore returns the
 register as it stood in the cycle where ``psel`` rose, and a read right after a write to
@@ -34,10 +34,10 @@ Shadow and active settings
 
 Each stream has a shadow set (``CFG`` to ``WIN_LIMIT_HI`` and ``MATCH_CFG`` to
 ``MATCH_SIZE``) that software writes freely and reads back, and two active banks that the
-rest of the block uses, ``cfg[k][0]`` and ``cfg[k][1]``. A frame runs under a configuration epoch, and the bank of epoch E is
-``cfg[k][E mod 2]``. At most two epochs of a stream are live, the one being ingested and the
-one whose points are still draining, so the bank of the older epoch stays untouched while
-it drains.
+rest of the block uses, ``cfg[k][0]`` and ``cfg[k][1]``. A frame runs under a configuration
+epoch, and the bank of epoch E is ``cfg[k][E mod 2]``. At most two epochs of a stream are
+live, the one being ingested and the one whose points are still draining, so the bank of the
+older epoch stays untouched while it drains.
 
 Writing 1 to ``ARM`` arms the shadow set. ``arm_pending[k]`` is high while the stream is
 armed and its previous switch has drained, that is while ``in_epoch[k]`` equals
@@ -64,11 +64,11 @@ Match settings
 --------------
 
 A write to ``MATCH_CFG`` stores each field of a written byte as the nearest value in its
-range: ``BUCKET_SHIFT`` below 5 becomes 5, ``RADIUS`` 0 becomes 1, and ``VISIT_MAX`` 0 becomes
-1 and above 128 becomes 128. The clamp applies to the value after the strobes are merged,
-and only to fields whose byte strobe is high. A field in a byte that is not written keeps
-its value, so a write of ``RATIO`` alone right after reset leaves the other fields at 0. For
-example, a full write of ``0x00C8_0040`` reads back as ``0x0080_0150``. The rule that
+range: ``BUCKET_SHIFT`` below 5 becomes 5, ``RADIUS`` 0 becomes 1, and ``VISIT_MAX`` 0
+becomes 1 and above 128 becomes 128. The clamp applies to the value after the strobes are
+merged, and only to fields whose byte strobe is high. A field in a byte that is not written
+keeps its value, so a write of ``RATIO`` alone right after reset leaves the other fields at
+zero. For example, a full write of ``0x00C8_0040`` reads back as ``0x0080_0150``. The rule that
 ``RADIUS`` is at most 2\ :sup:`k` depends on two fields and is applied by the matcher when
 the settings take effect, so ``MATCH_CFG`` reads back the radius as written.
 
@@ -189,13 +189,13 @@ A read whose setup phase is in cycle s returns every event up to cycle s - 2, be
 event is registered once before it is added.
 
 Reading ``STAT_CANDIDATES`` returns its live value and, in the same setup cycle, copies
-every other counter of the stream into a snapshot, and the reads of ``0x84`` to ``0xC0``
-and ``0xE4`` to ``0xF8`` return the snapshot. A read of ``STAT_CANDIDATES`` and the other
-counters in a row thus gives one consistent set, cut at the same cycle s - 2. Later events show in the next
-snapshot. Writing 1 to ``STAT_CLEAR`` zeroes the live counters and the snapshot of the
-stream, the match counters included, on the edge that ends its access phase. Events up to the cycle before the access
-phase are cleared, and events from the access phase on are counted. ``STAT_CLEAR`` reads
-zero.
+every other counter of the stream into a snapshot, and the reads of ``0x84`` to ``0xC0`` and
+``0xE4`` to ``0xF8`` return the snapshot. A read of ``STAT_CANDIDATES`` and the other
+counters in a row thus gives one consistent set, cut at the same cycle s - 2. Later events
+show in the next snapshot. Writing 1 to ``STAT_CLEAR`` zeroes the live counters and the
+snapshot of the stream, the match counters included, on the edge that ends its access phase.
+Events up to the cycle before the access phase are cleared, and events from the access phase
+on are counted. ``STAT_CLEAR`` reads zero.
 
 Per engine, ``ENG_BUSY[e]`` counts the cycles in which ``eng_busy[e]`` is high, with the
 same two-cycle lag. Reading ``CYCLES`` returns the free-running cycle counter and
