@@ -47,6 +47,15 @@ module bs_regs_sva
     a_out_bank_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         prev_valid && out_epoch[k] == prev_epoch |-> out_bank == prev_bank);
+
+    // Match fields are clamped on write, and only their reset value of 0 is out of range
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      a_match_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cfg[k][b].match_visit_max <= MATCH_VISIT_W'(MATCH_VISIT_MAX)
+          && (cfg[k][b].match_shift == '0
+              || cfg[k][b].match_shift >= MATCH_SHIFT_W'(MATCH_SHIFT_MIN)));
+    end
   end
 
 endmodule
