@@ -360,11 +360,9 @@ tag of the stream's last frame. The stale rule sees no new frame in it, and the 
 epoch of a stopped stream follows its ingest epoch as it does for a running one.
 
 ``match_busy[k]`` is high while the matcher holds a record of the stream whose entry has
-not ended. Such a record belongs to the old settings, because no point of epoch ``p`` has
-been dispatched yet, so the wait keeps the old match ring in use until its last entry is
-written or dropped. The matcher must raise ``match_busy[k]`` no later than the cycle in
-which the record's resolve reaches the ledger, or the old epoch could look drained for a
-cycle. With ``match_busy`` tied low the ledger behaves as before.
+not ended, so the wait keeps the old match ring in use until its last entry is written or
+dropped. The matcher must raise it no later than the cycle in which the record's resolve
+reaches the ledger, or the old epoch could look drained for a cycle.
 
 ``idle`` is high when no dispatched point is unresolved and no dispatch is pending in
 the decision stages.
