@@ -1,6 +1,7 @@
-// Registers of one stream: the shadow set and its two active banks, the arm, ring indices,
-// interrupts and statistics. The shadow set is copied into the bank of the new epoch on
-// the edge where ingress takes the arm, and the bank of a draining epoch is never written.
+// Registers of one stream: the shadow set and its two active banks, the arm, record and match
+// ring indices, interrupts and statistics. The shadow set is copied into the bank of the new
+// epoch on the edge where ingress takes the arm, and the bank of a draining epoch is never
+// written.
 module bs_regs_stream
   import bs_pkg::*;
   import bs_regs_pkg::*;
