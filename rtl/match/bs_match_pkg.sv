@@ -13,6 +13,7 @@ package bs_match_pkg;
   localparam int PEND_DEPTH = 16;
   localparam int PEND_WORD_W = 64;
   localparam int PEND_WORDS = REC_BEATS;
+  localparam int PEND_PLACE_W = $clog2(PEND_DEPTH);
 
   // Entry FIFO towards the writer
   localparam int ENTRY_FIFO_DEPTH = 4;
@@ -63,5 +64,58 @@ package bs_match_pkg;
     logic [MREGION_W-1:0]   p_region;
     logic                   prev_cut;
   } query_t;
+
+  // Region of a stream's table: free and cleared, waiting for its clear, or holding a frame
+  typedef enum logic [1:0] {
+    REGION_FREE  = 2'd0,
+    REGION_CLEAR = 2'd1,
+    REGION_HELD  = 2'd2
+  } region_state_e;
+
+  typedef struct packed {
+    region_state_e          state;
+    logic [FRAME_NUM_W-1:0] frame_num;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [MCOUNT_W-1:0]    count;
+    logic                   cut;
+  } region_t;
+
+  // Head of a stream's pending queue, as the insert stage sees it
+  typedef struct packed {
+    logic                    valid;
+    logic                    discarded;
+    logic [PEND_PLACE_W-1:0] place;
+    logic [FRAME_NUM_W-1:0]  frame_num;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [RING_IDX_W-1:0]   ring_idx;
+  } pend_head_t;
+
+  // What the insert stage does with a pending head
+  typedef enum logic [2:0] {
+    INS_WAIT       = 3'd0,
+    INS_STORE      = 3'd1,
+    INS_TAKE       = 3'd2,
+    INS_NOT_STORED = 3'd3,
+    INS_SKIP       = 3'd4
+  } ins_action_e;
+
+  // Query order element: a query names its region and slot, a done marker its frame
+  localparam int ORDER_DATA_W = FRAME_NUM_W;
+
+  typedef struct packed {
+    logic                    marker;
+    logic [ORDER_DATA_W-1:0] data;
+  } order_elem_t;
+
+  // Order places kept back for done markers, so that a marker always finds a place
+  localparam int MARKER_RESERVE = 4;
+
+  // Frame a is older than frame b, modulo 2^16
+  function automatic logic frame_older(input logic [FRAME_NUM_W-1:0] a,
+                                       input logic [FRAME_NUM_W-1:0] b);
+    logic [FRAME_NUM_W-1:0] diff;
+    diff = a - b;
+    return diff[FRAME_NUM_W-1];
+  endfunction
 
 endpackage

@@ -1,0 +1,265 @@
+// Frame regions of every stream and the frame dones. A frame takes the next region of its
+// stream in turn at its first stored record, and the region goes back to be cleared when
+// the done marker of the frame after it leaves the query order. A frame done is taken in
+// frame order, once no committed record of its tag is still before or in the insert stage,
+// and becomes a done marker for the query order.
+module bs_match_frames
+  import bs_pkg::*;
+  import bs_match_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int MAX_WIDTH = 1280,
+    parameter int MAX_HEIGHT = 800,
+    localparam int BUCKET_W = bucket_y_w(MAX_HEIGHT) + bucket_x_w(MAX_WIDTH),
+    localparam int HR_ADDR_W = MREGION_W + BUCKET_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Capture events
+    input logic [NUM_STREAMS-1:0]                  commit_evt,
+    input logic [NUM_STREAMS-1:0][     FTAG_W-1:0] commit_tag,
+    input logic [NUM_STREAMS-1:0]                  drop_evt,
+    input logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0] drop_frame,
+    input logic [NUM_STREAMS-1:0]                  done_evt,
+    input logic [NUM_STREAMS-1:0][     FTAG_W-1:0] done_tag,
+
+    // Insert stage: slot taken, record not stored, insert finished
+    input logic                   rsv_valid,
+    input logic [   STREAM_W-1:0] rsv_stream,
+    input logic [  MREGION_W-1:0] rsv_region,
+    input logic                   rsv_take,
+    input logic [FRAME_NUM_W-1:0] rsv_frame,
+    input logic [    EPOCH_W-1:0] rsv_epoch,
+    input logic                   ns_valid,
+    input logic [   STREAM_W-1:0] ns_stream,
+    input logic [FRAME_NUM_W-1:0] ns_frame,
+    input logic                   fin_valid,
+    input logic [   STREAM_W-1:0] fin_stream,
+    input logic [     FTAG_W-1:0] fin_tag,
+    input logic [NUM_STREAMS-1:0] ins_head_write,
+
+    // Query order: release at a done marker, and the marker push
+    input  logic                   release_valid,
+    input  logic [   STREAM_W-1:0] release_stream,
+    input  logic [FRAME_NUM_W-1:0] release_frame,
+    output logic                   marker_valid,
+    output logic [   STREAM_W-1:0] marker_stream,
+    output logic [FRAME_NUM_W-1:0] marker_frame,
+    input  logic                   marker_ack,
+
+    // State
+    output region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
+    output logic    [NUM_STREAMS-1:0][    MREGION_W-1:0] next_region,
+    output logic    [NUM_STREAMS-1:0]                    newest_valid,
+    output logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] newest_frame,
+    output logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_done,
+
+    // Head clearing
+    output logic [NUM_STREAMS-1:0]                clr_en,
+    output logic [NUM_STREAMS-1:0][HR_ADDR_W-1:0] clr_addr
+);
+
+  localparam int NUM_TAGS = 1 << FTAG_W;
+  localparam int OUT_W = PEND_PLACE_W + 2;
+  localparam int PENDING_W = 4;
+
+  logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][    OUT_W-1:0] outstanding;
+  logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][PENDING_W-1:0] pending_done;
+  logic [NUM_STREAMS-1:0]                               can_take;
+  logic [NUM_STREAMS-1:0]                               take;
+  logic [   STREAM_W-1:0]                               take_turn;
+
+  logic [NUM_STREAMS-1:0]                               clr_active;
+  logic [NUM_STREAMS-1:0][MREGION_W-1:0]                clr_region;
+  logic [NUM_STREAMS-1:0][ BUCKET_W-1:0]                clr_bucket;
+
+  function automatic logic [MREGION_W-1:0] region_after(input logic [MREGION_W-1:0] region);
+    return (32'(region) == MATCH_REGIONS - 1) ? '0 : region + 1'b1;
+  endfunction
+
+  // Committed records not yet through the insert stage, per tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          logic up;
+          logic fin_down;
+          logic ns_down;
+          logic drop_down;
+          up = commit_evt[k] && (32'(commit_tag[k]) == t);
+          fin_down = fin_valid && (32'(fin_stream) == k) && (32'(fin_tag) == t);
+          ns_down = ns_valid && (32'(ns_stream) == k) && (32'(ns_frame[FTAG_W-1:0]) == t);
+          drop_down = drop_evt[k] && (32'(drop_frame[k][FTAG_W-1:0]) == t);
+          outstanding[k][t] <= outstanding[k][t] + OUT_W'(up) - OUT_W'(fin_down)
+              - OUT_W'(ns_down) - OUT_W'(drop_down);
+        end
+      end
+    end
+  end
+
+  // Frame dones, taken in frame order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_done <= '0;
+      next_done    <= '0;
+      can_take     <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        logic [FTAG_W-1:0] tag;
+        tag = next_done[k][FTAG_W-1:0];
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          pending_done[k][t] <= pending_done[k][t]
+              + PENDING_W'(done_evt[k] && (32'(done_tag[k]) == t))
+              - PENDING_W'(take[k] && (32'(tag) == t));
+        end
+        if (take[k]) begin
+          next_done[k] <= next_done[k] + 1'b1;
+        end
+        can_take[k] <= !take[k] && (pending_done[k][tag] != '0) && (outstanding[k][tag] == '0);
+      end
+    end
+  end
+
+  // One marker at a time, streams in turn
+  always_comb begin
+    logic [NUM_STREAMS-1:0] first;
+    first = '0;
+    for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
+      logic [STREAM_W-1:0] k;
+      k = STREAM_W'((32'(take_turn) + i) % NUM_STREAMS);
+      if (can_take[k]) begin
+        first = '0;
+        first[k] = 1'b1;
+      end
+    end
+    take = (!marker_valid || marker_ack) ? first : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_valid <= 1'b0;
+      take_turn    <= '0;
+    end else begin
+      if (take != '0) begin
+        marker_valid <= 1'b1;
+      end else if (marker_ack) begin
+        marker_valid <= 1'b0;
+      end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (take[k]) begin
+          take_turn <= STREAM_W'((k + 1) % NUM_STREAMS);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (take[k]) begin
+        marker_stream <= STREAM_W'(k);
+        marker_frame  <= next_done[k];
+      end
+    end
+  end
+
+  // Region table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int r = 0; r < MATCH_REGIONS; r++) begin
+          regions[k][r].state <= REGION_CLEAR;
+          regions[k][r].cut   <= 1'b0;
+          regions[k][r].count <= '0;
+        end
+      end
+      next_region  <= '0;
+      newest_valid <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int r = 0; r < MATCH_REGIONS; r++) begin
+          logic held;
+          held = (regions[k][r].state == REGION_HELD);
+
+          // Records not stored mark their frame cut
+          if (held && ns_valid && (32'(ns_stream) == k)
+              && (regions[k][r].frame_num == ns_frame)) begin
+            regions[k][r].cut <= 1'b1;
+          end
+          if (held && drop_evt[k] && (regions[k][r].frame_num == drop_frame[k])) begin
+            regions[k][r].cut <= 1'b1;
+          end
+
+          // Slot reserved by the insert stage
+          if (rsv_valid && (32'(rsv_stream) == k) && (32'(rsv_region) == r)) begin
+            if (rsv_take) begin
+              regions[k][r].state     <= REGION_HELD;
+              regions[k][r].frame_num <= rsv_frame;
+              regions[k][r].epoch     <= rsv_epoch;
+              regions[k][r].count     <= MCOUNT_W'(1);
+              regions[k][r].cut       <= 1'b0;
+            end else begin
+              regions[k][r].count <= regions[k][r].count + 1'b1;
+            end
+          end
+
+          // Release at the done marker of a later frame
+          if (held && release_valid && (32'(release_stream) == k) && frame_older(
+                  regions[k][r].frame_num, release_frame
+              )) begin
+            regions[k][r].state <= REGION_CLEAR;
+          end
+
+          // Clear finished
+          if (clr_active[k] && (32'(clr_region[k]) == r) && (clr_bucket[k] == '1)
+              && !ins_head_write[k]) begin
+            regions[k][r].state <= REGION_FREE;
+          end
+        end
+        if (rsv_valid && rsv_take && (32'(rsv_stream) == k)) begin
+          next_region[k]  <= region_after(rsv_region);
+          newest_valid[k] <= 1'b1;
+          newest_frame[k] <= rsv_frame;
+        end
+      end
+    end
+  end
+
+  // Head clearing, one region of a stream at a time, giving way to insert writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clr_active <= '0;
+      clr_region <= '0;
+      clr_bucket <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (clr_active[k]) begin
+          if (!ins_head_write[k]) begin
+            clr_bucket[k] <= clr_bucket[k] + 1'b1;
+            if (clr_bucket[k] == '1) begin
+              clr_active[k] <= 1'b0;
+            end
+          end
+        end else begin
+          for (int r = MATCH_REGIONS - 1; r >= 0; r--) begin
+            if (regions[k][r].state == REGION_CLEAR) begin
+              clr_active[k] <= 1'b1;
+              clr_region[k] <= MREGION_W'(r);
+              clr_bucket[k] <= '0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      clr_en[k]   = clr_active[k] && !ins_head_write[k];
+      clr_addr[k] = {clr_region[k], clr_bucket[k]};
+    end
+  end
+
+endmodule
