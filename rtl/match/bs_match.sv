@@ -79,6 +79,7 @@ module bs_match
   logic       [    STREAM_W-1:0]                    fin_stream;
   logic       [      FTAG_W-1:0]                    fin_tag;
   logic       [ NUM_STREAMS-1:0]                    order_room;
+  logic       [ NUM_STREAMS-1:0][              1:0] query_pending;
   logic                                             push_valid;
   logic       [    STREAM_W-1:0]                    push_stream;
   logic       [   MREGION_W-1:0]                    push_region;
@@ -221,6 +222,7 @@ module bs_match
       .fin_stream    (fin_stream),
       .fin_tag       (fin_tag),
       .order_room    (order_room),
+      .query_pending (query_pending),
       .push_valid    (push_valid),
       .push_stream   (push_stream),
       .push_region   (push_region),
@@ -251,6 +253,7 @@ module bs_match
       .push_region   (push_region),
       .push_slot     (push_slot),
       .order_room    (order_room),
+      .query_pending (query_pending),
       .marker_valid  (marker_valid),
       .marker_stream (marker_stream),
       .marker_frame  (marker_frame),

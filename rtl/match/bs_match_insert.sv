@@ -51,11 +51,12 @@ module bs_match_insert
     output logic    [     FTAG_W-1:0]                    fin_tag,
 
     // Query order
-    input  logic [NUM_STREAMS-1:0] order_room,
-    output logic                   push_valid,
-    output logic [   STREAM_W-1:0] push_stream,
-    output logic [  MREGION_W-1:0] push_region,
-    output logic [    MSLOT_W-1:0] push_slot,
+    input  logic [NUM_STREAMS-1:0]      order_room,
+    output logic [NUM_STREAMS-1:0][1:0] query_pending,
+    output logic                        push_valid,
+    output logic [   STREAM_W-1:0]      push_stream,
+    output logic [  MREGION_W-1:0]      push_region,
+    output logic [    MSLOT_W-1:0]      push_slot,
 
     // Table RAMs
     input  logic                         eng_hr_en,
@@ -75,55 +76,62 @@ module bs_match_insert
   localparam int DESC_WORDS = PEND_WORDS - 1;
 
   // Judgement of the heads
-  logic        [ NUM_STREAMS-1:0]                  judged;
-  ins_action_e [ NUM_STREAMS-1:0]                  action;
-  logic        [ NUM_STREAMS-1:0][  MREGION_W-1:0] target_region;
-  logic        [ NUM_STREAMS-1:0][    MSLOT_W-1:0] target_slot;
+  logic        [NUM_STREAMS-1:0]                judged;
+  ins_action_e [NUM_STREAMS-1:0]                action;
+  logic        [NUM_STREAMS-1:0][MREGION_W-1:0] target_region;
+  logic        [NUM_STREAMS-1:0][  MSLOT_W-1:0] target_slot;
 
   // Pick
-  logic        [ NUM_STREAMS-1:0]                  eligible;
-  logic        [ NUM_STREAMS-1:0]                  pick;
-  logic        [    STREAM_W-1:0]                  turn;
-  logic                                            pick_store;
-  logic        [    STREAM_W-1:0]                  pick_stream;
-  logic                                            store_free;
+  logic        [NUM_STREAMS-1:0]                eligible;
+  logic        [NUM_STREAMS-1:0]                pick;
+  logic        [   STREAM_W-1:0]                turn;
+  logic                                         pick_store;
+  logic        [   STREAM_W-1:0]                pick_stream;
+  logic                                         store_free;
 
-  // Insert in progress
-  logic                                            busy;
-  logic        [    STREAM_W-1:0]                  cur_stream;
-  logic        [   MREGION_W-1:0]                  cur_region;
-  logic        [     MSLOT_W-1:0]                  cur_slot;
-  logic        [PEND_PLACE_W-1:0]                  cur_place;
-  logic        [  RING_IDX_W-1:0]                  cur_idx;
-  logic        [      FTAG_W-1:0]                  cur_tag;
-  logic                                            cur_bank;
-  logic        [   ER_ADDR_W-1:0]                  cur_entry_addr;
+  // Inserts in progress: one reading its words, one waiting for its head and write
+  typedef struct packed {
+    logic [STREAM_W-1:0]   stream;
+    logic [MREGION_W-1:0]  region;
+    logic [MSLOT_W-1:0]    slot;
+    logic [RING_IDX_W-1:0] ring_idx;
+    logic [FTAG_W-1:0]     tag;
+    logic                  bank;
+    logic [ER_ADDR_W-1:0]  entry_addr;
+  } ins_ctx_t;
+
+  ins_ctx_t                                      rd_ctx;
+  logic      [PEND_PLACE_W-1:0]                  rd_place;
+  logic                                          rd_busy;
+  ins_ctx_t                                      wr_ctx;
+  logic                                          wr_busy;
+  logic                                          hdr_now;
 
   // Word reads and their arrival
-  logic        [      BEAT_W-1:0]                  rd_count;
-  logic        [             1:0]                  rd_pipe_valid;
-  logic        [             1:0][     BEAT_W-1:0] rd_pipe_word;
-  logic                                            arr_valid;
-  logic        [      BEAT_W-1:0]                  arr_word;
-  logic        [  DESC_WORDS-1:0][PEND_WORD_W-1:0] words;
-  logic                                            desc_done;
-  logic                                            last_now;
-  logic                                            desc_ready;
-  logic        [     COORD_W-1:0]                  hdr_x;
-  logic        [     COORD_W-1:0]                  hdr_y;
-  logic                                            hdr_sign;
-  logic                                            hdr_valid;
+  logic      [      BEAT_W-1:0]                  rd_count;
+  logic      [             1:0]                  rd_pipe_valid;
+  logic      [             1:0][     BEAT_W-1:0] rd_pipe_word;
+  logic                                          arr_valid;
+  logic      [      BEAT_W-1:0]                  arr_word;
+  logic      [  DESC_WORDS-1:0][PEND_WORD_W-1:0] words;
+  logic                                          desc_done;
+  logic                                          last_now;
+  logic                                          desc_ready;
+  logic      [     COORD_W-1:0]                  hdr_x;
+  logic      [     COORD_W-1:0]                  hdr_y;
+  logic                                          hdr_sign;
+  logic                                          hdr_valid;
 
   // Bucket head read
-  logic                                            ha_pending;
-  logic                                            ha_done;
-  logic        [   HR_ADDR_W-1:0]                  ha;
-  logic        [             1:0]                  hr_pipe;
-  logic                                            head_now;
-  logic                                            hd_valid;
-  head_row_t                                       hd;
-  head_row_t                                       old_head;
-  logic                                            write_now;
+  logic                                          ha_pending;
+  logic                                          ha_done;
+  logic      [   HR_ADDR_W-1:0]                  ha;
+  logic      [             1:0]                  hr_pipe;
+  logic                                          head_now;
+  logic                                          hd_valid;
+  head_row_t                                     hd;
+  head_row_t                                     old_head;
+  logic                                          write_now;
 
   // Judge every head against its stream's regions
   always_ff @(posedge clk) begin
@@ -161,7 +169,7 @@ module bs_match_insert
   end
 
   // Pick in turn among the streams whose head can go now
-  assign store_free = !busy || write_now;
+  assign store_free = (32'(rd_count) >= PEND_WORDS - 1) && (!wr_busy || ha_done || hr_en);
 
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
@@ -212,32 +220,52 @@ module bs_match_insert
     end
   end
 
-  // Insert context
+  // Insert context, handed from the read side to the write side with the header
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= 1'b0;
-    end else if (pick_store) begin
-      busy <= 1'b1;
-    end else if (write_now) begin
-      busy <= 1'b0;
+      rd_busy <= 1'b0;
+      wr_busy <= 1'b0;
+    end else begin
+      if (pick_store) begin
+        rd_busy <= 1'b1;
+      end else if (hdr_now) begin
+        rd_busy <= 1'b0;
+      end
+      if (hdr_now) begin
+        wr_busy <= 1'b1;
+      end else if (write_now) begin
+        wr_busy <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_store) begin
-      cur_stream <= pick_stream;
-      cur_region <= target_region[pick_stream];
-      cur_slot <= target_slot[pick_stream];
-      cur_place <= head[pick_stream].place;
-      cur_idx <= head[pick_stream].ring_idx;
-      cur_tag <= head[pick_stream].frame_num[FTAG_W-1:0];
-      cur_bank <= head[pick_stream].epoch[0];
-      cur_entry_addr <= ER_ADDR_W'(32'(target_region[pick_stream]) * MATCH_PTS)
+      rd_ctx.stream <= pick_stream;
+      rd_ctx.region <= target_region[pick_stream];
+      rd_ctx.slot <= target_slot[pick_stream];
+      rd_place <= head[pick_stream].place;
+      rd_ctx.ring_idx <= head[pick_stream].ring_idx;
+      rd_ctx.tag <= head[pick_stream].frame_num[FTAG_W-1:0];
+      rd_ctx.bank <= head[pick_stream].epoch[0];
+      rd_ctx.entry_addr <= ER_ADDR_W'(32'(target_region[pick_stream]) * MATCH_PTS)
           + ER_ADDR_W'(target_slot[pick_stream]);
+    end
+    if (hdr_now) begin
+      wr_ctx <= rd_ctx;
     end
   end
 
-  // Nine word reads, header first
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      query_pending[k] = 2'(rd_busy && (32'(rd_ctx.stream) == k))
+          + 2'(wr_busy && (32'(wr_ctx.stream) == k));
+    end
+  end
+
+  // Nine word reads, header first. The next insert may start with the last read of this
+  // one once its head read has gone out, because its write then comes no later than the
+  // next header, which is the first thing the next insert overwrites.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_count <= BEAT_W'(PEND_WORDS);
@@ -258,11 +286,12 @@ module bs_match_insert
 
   always_comb begin
     pend_rd_en = (32'(rd_count) < PEND_WORDS);
-    pend_rd_stream = cur_stream;
-    pend_rd_place = cur_place;
+    pend_rd_stream = rd_ctx.stream;
+    pend_rd_place = rd_place;
     pend_rd_word = rd_count;
     arr_valid = rd_pipe_valid[1];
     arr_word = rd_pipe_word[1];
+    hdr_now = arr_valid && (arr_word == '0);
   end
 
   always_ff @(posedge clk) begin
@@ -270,13 +299,16 @@ module bs_match_insert
       hdr_valid <= 1'b0;
       desc_done <= 1'b0;
     end else begin
-      if (pick_store) begin
-        hdr_valid <= 1'b0;
-        desc_done <= 1'b0;
-      end else if (arr_valid && (arr_word == '0)) begin
+      if (hdr_now) begin
         hdr_valid <= 1'b1;
-      end else if (arr_valid && (32'(arr_word) == PEND_WORDS - 1)) begin
-        desc_done <= 1'b1;
+        desc_done <= 1'b0;
+      end else begin
+        if (write_now) begin
+          hdr_valid <= 1'b0;
+        end
+        if (arr_valid && (32'(arr_word) == PEND_WORDS - 1)) begin
+          desc_done <= 1'b1;
+        end
       end
     end
   end
@@ -309,7 +341,7 @@ module bs_match_insert
       hr_pipe <= '0;
       hd_valid <= 1'b0;
     end else begin
-      if (pick_store) begin
+      if (hdr_now) begin
         ha_pending <= 1'b0;
         ha_done <= 1'b0;
         hd_valid <= 1'b0;
@@ -331,26 +363,26 @@ module bs_match_insert
   always_ff @(posedge clk) begin
     if (hdr_valid && !ha_pending && !ha_done) begin
       logic [MATCH_SHIFT_W-1:0] shift;
-      shift = cfg[cur_stream][cur_bank].match_shift;
+      shift = cfg[wr_ctx.stream][wr_ctx.bank].match_shift;
       ha <= {
-        cur_region,
+        wr_ctx.region,
         BY_W'(hdr_y >> (COORD_FRAC_W + 32'(shift))),
         BX_W'(hdr_x >> (COORD_FRAC_W + 32'(shift)))
       };
     end
     if (head_now) begin
-      hd <= hr_data[cur_stream];
+      hd <= hr_data[wr_ctx.stream];
     end
   end
 
-  assign hr_en = busy && ha_pending && !(eng_hr_en && (eng_hr_stream == cur_stream));
-  assign hr_stream = cur_stream;
+  assign hr_en = wr_busy && ha_pending && !(eng_hr_en && (eng_hr_stream == wr_ctx.stream));
+  assign hr_stream = wr_ctx.stream;
   assign hr_addr = ha;
   assign head_now = hr_pipe[1];
 
   // Entry and head write, with the last word and the head taken straight from the RAMs
-  assign old_head = head_now ? hr_data[cur_stream] : hd;
-  assign write_now = busy && (hd_valid || head_now) && desc_ready;
+  assign old_head = head_now ? hr_data[wr_ctx.stream] : hd;
+  assign write_now = wr_busy && (hd_valid || head_now) && desc_ready;
 
   always_comb begin
     logic [DESC_WORDS-1:0][PEND_WORD_W-1:0] desc;
@@ -360,30 +392,30 @@ module bs_match_insert
     end
     ew_data.link = old_head.h1;
     ew_data.desc = desc;
-    ew_data.ring_idx = cur_idx;
+    ew_data.ring_idx = wr_ctx.ring_idx;
     ew_data.sign = hdr_sign;
     ew_data.y = hdr_y;
     ew_data.x = hdr_x;
-    ew_addr = cur_entry_addr;
+    ew_addr = wr_ctx.entry_addr;
     hw_data.count = old_head.count + 1'b1;
-    hw_data.h0 = cur_slot;
+    hw_data.h0 = wr_ctx.slot;
     hw_data.h1 = old_head.h0;
     hw_addr = ha;
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      ew_en[k] = write_now && (32'(cur_stream) == k);
-      hw_en[k] = write_now && (32'(cur_stream) == k);
+      ew_en[k] = write_now && (32'(wr_ctx.stream) == k);
+      hw_en[k] = write_now && (32'(wr_ctx.stream) == k);
     end
   end
 
   // Insert finished: the query goes into the order
   always_comb begin
     push_valid = write_now;
-    push_stream = cur_stream;
-    push_region = cur_region;
-    push_slot = cur_slot;
+    push_stream = wr_ctx.stream;
+    push_region = wr_ctx.region;
+    push_slot = wr_ctx.slot;
     fin_valid = write_now;
-    fin_stream = cur_stream;
-    fin_tag = cur_tag;
+    fin_stream = wr_ctx.stream;
+    fin_tag = wr_ctx.tag;
   end
 
 endmodule

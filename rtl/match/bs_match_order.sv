@@ -16,15 +16,16 @@ module bs_match_order
     input logic halt,
 
     // Queries from the insert stage, markers from the frames module
-    input  logic                   push_valid,
-    input  logic [   STREAM_W-1:0] push_stream,
-    input  logic [  MREGION_W-1:0] push_region,
-    input  logic [    MSLOT_W-1:0] push_slot,
-    output logic [NUM_STREAMS-1:0] order_room,
-    input  logic                   marker_valid,
-    input  logic [   STREAM_W-1:0] marker_stream,
-    input  logic [FRAME_NUM_W-1:0] marker_frame,
-    output logic                   marker_ack,
+    input  logic                        push_valid,
+    input  logic [   STREAM_W-1:0]      push_stream,
+    input  logic [  MREGION_W-1:0]      push_region,
+    input  logic [    MSLOT_W-1:0]      push_slot,
+    output logic [NUM_STREAMS-1:0]      order_room,
+    input  logic [NUM_STREAMS-1:0][1:0] query_pending,
+    input  logic                        marker_valid,
+    input  logic [   STREAM_W-1:0]      marker_stream,
+    input  logic [FRAME_NUM_W-1:0]      marker_frame,
+    output logic                        marker_ack,
 
     // Regions and dones
     input  region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
@@ -50,6 +51,7 @@ module bs_match_order
 
   // RAM and pointers
   logic                                          wr_en;
+  logic        [   STREAM_W-1:0]                 wr_stream;
   logic        [ RAM_ADDR_W-1:0]                 wr_addr;
   order_elem_t                                   wr_elem;
   logic                                          rd_en;
@@ -99,14 +101,16 @@ module bs_match_order
     return RAM_ADDR_W'(32'(stream) * QDEPTH) + RAM_ADDR_W'(ptr);
   endfunction
 
-  // Pushes: the insert stage first, a marker keeps one place for a query in flight
+  // Pushes: the insert stage first, and a marker leaves a place for every query that the
+  // insert stage has under way
   always_comb begin
-    marker_ack = marker_valid && !push_valid && (32'(ram_count[marker_stream]) < QDEPTH - 1);
+    marker_ack = marker_valid && !push_valid
+        && (32'(ram_count[marker_stream]) + 32'(query_pending[marker_stream]) < QDEPTH);
     wr_en = push_valid || marker_ack;
     wr_elem.marker = !push_valid;
     wr_elem.data = push_valid ? ORDER_DATA_W'({push_region, push_slot}) : marker_frame;
-    wr_addr = push_valid ? place_addr(push_stream, wr_ptr[push_stream]) :
-        place_addr(marker_stream, wr_ptr[marker_stream]);
+    wr_stream = push_valid ? push_stream : marker_stream;
+    wr_addr = place_addr(wr_stream, wr_ptr[wr_stream]);
     for (int k = 0; k < NUM_STREAMS; k++) begin
       written[k] = (push_valid && (32'(push_stream) == k))
           || (marker_ack && (32'(marker_stream) == k));

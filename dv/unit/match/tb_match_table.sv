@@ -1,0 +1,573 @@
+// Directed testbench of the matcher's table side: a writer model that sends record beats,
+// commits, discards and frame dones on the tap, a sink for the entries, and a reference of
+// the matching rules that predicts every entry from the ring order alone.
+module tb_match_table
+  import bs_pkg::*;
+  import bs_match_pkg::*;
+  import tb_match_table_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int MAX_WIDTH = 320,
+    parameter int MAX_HEIGHT = 240,
+    parameter int MATCH_PTS = 32
+);
+  localparam int WATCHDOG = 400000;
+  localparam int MAX_IN_FLIGHT = 8;
+  localparam int CLEAR_WAIT = 2 * 256 + 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  bs_cfg_t [NUM_STREAMS-1:0][1:0] cfg;
+  logic                           halt;
+  logic                           idle;
+  logic    [NUM_STREAMS-1:0]      match_busy;
+  logic    [NUM_STREAMS-1:0]      not_stored;
+  logic    [NUM_STREAMS-1:0]      match_done;
+
+  bs_mtap_if tap ();
+  bs_mentry_if ment ();
+
+  bs_match #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .MAX_WIDTH  (MAX_WIDTH),
+      .MAX_HEIGHT (MAX_HEIGHT),
+      .MATCH_PTS  (MATCH_PTS)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .halt      (halt),
+      .idle      (idle),
+      .tap       (tap),
+      .entry     (ment),
+      .match_busy(match_busy),
+      .not_stored(not_stored),
+      .match_done(match_done)
+  );
+
+  // Knobs
+  int seed;
+  string test_name;
+  int beat_gap_pct;
+  int ready_pct;
+  int ended_delay_max;
+  int errors;
+
+  int cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int urand(input int lo, input int hi);
+    return lo + int'($urandom % 32'(hi - lo + 1));
+  endfunction
+
+  task automatic fail(input string msg);
+    $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
+    $fatal(1);
+  endtask
+
+  // Settings
+  function automatic bs_cfg_t match_cfg(input bit enable, input int shift, input int radius,
+                                        input int visit_max, input int ratio, input bit sign);
+    bs_cfg_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.match_enable = enable;
+    c.match_shift = MATCH_SHIFT_W'(shift);
+    c.match_radius = MATCH_RADIUS_W'(radius);
+    c.match_visit_max = MATCH_VISIT_W'(visit_max);
+    c.match_ratio = MATCH_RATIO_W'(ratio);
+    c.match_sign = sign;
+    return c;
+  endfunction
+
+  typedef table_model#(NUM_STREAMS, MAX_WIDTH, MAX_HEIGHT, MATCH_PTS) model_t;
+  model_t m;
+  int dones_given[NUM_STREAMS];
+
+  // Writer model: beats, then ends in ring order per stream, then frame dones
+  logic              drv_beat_valid;
+  logic [STREAM_W-1:0] drv_beat_stream;
+  logic [EPOCH_W-1:0] drv_beat_epoch;
+  logic [BEAT_W-1:0] drv_beat;
+  logic [AXI_DATA_W-1:0] drv_beat_data;
+  logic [MAX_STREAMS-1:0] drv_commit;
+  logic [MAX_STREAMS-1:0][RING_IDX_W-1:0] drv_commit_idx;
+  logic [MAX_STREAMS-1:0] drv_discard;
+  logic [MAX_STREAMS-1:0] drv_done;
+  logic [MAX_STREAMS-1:0][FTAG_W-1:0] drv_done_tag;
+
+  assign tap.beat_valid = drv_beat_valid;
+  assign tap.beat_stream = drv_beat_stream;
+  assign tap.beat_epoch = drv_beat_epoch;
+  assign tap.beat = drv_beat;
+  assign tap.beat_data = drv_beat_data;
+  assign tap.commit = drv_commit;
+  assign tap.commit_idx = drv_commit_idx;
+  assign tap.discard = drv_discard;
+  assign tap.done = drv_done;
+  assign tap.done_tag = drv_done_tag;
+
+  bit driving;
+  int send_pos;
+  int cur_id;
+  int cur_beat;
+  int in_flight;
+  int sent_cycle[int];
+  int item_pos[NUM_STREAMS];
+  int last_end[NUM_STREAMS];
+  int last_epoch[NUM_STREAMS];
+  int got_cycle[NUM_STREAMS][$];
+  int ready_at;
+  bit paced;
+  int stream_in_flight[NUM_STREAMS];
+
+  function automatic logic [AXI_DATA_W-1:0] beat_of(input rec_t r, input int b);
+    logic [AXI_DATA_W-1:0] data;
+    bs_rec_hdr_t hdr;
+    if (b == 0) begin
+      hdr = '0;
+      hdr.x = COORD_W'(r.x);
+      hdr.y = COORD_W'(r.y);
+      hdr.flags[FLAG_LAP] = r.sign;
+      hdr.frame_num = FRAME_NUM_W'(r.frame);
+      hdr.response = 32'hDEAD_0000 + 32'(r.x);
+      return AXI_DATA_W'(hdr);
+    end
+    for (int j = 0; j < 8; j++) begin
+      data[16*j+:16] = r.desc[8*(b-1)+j];
+    end
+    return data;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !driving) begin
+      drv_beat_valid <= 1'b0;
+      drv_commit <= '0;
+      drv_discard <= '0;
+      drv_done <= '0;
+    end else begin
+      // Beats
+      drv_beat_valid <= 1'b0;
+      // A stream's output settings switch only with no record of it in the writer and
+      // none held by the matcher
+      if (cur_id < 0 && send_pos < m.send_order.size() && in_flight < MAX_IN_FLIGHT) begin
+        int id;
+        int k;
+        id = m.send_order[send_pos];
+        k = m.recs[id].stream;
+        // Within the load contract a frame finds its region released and cleared
+        if (paced && m.need_entries[id] > 0) begin
+          ready_at = (got[k] < m.need_entries[id]) ? cycle + 1
+              : got_cycle[k][m.need_entries[id]-1] + CLEAR_WAIT;
+        end else begin
+          ready_at = 0;
+        end
+        if ((m.recs[id].epoch == last_epoch[k] || (stream_in_flight[k] == 0 && !match_busy[k]))
+            && cycle >= ready_at) begin
+          cur_id = id;
+          last_epoch[k] = m.recs[id].epoch;
+          send_pos++;
+          cur_beat = 0;
+        end
+      end
+      if (cur_id >= 0 && urand(0, 99) >= beat_gap_pct) begin
+        drv_beat_valid <= 1'b1;
+        drv_beat_stream <= STREAM_W'(m.recs[cur_id].stream);
+        drv_beat_epoch <= EPOCH_W'(m.recs[cur_id].epoch);
+        drv_beat <= BEAT_W'(cur_beat);
+        drv_beat_data <= beat_of(m.recs[cur_id], cur_beat);
+        if (cur_beat == REC_BEATS - 1) begin
+          sent_cycle[cur_id] = cycle;
+          in_flight++;
+          stream_in_flight[m.recs[cur_id].stream]++;
+          cur_id = -1;
+        end else begin
+          cur_beat++;
+        end
+      end
+
+      // Ends and dones
+      drv_commit <= '0;
+      drv_discard <= '0;
+      drv_done <= '0;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (item_pos[k] < m.items[k].size()) begin
+          item_t it;
+          it = m.items[k][item_pos[k]];
+          if (it.is_done) begin
+            if (cycle >= last_end[k] + 1 + it.delay) begin
+              drv_done[k] <= 1'b1;
+              drv_done_tag[k] <= FTAG_W'(it.frame);
+              dones_given[k]++;
+              last_end[k] = cycle;
+              item_pos[k]++;
+            end
+          end else if (sent_cycle.exists(it.id) && cycle >= sent_cycle[it.id] + 1 + it.delay) begin
+            if (m.recs[it.id].discard) begin
+              drv_discard[k] <= 1'b1;
+            end else begin
+              drv_commit[k] <= 1'b1;
+              drv_commit_idx[k] <= RING_IDX_W'(m.recs[it.id].ring_idx);
+            end
+            in_flight--;
+            stream_in_flight[k]--;
+            last_end[k] = cycle;
+            item_pos[k]++;
+          end
+        end
+      end
+    end
+  end
+
+  // Entry sink and the ends of the entries
+  int got[NUM_STREAMS];
+  int flag_count[8];
+  int ended_due[NUM_STREAMS][$];
+  int ns_seen[NUM_STREAMS];
+  int done_pulses[NUM_STREAMS];
+  int last_done_pulse[NUM_STREAMS];
+  int last_ended[NUM_STREAMS];
+  logic drv_ready;
+  logic [MAX_STREAMS-1:0] drv_ended;
+
+  assign ment.ready = drv_ready;
+  assign ment.ended = drv_ended;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drv_ready <= 1'b0;
+      drv_ended <= '0;
+      foreach (ended_due[k]) ended_due[k].delete();
+    end else begin
+      if (ment.valid && drv_ready) begin
+        int k;
+        k = int'(ment.stream);
+        if (k >= NUM_STREAMS) fail("entry of a stream that does not exist");
+        if (m.expected[k].size() == 0) begin
+          $display("stream %0d: unexpected entry %p", k, ment.entry);
+          fail("entry beyond the expected ones");
+        end else if (ment.entry !== m.expected[k][0]) begin
+          $display("stream %0d entry %0d:\n  seen     %p\n  expected %p", k, got[k], ment.entry,
+                   m.expected[k][0]);
+          errors++;
+          if (errors > 5) fail("entry mismatch");
+        end
+        if (m.expected[k].size() > 0) void'(m.expected[k].pop_front());
+        got[k]++;
+        for (int f = 0; f < 8; f++) if (ment.entry.flags[f]) flag_count[f]++;
+        got_cycle[k].push_back(cycle);
+        ended_due[k].push_back(cycle + urand(1, ended_delay_max));
+      end
+      drv_ready <= (urand(0, 99) < ready_pct);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        drv_ended[k] <= 1'b0;
+        if (ended_due[k].size() > 0 && ended_due[k][0] <= cycle) begin
+          void'(ended_due[k].pop_front());
+          drv_ended[k] <= 1'b1;
+          last_ended[k] = cycle;
+        end
+        if (not_stored[k]) ns_seen[k]++;
+        if (match_done[k]) begin
+          done_pulses[k]++;
+          last_done_pulse[k] = cycle;
+        end
+      end
+    end
+  end
+
+  // Measurements
+  int last_pick;
+  int min_insert_gap;
+  int push_cycle[NUM_STREAMS][$];
+  int start_latency_min;
+  int start_latency_max;
+  bit measure_start;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_insert.pick_store) begin
+        if (last_pick >= 0 && cycle - last_pick < min_insert_gap) min_insert_gap = cycle - last_pick;
+        last_pick = cycle;
+      end
+      if (dut.u_order.push_valid && measure_start) begin
+        push_cycle[int'(dut.u_order.push_stream)].push_back(cycle);
+      end
+      if (dut.q_valid && dut.q_ready && measure_start) begin
+        int k;
+        k = int'(dut.q.stream);
+        if (push_cycle[k].size() > 0) begin
+          int lat;
+          lat = cycle - push_cycle[k].pop_front();
+          if (lat < start_latency_min) start_latency_min = lat;
+          if (lat > start_latency_max) start_latency_max = lat;
+        end
+      end
+    end
+  end
+
+  // Event trace with +trace
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (rst_n && trace) begin
+      if (dut.rsv_valid)
+        $display("%0d rsv s%0d r%0d take %0d frame %0d", cycle, dut.rsv_stream, dut.rsv_region,
+                 dut.rsv_take, dut.rsv_frame);
+      if (dut.ns_valid) $display("%0d not stored s%0d frame %0d", cycle, dut.ns_stream, dut.ns_frame);
+      if (dut.release_valid)
+        $display("%0d release s%0d frame %0d", cycle, dut.release_stream, dut.release_frame);
+      if (dut.marker_valid && dut.marker_ack)
+        $display("%0d marker s%0d frame %0d", cycle, dut.marker_stream, dut.marker_frame);
+      if (dut.q_valid && dut.q_ready)
+        $display("%0d query s%0d frame %0d r%0d slot %0d prev %0d/%0d", cycle, dut.q.stream,
+                 dut.q.frame_num, dut.q.q_region, dut.q.q_slot, dut.q.prev_valid, dut.q.p_region);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (drv_done[k]) $display("%0d done s%0d tag %0d", cycle, k, drv_done_tag[k]);
+        if (dut.drop_evt[k]) $display("%0d full drop s%0d", cycle, k);
+      end
+    end
+  end
+
+  // Run control
+  function automatic void reset_model();
+    int delay_max;
+    delay_max = (m == null) ? 4 : m.end_delay_max;
+    m = new();
+    m.end_delay_max = delay_max;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      item_pos[k] = 0;
+      last_end[k] = 0;
+      got[k] = 0;
+      ns_seen[k] = 0;
+      done_pulses[k] = 0;
+      dones_given[k] = 0;
+      last_ended[k] = 0;
+      last_epoch[k] = 0;
+      got_cycle[k].delete();
+      stream_in_flight[k] = 0;
+      push_cycle[k].delete();
+    end
+    sent_cycle.delete();
+    send_pos = 0;
+    cur_id = -1;
+    in_flight = 0;
+  endfunction
+
+  task automatic apply_reset();
+    driving = 0;
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic run_and_check(input int limit);
+    int start;
+    m.cfg = cfg;
+    m.build_expected();
+    m.build_send_order();
+    driving = 1;
+    start = cycle;
+    forever begin
+      bit all_done;
+      @(posedge clk);
+      all_done = (send_pos == m.send_order.size()) && (cur_id < 0) && (in_flight == 0);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (item_pos[k] < m.items[k].size() || m.expected[k].size() > 0 || ended_due[k].size() > 0)
+          all_done = 0;
+      end
+      if (all_done) break;
+      if (cycle - start > limit) begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          $display("stream %0d: items %0d/%0d, entries %0d, %0d expected left", k, item_pos[k],
+                   m.items[k].size(), got[k], m.expected[k].size());
+        end
+        fail("run did not finish");
+      end
+    end
+    repeat (40) @(posedge clk);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (ns_seen[k] != m.exp_not_stored[k]) begin
+        $display("stream %0d: %0d records not stored, expected %0d", k, ns_seen[k],
+                 m.exp_not_stored[k]);
+        fail("not-stored count");
+      end
+      if (match_busy[k]) fail($sformatf("match_busy of stream %0d still high", k));
+      if (dones_given[k] > 0 && done_pulses[k] == 0) fail($sformatf("no MATCH_DONE on stream %0d", k));
+      if (got[k] > 0 && last_done_pulse[k] < last_ended[k])
+        fail($sformatf("last MATCH_DONE of stream %0d before its last entry ended", k));
+    end
+    if (!idle) fail("idle low after the run");
+    $display("entries %0d, not stored %0d, flags found %0d ratio %0d no_prev %0d prev_cut %0d capped %0d",
+             got.sum(), ns_seen.sum(), flag_count[MFLAG_FOUND], flag_count[MFLAG_RATIO],
+             flag_count[MFLAG_NO_PREV], flag_count[MFLAG_PREV_CUT], flag_count[MFLAG_CAPPED]);
+    if (errors > 0) fail("entry mismatch");
+  endtask
+
+  int ids[$];
+  int other[$];
+  int mixed[$];
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    void'($urandom(seed));
+    beat_gap_pct = 0;
+    ready_pct = 100;
+    ended_delay_max = 3;
+    errors = 0;
+    halt = 1'b0;
+    last_pick = -1;
+    min_insert_gap = 1 << 30;
+    start_latency_min = 1 << 30;
+    start_latency_max = 0;
+    measure_start = 0;
+    paced = !$test$plusargs("unpaced");
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      cfg[k][0] = match_cfg(1'b1, 5, 24, 128, 164, 1'b1);
+      cfg[k][1] = match_cfg(1'b1, 6, 40, 64, 200, 1'b0);
+    end
+    reset_model();
+    m.cfg = cfg;
+    apply_reset();
+    // Heads of every region are cleared before the first insert
+    repeat (MATCH_REGIONS * 256 + 20) @(posedge clk);
+
+    // A first run stopped in mid-traffic by a reset
+    if (test_name == "reset") begin
+      m.plain_frames(NUM_STREAMS, 4, 8, 20, 0);
+      m.build_expected();
+      m.build_send_order();
+      driving = 1;
+      repeat (urand(600, 1500)) @(posedge clk);
+      driving = 0;
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      reset_model();
+      m.cfg = cfg;
+      apply_reset();
+      repeat (MATCH_REGIONS * 256 + 20) @(posedge clk);
+    end
+
+    case (test_name)
+      "basic": begin
+        m.plain_frames(1, 6, 10, 24, 0);
+        measure_start = 1;
+        m.end_delay_max = 30;
+      end
+      "streams": begin
+        beat_gap_pct = 20;
+        ready_pct = 70;
+        ended_delay_max = 12;
+        m.plain_frames(NUM_STREAMS, 6, 4, 28, 10);
+      end
+      "burst": begin
+        // Records back to back with quick commits, so that inserts queue up
+        m.end_delay_max = 0;
+        m.plain_frames(NUM_STREAMS, 3, 24, 30, 0);
+      end
+      "cut": begin
+        m.add_frame(0, 0, 0, 20, 0, 0);
+        m.add_frame(0, 0, 1, MATCH_PTS + 9, 0, 0);
+        m.add_frame(0, 0, 2, 20, 0, 0);
+        m.add_frame(0, 0, 3, 20, 0, 0);
+        for (int f = 0; f < 4; f++) begin
+          m.frame_ids(0, f, ids);
+          m.queue_records(ids);
+          m.queue_done(0, f, 2);
+        end
+      end
+      "capped": begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          cfg[k][0] = match_cfg(1'b1, 5, 32, 8, 164, 1'b0);
+        end
+        for (int f = 0; f < 3; f++) begin
+          m.add_frame(0, 0, f, 20, 0, 40);
+          m.frame_ids(0, f, ids);
+          m.queue_records(ids);
+          m.queue_done(0, f, 0);
+        end
+      end
+      "epoch": begin
+        // Frames 2 and 3 run under settings without matching on stream 0 and with other
+        // matching settings on stream 1, frame 4 on under the first settings again
+        cfg[0][1] = match_cfg(1'b0, 6, 40, 64, 200, 1'b0);
+        cfg[1][1] = match_cfg(1'b1, 6, 40, 64, 200, 1'b0);
+        for (int k = 0; k < 2; k++) begin
+          for (int f = 0; f < 7; f++) begin
+            m.add_frame(k, (f < 2) ? 0 : (f < 4) ? 1 : 2, f, urand(6, 14), 0, 0);
+            m.frame_ids(k, f, ids);
+            m.queue_records(ids);
+            m.queue_done(k, f, urand(0, 5));
+          end
+        end
+      end
+      "empty": begin
+        // Frames 1 and 4 of stream 0 have no records
+        for (int f = 0; f < 6; f++) begin
+          if (f != 1 && f != 4) begin
+            m.add_frame(0, 0, f, urand(5, 12), 0, 0);
+            m.frame_ids(0, f, ids);
+            m.queue_records(ids);
+          end
+          m.queue_done(0, f, urand(0, 3));
+        end
+      end
+      "interleave": begin
+        // Frames 1 and 2 interleave in ring order. The last record of frame 1 shares a
+        // bucket with the first queries of frame 2 and commits one cycle before its done.
+        m.end_delay_max = 0;
+        m.add_frame(0, 0, 0, 12, 0, 0);
+        m.add_frame(0, 0, 1, 14, 0, 60);
+        m.add_frame(0, 0, 2, 14, 0, 60);
+        m.frame_ids(0, 0, ids);
+        m.queue_records(ids);
+        m.queue_done(0, 0, 0);
+        m.frame_ids(0, 1, ids);
+        m.frame_ids(0, 2, other);
+        for (int i = 0; i < 13; i++) mixed.push_back(ids[i]);
+        for (int i = 0; i < 6; i++) mixed.push_back(other[i]);
+        mixed.push_back(ids[13]);
+        m.queue_records(mixed);
+        m.queue_done(0, 1, 0);
+        mixed.delete();
+        for (int i = 6; i < 14; i++) mixed.push_back(other[i]);
+        m.queue_records(mixed);
+        m.queue_done(0, 2, 0);
+      end
+      "halt": begin
+        m.plain_frames(2, 4, 8, 16, 0);
+        fork
+          begin
+            repeat (300) @(posedge clk);
+            halt <= 1'b1;
+            repeat (3000) @(posedge clk);
+            halt <= 1'b0;
+          end
+        join_none
+      end
+      "reset": begin
+        m.plain_frames(NUM_STREAMS, 3, 8, 20, 0);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    run_and_check(200000);
+
+    if (min_insert_gap < (1 << 30)) $display("insert interval: %0d cycles at least", min_insert_gap);
+    if (start_latency_max > 0) begin
+      $display("insert push to query start, engine idle: %0d to %0d cycles", start_latency_min,
+               start_latency_max);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    fail("watchdog");
+  end
+
+endmodule

@@ -1,0 +1,283 @@
+// Checker of the matcher's table side: ends of the captured records, entry order, walks in
+// the previous frame's region, head clearing, query gating and the queues.
+module bs_match_sva
+  import bs_pkg::*;
+  import bs_match_pkg::*;
+#(
+    parameter int NUM_STREAMS = 4,
+    parameter int MATCH_PTS = 2560,
+    parameter int ER_ADDR_W = 13,
+    parameter int HR_ADDR_W = 13,
+    localparam int QDEPTH = 2 * MATCH_PTS,
+    localparam int PTR_W = PEND_PLACE_W + 1,
+    localparam int QCOUNT_W = $clog2(QDEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic halt,
+
+    // Tap as registered by the capture, and entries
+    input logic                              beat_valid,
+    input logic            [   STREAM_W-1:0] beat_stream,
+    input logic            [     BEAT_W-1:0] beat,
+    input logic            [NUM_STREAMS-1:0] commit,
+    input logic            [NUM_STREAMS-1:0] discard,
+    input logic            [NUM_STREAMS-1:0] ended,
+    input logic                              entry_valid,
+    input logic                              entry_ready,
+    input logic            [   STREAM_W-1:0] entry_stream,
+    input bs_match_entry_t                   entry,
+
+    // Capture
+    input logic                              take_place,
+    input logic [NUM_STREAMS-1:0]            end_valid,
+    input logic [NUM_STREAMS-1:0]            drop_evt,
+    input logic [NUM_STREAMS-1:0]            ins_not_stored,
+    input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_rd,
+    input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_mark,
+    input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_wr,
+    input logic [NUM_STREAMS-1:0]            pop,
+    input logic [NUM_STREAMS-1:0]            full_hit,
+
+    // Regions and dones
+    input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
+    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_done,
+    input logic                                         marker_valid,
+    input logic                                         marker_ack,
+
+    // Order
+    input logic [NUM_STREAMS-1:0][QCOUNT_W-1:0] order_count,
+    input logic                                 order_fetch,
+    input logic [   STREAM_W-1:0]               order_fetch_stream,
+    input logic                                 order_write,
+    input logic [   STREAM_W-1:0]               order_write_stream,
+
+    // Compare engine
+    input logic                   q_valid,
+    input logic                   q_ready,
+    input query_t                 q,
+    input logic                   walking,
+    input logic                   er_en,
+    input logic   [ STREAM_W-1:0] er_stream,
+    input logic   [ER_ADDR_W-1:0] er_addr,
+    input logic                   hr_en,
+    input logic   [ STREAM_W-1:0] hr_stream,
+    input logic   [HR_ADDR_W-1:0] hr_addr,
+
+    // Insert stage
+    input logic                                  ins_hr_en,
+    input logic [   STREAM_W-1:0]                ins_hr_stream,
+    input logic [  HR_ADDR_W-1:0]                ins_hr_addr,
+    input logic [NUM_STREAMS-1:0]                ins_hw_en,
+    input logic [NUM_STREAMS-1:0]                clr_en,
+    input logic [NUM_STREAMS-1:0][HR_ADDR_W-1:0] clr_addr
+);
+
+  localparam int HELD_W = 16;
+  localparam int REGION_LSB = HR_ADDR_W - MREGION_W;
+
+  // Tap rules the unit relies on
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_tap
+    a_one_end :
+    assert property (@(posedge clk) disable iff (!rst_n) !(commit[k] && discard[k]));
+  end
+
+  // Records in flight on one stream are all captured or all left alone
+  logic [NUM_STREAMS-1:0][HELD_W-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        in_flight[k] <= in_flight[k] + HELD_W'(beat_valid && (beat == '0) && (32'(beat_stream) == k))
+            - HELD_W'(commit[k] || discard[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_uniform
+    logic [PTR_W-1:0] unmarked;
+    assign unmarked = pend_wr[k] - pend_mark[k];
+
+    a_uniform_capture :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unmarked == '0 || 32'(unmarked) == 32'(in_flight[k]));
+  end
+
+  // Every captured record ends once: entry ended, not stored, or discarded
+  logic [NUM_STREAMS-1:0][HELD_W-1:0] held;
+  logic [NUM_STREAMS-1:0]             taken;
+  logic [NUM_STREAMS-1:0]             discard_end;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      taken[k] = take_place && (32'(beat_stream) == k);
+      discard_end[k] = end_valid[k] && discard[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        held[k] <= held[k] + HELD_W'(taken[k]) - HELD_W'(discard_end[k]) - HELD_W'(drop_evt[k])
+            - HELD_W'(ins_not_stored[k]) - HELD_W'(ended[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_held
+    a_end_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(discard_end[k]) + 32'(drop_evt[k]) + 32'(ins_not_stored[k]) + 32'(ended[k])
+            <= 32'(held[k]) + 32'(taken[k]));
+  end
+
+  // Entries of a stream in ring order while its records are held
+  logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] last_idx;
+  logic [NUM_STREAMS-1:0]                 last_valid;
+  logic                                   entry_hs;
+
+  assign entry_hs = entry_valid && entry_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (entry_hs && (32'(entry_stream) == k)) begin
+          last_valid[k] <= 1'b1;
+          last_idx[k]   <= entry.ring_idx;
+        end else if (held[k] == '0) begin
+          last_valid[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_hs && last_valid[entry_stream] |-> !frame_older(
+      entry.ring_idx, last_idx[entry_stream]
+  ) && entry.ring_idx != last_idx[entry_stream]);
+
+  a_entry_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_valid && !entry_ready |=> entry_valid
+      && $stable(
+      {entry_stream, entry}
+  ));
+
+  // Walks read the previous frame's region only, below its stored count
+  query_t last_query;
+  query_t cur_query;
+
+  always_ff @(posedge clk) begin
+    if (q_valid && q_ready) begin
+      last_query <= q;
+    end
+  end
+
+  assign cur_query = (q_valid && q_ready) ? q : last_query;
+
+  function automatic logic own_read(input logic [ER_ADDR_W-1:0] addr);
+    return 32'(addr) == 32'(cur_query.q_region) * MATCH_PTS + 32'(cur_query.q_slot);
+  endfunction
+
+  function automatic logic prev_read(input logic [ER_ADDR_W-1:0] addr);
+    region_t prev;
+    prev = regions[cur_query.stream][cur_query.p_region];
+    return cur_query.prev_valid && (prev.state == REGION_HELD)
+        && (32'(addr) >= 32'(cur_query.p_region) * MATCH_PTS)
+        && (32'(addr) < 32'(cur_query.p_region) * MATCH_PTS + 32'(prev.count));
+  endfunction
+
+  a_walk_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      er_en |-> er_stream == cur_query.stream && (own_read(
+      er_addr
+  ) || prev_read(
+      er_addr
+  )));
+
+  a_walk_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hr_en |-> hr_stream == cur_query.stream && cur_query.prev_valid
+                && hr_addr[HR_ADDR_W-1:REGION_LSB] == cur_query.p_region);
+
+  // Heads are read only in regions that hold a frame, so after their clear
+  a_head_read_engine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hr_en |-> regions[hr_stream][hr_addr[HR_ADDR_W-1:REGION_LSB]].state == REGION_HELD);
+
+  a_head_read_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_hr_en |-> regions[ins_hr_stream][ins_hr_addr[HR_ADDR_W-1:REGION_LSB]].state
+                    == REGION_HELD && !(hr_en && hr_stream == ins_hr_stream));
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_clear
+    a_clear_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clr_en[k] |-> regions[k][clr_addr[k][HR_ADDR_W-1:REGION_LSB]].state == REGION_CLEAR);
+
+    a_clear_yields :
+    assert property (@(posedge clk) disable iff (!rst_n) !(clr_en[k] && ins_hw_en[k]));
+  end
+
+  // Queries start after their previous frame's done, never in halt
+  a_query_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_ready |-> !halt);
+
+  a_query_prev_done :
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_ready |-> !frame_older(
+      next_done[q.stream], q.frame_num
+  ));
+
+  a_query_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_valid && q_ready |-> regions[q.stream][q.q_region].state == REGION_HELD
+                             && regions[q.stream][q.q_region].frame_num == q.frame_num
+                             && 32'(q.q_slot) < 32'(regions[q.stream][q.q_region].count));
+
+  a_query_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_ready |=> walking);
+
+  // Pending queues
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_pend
+    logic [PTR_W-1:0] fill;
+    logic [PTR_W-1:0] marked;
+    assign fill   = pend_wr[k] - pend_rd[k];
+    assign marked = pend_mark[k] - pend_rd[k];
+
+    a_pend_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(fill) <= PEND_DEPTH);
+
+    a_pend_marks :
+    assert property (@(posedge clk) disable iff (!rst_n) marked <= fill);
+
+    a_pend_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[k] |-> marked != '0 && !full_hit[k]);
+
+    a_pend_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(fill - marked) < PEND_DEPTH);
+  end
+
+  // Query orders
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_order
+    a_order_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count[k]) <= QDEPTH);
+
+    a_order_fetch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        order_fetch && 32'(order_fetch_stream) == k |-> order_count[k] != '0);
+
+    a_order_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        order_write && 32'(order_write_stream) == k |-> 32'(order_count[k]) < QDEPTH);
+  end
+
+  a_marker_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_valid && !marker_ack |=> marker_valid);
+
+endmodule
