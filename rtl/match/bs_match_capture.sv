@@ -99,6 +99,12 @@ module bs_match_capture
   bs_rec_hdr_t                                                       rec_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Builds with fewer streams than the interfaces carry leave the upper lanes open
+  logic                                                              lanes_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign lanes_unused = ^{tap.commit, tap.commit_idx, tap.discard, tap.done, tap.done_tag, ended};
+
   function automatic logic [MATCH_DESC_W-1:0] reduce(input logic [DESC_OUT_W-1:0] value);
     logic signed [DESC_OUT_W:0] rounded;
     rounded = ($signed({value[DESC_OUT_W-1], value}) + 17'sd64) >>> MATCH_DESC_SHIFT;

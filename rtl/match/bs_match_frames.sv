@@ -128,11 +128,9 @@ module bs_match_frames
     logic [NUM_STREAMS-1:0] first;
     first = '0;
     for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
-      logic [STREAM_W-1:0] k;
-      k = STREAM_W'((32'(take_turn) + i) % NUM_STREAMS);
-      if (can_take[k]) begin
+      if (can_take[(int'(take_turn)+i)%NUM_STREAMS]) begin
         first = '0;
-        first[k] = 1'b1;
+        first[(int'(take_turn)+i)%NUM_STREAMS] = 1'b1;
       end
     end
     take = (!marker_valid || marker_ack) ? first : '0;

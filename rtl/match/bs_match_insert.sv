@@ -182,12 +182,10 @@ module bs_match_insert
     pick = '0;
     pick_stream = turn;
     for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
-      logic [STREAM_W-1:0] k;
-      k = STREAM_W'((32'(turn) + i) % NUM_STREAMS);
-      if (eligible[k]) begin
+      if (eligible[(int'(turn)+i)%NUM_STREAMS]) begin
         pick = '0;
-        pick[k] = 1'b1;
-        pick_stream = k;
+        pick[(int'(turn)+i)%NUM_STREAMS] = 1'b1;
+        pick_stream = STREAM_W'((int'(turn) + i) % NUM_STREAMS);
       end
     end
     pick_store = (pick != '0)

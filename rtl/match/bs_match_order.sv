@@ -92,6 +92,12 @@ module bs_match_order
   logic        [NUM_STREAMS-1:0][INFLIGHT_W-1:0] remaining;
   logic        [NUM_STREAMS-1:0]                 armed;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Builds with fewer streams than the interface carries leave the upper lanes open
+  logic                                          lanes_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign lanes_unused = ^ended;
+
   function automatic logic [PTR_W-1:0] ptr_step(input logic [PTR_W-1:0] ptr);
     return (32'(ptr) == QDEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
@@ -139,11 +145,9 @@ module bs_match_order
     rd_en = 1'b0;
     fetch_stream = fetch_turn;
     for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
-      logic [STREAM_W-1:0] k;
-      k = STREAM_W'((32'(fetch_turn) + i) % NUM_STREAMS);
-      if (need[k]) begin
+      if (need[(int'(fetch_turn)+i)%NUM_STREAMS]) begin
         rd_en = 1'b1;
-        fetch_stream = k;
+        fetch_stream = STREAM_W'((int'(fetch_turn) + i) % NUM_STREAMS);
       end
     end
     rd_addr = place_addr(fetch_stream, rd_ptr[fetch_stream]);
@@ -254,12 +258,10 @@ module bs_match_order
     take = '0;
     take_stream = turn;
     for (int i = NUM_STREAMS - 1; i >= 0; i--) begin
-      logic [STREAM_W-1:0] k;
-      k = STREAM_W'((32'(turn) + i) % NUM_STREAMS);
-      if (candidate[k]) begin
+      if (candidate[(int'(turn)+i)%NUM_STREAMS]) begin
         take = '0;
-        take[k] = 1'b1;
-        take_stream = k;
+        take[(int'(turn)+i)%NUM_STREAMS] = 1'b1;
+        take_stream = STREAM_W'((int'(turn) + i) % NUM_STREAMS);
       end
     end
   end
@@ -275,18 +277,18 @@ module bs_match_order
       if (take != '0) begin
         turn <= STREAM_W'((32'(take_stream) + 1) % NUM_STREAMS);
       end
-      if (take != '0 && !ready_marker[take_stream]) begin
+      if (take != '0 && !ready_marker[int'(take_stream)]) begin
         q_valid_r <= 1'b1;
       end else if (started) begin
         q_valid_r <= 1'b0;
       end
-      release_valid <= (take != '0) && ready_marker[take_stream];
+      release_valid <= (take != '0) && ready_marker[int'(take_stream)];
     end
   end
 
   always_ff @(posedge clk) begin
     if (take != '0) begin
-      if (ready_marker[take_stream]) begin
+      if (ready_marker[int'(take_stream)]) begin
         release_stream <= take_stream;
         release_frame  <= head_elem[take_stream].data;
       end else begin

@@ -16,6 +16,10 @@ module bs_match_sva
     input logic rst_n,
     input logic halt,
 
+    // The checker looks at the region field of the head addresses and at some fields of
+    // the queries and regions only
+    /* verilator lint_off UNUSEDSIGNAL */
+
     // Tap as registered by the capture, and entries
     input logic                              beat_valid,
     input logic            [   STREAM_W-1:0] beat_stream,
@@ -71,6 +75,7 @@ module bs_match_sva
     input logic [NUM_STREAMS-1:0]                ins_hw_en,
     input logic [NUM_STREAMS-1:0]                clr_en,
     input logic [NUM_STREAMS-1:0][HR_ADDR_W-1:0] clr_addr
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int HELD_W = 16;
@@ -159,7 +164,7 @@ module bs_match_sva
 
   a_entry_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_hs && last_valid[entry_stream] |-> !frame_older(
+      entry_hs && last_valid[int'(entry_stream)] |-> !frame_older(
       entry.ring_idx, last_idx[entry_stream]
   ) && entry.ring_idx != last_idx[entry_stream]);
 
@@ -171,7 +176,9 @@ module bs_match_sva
 
   // Walks read the previous frame's region only, below its stored count
   query_t last_query;
+  /* verilator lint_off UNUSEDSIGNAL */
   query_t cur_query;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (q_valid && q_ready) begin
@@ -186,7 +193,9 @@ module bs_match_sva
   endfunction
 
   function automatic logic prev_read(input logic [ER_ADDR_W-1:0] addr);
+    /* verilator lint_off UNUSEDSIGNAL */
     region_t prev;
+    /* verilator lint_on UNUSEDSIGNAL */
     prev = regions[cur_query.stream][cur_query.p_region];
     return cur_query.prev_valid && (prev.state == REGION_HELD)
         && (32'(addr) >= 32'(cur_query.p_region) * MATCH_PTS)
