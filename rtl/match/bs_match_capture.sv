@@ -162,9 +162,18 @@ module bs_match_capture
     room_drop   = make_room && !place_discarded[beat_stream][rd_ptr[beat_stream][PEND_PLACE_W-1:0]];
   end
 
-  always_comb begin
-    for (int k = 0; k < NUM_STREAMS; k++) begin
-      full_hit[k] = first_beat && enabled && queue_full && (32'(beat_stream) == k);
+  // A beat 0 about to find its queue full, from the tap a cycle ahead, keeps the insert
+  // stage off that queue's head. Nothing fills a queue in between, so this is never late.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_hit <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        logic [PTR_W-1:0] tap_fill;
+        tap_fill = wr_ptr[k] - rd_ptr[k];
+        full_hit[k] <= tap.beat_valid && (tap.beat == '0) && (32'(tap.beat_stream) == k)
+            && cfg[k][tap.beat_epoch[0]].match_enable && (32'(tap_fill) == PEND_DEPTH);
+      end
     end
   end
 
@@ -224,7 +233,8 @@ module bs_match_capture
     end
   end
 
-  // Head towards the insert stage, from the next pointers with the marks of this cycle
+  // Head towards the insert stage, with the marks of this cycle. A head that leaves now
+  // shows as invalid for a cycle, so that the pop does not feed the place multiplexers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
@@ -234,9 +244,9 @@ module bs_match_capture
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic [PEND_PLACE_W-1:0] place;
         logic                    ends_now;
-        place = rd_next[k][PEND_PLACE_W-1:0];
+        place = rd_ptr[k][PEND_PLACE_W-1:0];
         ends_now = end_valid[k] && (end_place[k] == place);
-        head[k].valid <= (rd_next[k] != mark_next[k]);
+        head[k].valid <= (rd_ptr[k] != mark_next[k]) && !popped[k];
         head[k].place <= place;
         head[k].frame_num <= place_frame[k][place];
         head[k].epoch <= place_epoch[k][place];
@@ -245,6 +255,7 @@ module bs_match_capture
       end
     end
   end
+
 
   // Words into the RAM
   always_comb begin

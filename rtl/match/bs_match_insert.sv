@@ -80,6 +80,7 @@ module bs_match_insert
   ins_action_e [NUM_STREAMS-1:0]                action;
   logic        [NUM_STREAMS-1:0][MREGION_W-1:0] target_region;
   logic        [NUM_STREAMS-1:0][  MSLOT_W-1:0] target_slot;
+  logic        [NUM_STREAMS-1:0][ER_ADDR_W-1:0] target_addr;
 
   // Pick
   logic        [NUM_STREAMS-1:0]                eligible;
@@ -153,6 +154,8 @@ module bs_match_insert
         judged[k] <= head[k].valid && !popped[k];
         target_region[k] <= hit ? hit_region : next_region[k];
         target_slot[k] <= hit ? MSLOT_W'(regions[k][hit_region].count) : '0;
+        target_addr[k] <= hit ? ER_ADDR_W'(32'(hit_region) * MATCH_PTS
+            + 32'(regions[k][hit_region].count)) : ER_ADDR_W'(32'(next_region[k]) * MATCH_PTS);
         if (head[k].discarded) begin
           action[k] <= INS_SKIP;
         end else if (hit) begin
@@ -246,8 +249,7 @@ module bs_match_insert
       rd_ctx.ring_idx <= head[pick_stream].ring_idx;
       rd_ctx.tag <= head[pick_stream].frame_num[FTAG_W-1:0];
       rd_ctx.bank <= head[pick_stream].epoch[0];
-      rd_ctx.entry_addr <= ER_ADDR_W'(32'(target_region[pick_stream]) * MATCH_PTS)
-          + ER_ADDR_W'(target_slot[pick_stream]);
+      rd_ctx.entry_addr <= target_addr[pick_stream];
     end
     if (hdr_now) begin
       wr_ctx <= rd_ctx;

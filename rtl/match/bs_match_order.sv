@@ -43,7 +43,6 @@ module bs_match_order
     output logic   [NUM_STREAMS-1:0] match_done
 );
 
-  localparam int PTR_W = $clog2(QDEPTH);
   localparam int COUNT_W = $clog2(QDEPTH + 1);
   localparam int RAM_ADDR_W = $clog2(NUM_STREAMS * QDEPTH);
   localparam int ELEM_W = $bits(order_elem_t);
@@ -57,8 +56,8 @@ module bs_match_order
   logic                                          rd_en;
   logic        [ RAM_ADDR_W-1:0]                 rd_addr;
   logic        [     ELEM_W-1:0]                 rd_data;
-  logic        [NUM_STREAMS-1:0][     PTR_W-1:0] wr_ptr;
-  logic        [NUM_STREAMS-1:0][     PTR_W-1:0] rd_ptr;
+  logic        [NUM_STREAMS-1:0][RAM_ADDR_W-1:0] wr_ptr;
+  logic        [NUM_STREAMS-1:0][RAM_ADDR_W-1:0] rd_ptr;
   logic        [NUM_STREAMS-1:0][   COUNT_W-1:0] ram_count;
   logic        [NUM_STREAMS-1:0]                 written;
 
@@ -98,13 +97,14 @@ module bs_match_order
   /* verilator lint_on UNUSEDSIGNAL */
   assign lanes_unused = ^ended;
 
-  function automatic logic [PTR_W-1:0] ptr_step(input logic [PTR_W-1:0] ptr);
-    return (32'(ptr) == QDEPTH - 1) ? '0 : ptr + 1'b1;
+  // Pointers are RAM addresses, each stream's running through its own block of places
+  function automatic logic [RAM_ADDR_W-1:0] block_base(input int stream);
+    return RAM_ADDR_W'(stream * QDEPTH);
   endfunction
 
-  function automatic logic [RAM_ADDR_W-1:0] place_addr(input logic [STREAM_W-1:0] stream,
-                                                       input logic [PTR_W-1:0] ptr);
-    return RAM_ADDR_W'(32'(stream) * QDEPTH) + RAM_ADDR_W'(ptr);
+  function automatic logic [RAM_ADDR_W-1:0] ptr_step(input int stream,
+                                                     input logic [RAM_ADDR_W-1:0] ptr);
+    return (32'(ptr) == stream * QDEPTH + QDEPTH - 1) ? block_base(stream) : ptr + 1'b1;
   endfunction
 
   // Pushes: the insert stage first, and a marker leaves a place for every query that the
@@ -116,7 +116,7 @@ module bs_match_order
     wr_elem.marker = !push_valid;
     wr_elem.data = push_valid ? ORDER_DATA_W'({push_region, push_slot}) : marker_frame;
     wr_stream = push_valid ? push_stream : marker_stream;
-    wr_addr = place_addr(wr_stream, wr_ptr[wr_stream]);
+    wr_addr = wr_ptr[wr_stream];
     for (int k = 0; k < NUM_STREAMS; k++) begin
       written[k] = (push_valid && (32'(push_stream) == k))
           || (marker_ack && (32'(marker_stream) == k));
@@ -150,13 +150,15 @@ module bs_match_order
         fetch_stream = STREAM_W'((int'(fetch_turn) + i) % NUM_STREAMS);
       end
     end
-    rd_addr = place_addr(fetch_stream, rd_ptr[fetch_stream]);
+    rd_addr = rd_ptr[fetch_stream];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        wr_ptr[k] <= block_base(k);
+        rd_ptr[k] <= block_base(k);
+      end
       ram_count  <= '0;
       fetching   <= '0;
       fetch_turn <= '0;
@@ -175,10 +177,10 @@ module bs_match_order
         fetch  = rd_en && (32'(fetch_stream) == k);
         arrive = fetch_pipe[1] && (32'(fetch_pipe_stream[1]) == k);
         if (written[k]) begin
-          wr_ptr[k] <= ptr_step(wr_ptr[k]);
+          wr_ptr[k] <= ptr_step(k, wr_ptr[k]);
         end
         if (fetch) begin
-          rd_ptr[k]   <= ptr_step(rd_ptr[k]);
+          rd_ptr[k]   <= ptr_step(k, rd_ptr[k]);
           fetching[k] <= 1'b1;
         end else if (arrive) begin
           fetching[k] <= 1'b0;
