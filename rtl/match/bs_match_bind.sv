@@ -22,6 +22,7 @@ bind bs_match bs_match_sva #(
     .end_valid         (u_capture.end_valid),
     .drop_evt          (drop_evt),
     .ins_not_stored    (ins_not_stored),
+    .match_busy        (match_busy),
     .pend_rd           (u_capture.rd_ptr),
     .pend_mark         (u_capture.mark_ptr),
     .pend_wr           (u_capture.wr_ptr),

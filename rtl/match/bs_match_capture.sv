@@ -312,11 +312,10 @@ module bs_match_capture
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic              taken;
-        logic              gone;
         logic [BUSY_W-1:0] count;
         taken = take_place && (32'(beat_stream) == k);
-        gone  = (discard_in[k] && end_valid[k]) || drop_evt[k] || ins_not_stored[k];
-        count = busy_count[k] + BUSY_W'(taken) - BUSY_W'(gone) - BUSY_W'(ended_in[k]);
+        count = busy_count[k] + BUSY_W'(taken) - BUSY_W'(discard_in[k] && end_valid[k])
+            - BUSY_W'(drop_evt[k]) - BUSY_W'(ins_not_stored[k]) - BUSY_W'(ended_in[k]);
         busy_count[k] <= count;
         match_busy[k] <= (count != '0);
         not_stored[k] <= drop_evt[k] || ins_not_stored[k];

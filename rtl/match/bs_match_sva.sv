@@ -37,6 +37,7 @@ module bs_match_sva
     input logic [NUM_STREAMS-1:0]            end_valid,
     input logic [NUM_STREAMS-1:0]            drop_evt,
     input logic [NUM_STREAMS-1:0]            ins_not_stored,
+    input logic [NUM_STREAMS-1:0]            match_busy,
     input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_rd,
     input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_mark,
     input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_wr,
@@ -134,6 +135,9 @@ module bs_match_sva
   end
 
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_held
+    a_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) match_busy[k] == (held[k] != '0));
+
     a_end_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(discard_end[k]) + 32'(drop_evt[k]) + 32'(ins_not_stored[k]) + 32'(ended[k])

@@ -11,7 +11,7 @@ module tb_match_table
     parameter int MAX_HEIGHT = 240,
     parameter int MATCH_PTS = 32
 );
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 4000000;
   localparam int MAX_IN_FLIGHT = 8;
   localparam int CLEAR_WAIT = 2 * 256 + 20;
 
@@ -121,6 +121,7 @@ module tb_match_table
   int got_cycle[NUM_STREAMS][$];
   int ready_at;
   bit paced;
+  bit relaxed;
   int stream_in_flight[NUM_STREAMS];
 
   function automatic logic [AXI_DATA_W-1:0] beat_of(input rec_t r, input int b);
@@ -245,7 +246,15 @@ module tb_match_table
         int k;
         k = int'(ment.stream);
         if (k >= NUM_STREAMS) fail("entry of a stream that does not exist");
-        if (m.expected[k].size() == 0) begin
+        // Outside the load contract storage depends on timing, so only the record, its
+        // order and its frame are checked
+        if (relaxed) begin
+          while (m.expected[k].size() > 0 && m.expected[k][0].ring_idx != ment.entry.ring_idx) begin
+            void'(m.expected[k].pop_front());
+          end
+          if (m.expected[k].size() == 0) fail("entry of a record not committed, or out of order");
+          if (m.expected[k][0].frame_num != ment.entry.frame_num) fail("entry with a wrong frame");
+        end else if (m.expected[k].size() == 0) begin
           $display("stream %0d: unexpected entry %p", k, ment.entry);
           fail("entry beyond the expected ones");
         end else if (ment.entry !== m.expected[k][0]) begin
@@ -376,7 +385,8 @@ module tb_match_table
       @(posedge clk);
       all_done = (send_pos == m.send_order.size()) && (cur_id < 0) && (in_flight == 0);
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (item_pos[k] < m.items[k].size() || m.expected[k].size() > 0 || ended_due[k].size() > 0)
+        if (item_pos[k] < m.items[k].size() || ended_due[k].size() > 0) all_done = 0;
+        if (relaxed ? (got[k] + ns_seen[k] < m.captured[k]) : (m.expected[k].size() > 0))
           all_done = 0;
       end
       if (all_done) break;
@@ -390,7 +400,12 @@ module tb_match_table
     end
     repeat (40) @(posedge clk);
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      if (ns_seen[k] != m.exp_not_stored[k]) begin
+      if (relaxed && got[k] + ns_seen[k] != m.captured[k]) begin
+        $display("stream %0d: %0d entries and %0d not stored of %0d records", k, got[k],
+                 ns_seen[k], m.captured[k]);
+        fail("records that did not end exactly once");
+      end
+      if (!relaxed && ns_seen[k] != m.exp_not_stored[k]) begin
         $display("stream %0d: %0d records not stored, expected %0d", k, ns_seen[k],
                  m.exp_not_stored[k]);
         fail("not-stored count");
@@ -425,7 +440,8 @@ module tb_match_table
     start_latency_min = 1 << 30;
     start_latency_max = 0;
     measure_start = 0;
-    paced = !$test$plusargs("unpaced");
+    paced = 1;
+    relaxed = 0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       cfg[k][0] = match_cfg(1'b1, 5, 24, 128, 164, 1'b1);
       cfg[k][1] = match_cfg(1'b1, 6, 40, 64, 200, 1'b0);
@@ -433,8 +449,8 @@ module tb_match_table
     reset_model();
     m.cfg = cfg;
     apply_reset();
-    // Heads of every region are cleared before the first insert
-    repeat (MATCH_REGIONS * 256 + 20) @(posedge clk);
+    // Records from the first cycle after reset wait for the clear of their region
+    if (test_name != "early") repeat (MATCH_REGIONS * 256 + 20) @(posedge clk);
 
     // A first run stopped in mid-traffic by a reset
     if (test_name == "reset") begin
@@ -552,9 +568,30 @@ module tb_match_table
       "reset": begin
         m.plain_frames(NUM_STREAMS, 3, 8, 20, 0);
       end
+      "early": begin
+        m.plain_frames(NUM_STREAMS, 2, 6, 10, 0);
+      end
+      "wrap": begin
+        // Frames without records up to the frame-number wrap, then frames across it
+        for (int f = 0; f < 65534; f++) m.queue_done(0, f, 8);
+        for (int f = 65534; f < 65539; f++) begin
+          m.add_frame(0, 0, f, m.urand(8, 16), 0, 0);
+          m.frame_ids(0, f, ids);
+          m.queue_records(ids);
+          m.queue_done(0, f, 8);
+        end
+      end
+      "overload": begin
+        // Records back to back with no regard for the load contract
+        paced = 0;
+        relaxed = 1;
+        m.end_delay_max = 0;
+        ready_pct = 60;
+        m.plain_frames(NUM_STREAMS, 6, 20, 32, 5);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    run_and_check(200000);
+    run_and_check((test_name == "wrap") ? 2000000 : 200000);
 
     if (min_insert_gap < (1 << 30)) $display("insert interval: %0d cycles at least", min_insert_gap);
     if (start_latency_max > 0) begin

@@ -43,6 +43,8 @@ package tb_match_table_pkg;
     // Entries of a stream that must have arrived before a record may be sent, so that the
     // region its frame takes has been released: those of frames two or more before its own
     int need_entries[int];
+    // Committed records of matching epochs, stored or not
+    int captured[NUM_STREAMS];
     int ring_count[NUM_STREAMS];
 
     // Keypoints of one frame, either fresh or moved copies of the stream's last frame
@@ -279,6 +281,7 @@ package tb_match_table_pkg;
           if (ok) prev = stored[pf];
           expected[k].push_back(predict(me, prev, ok, ok && cut.exists(pf)));
         end
+        captured[k] = order.size() + exp_not_stored[k];
         foreach (items[k][i]) begin
           int id;
           int count;
@@ -286,7 +289,9 @@ package tb_match_table_pkg;
           id = items[k][i].id;
           count = 0;
           foreach (order[j]) begin
-            if (recs[order[j]].frame <= recs[id].frame - 2) count++;
+            int age;
+            age = (recs[id].frame - recs[order[j]].frame) & 16'hFFFF;
+            if (age >= 2 && age < 32768) count++;
           end
           need_entries[id] = count;
         end
