@@ -568,6 +568,19 @@ module tb_match_table
       "reset": begin
         m.plain_frames(NUM_STREAMS, 3, 8, 20, 0);
       end
+      "late_done": begin
+        // The done of frame 2 arrives after that of frame 3, as the ledger reports it when
+        // a record of frame 2 is held long in the writer
+        for (int f = 0; f < 6; f++) begin
+          m.add_frame(0, 0, f, m.urand(6, 12), 0, 0);
+        end
+        for (int f = 0; f < 6; f++) begin
+          m.frame_ids(0, f, ids);
+          m.queue_records(ids);
+          if (f != 2) m.queue_done(0, f, m.urand(0, 4));
+          if (f == 3) m.queue_done(0, 2, 30);
+        end
+      end
       "early": begin
         m.plain_frames(NUM_STREAMS, 2, 6, 10, 0);
       end
