@@ -144,9 +144,11 @@ Load contract
 
 Within the ingress contract, the stale rule keeps at most two frames of a stream live,
 and every record of frame n - 1 is issued before the first record of frame n + 1, so a
-frame's first record always finds its region released. The pending queue then holds only
+frame's first record always finds its region released. The pending queue then holds the
 records in flight, at most eight, because the writer has at most eight bursts
-outstanding.
+outstanding, and the few committed ones that the insert stage has not reached yet. The
+insert stage takes one record every nine cycles, the rate at which records leave on W, so
+that backlog does not grow.
 
 Timing and throughput
 ---------------------
@@ -234,27 +236,39 @@ Head clearing
 
 RAM contents survive reset. After reset every region of every stream is cleared, the
 three regions of a stream one after the other, one head per cycle, and a region takes no
-insert before its clear has finished. A released region is cleared at once. The clear
-writes share the head RAM's write port with the inserts, which go first.
+insert before its clear has finished. A released region is cleared as soon as the
+stream's earlier clears have finished. The clear writes share the head RAM's write port
+with the inserts, which go first.
 
 Insert pipeline
 ^^^^^^^^^^^^^^^
 
 The insert stage takes the oldest committed keypoint of the streams in round robin, reads
 its nine words from the pending queue, finds or takes its frame's region, reads the
-bucket head, and writes the entry and the head. It starts the next insert only after the
-head write, so two inserts into one bucket never overlap. A frame done is taken by the
-frames module once every committed record of that frame tag has passed the insert stage,
-and it pushes a done marker into the stream's query order behind the frame's queries.
+bucket head, and writes the entry and the head in one cycle. The next insert starts
+reading its words with the last word read of the one before, once that one's head read
+has gone out. Its own head read then comes at least two cycles after the earlier head
+write, so two inserts into one bucket never overlap, and the stage starts an insert every
+nine cycles when the compare engine leaves the head port free.
+
+A frame done is taken by the frames module once every committed record of that frame tag
+has passed the insert stage, and it pushes a done marker into the stream's query order
+behind the frame's queries. The dones of a stream are taken in frame order. The ledger
+can report frame n + 1 before frame n when their tags differ (a record of frame n held
+long in the writer), and the done of frame n + 1 then waits for that of frame n.
 
 Query order
 ^^^^^^^^^^^
 
 One RAM holds a FIFO per stream of ``MATCH_QDEPTH`` = ``2 * MATCH_PTS`` elements, each a
-query (the region of the record, whose slot is the region's next query slot) or a done
-marker (the frame number). An insert whose stream's FIFO is full waits. A query at the
-head is ready when its previous frame is complete for matching. A done marker of frame n
-leaves the head once it gets there and the walker holds no query, releases every region
+query (the region and slot of the record) or a done marker (the frame number). An insert
+waits while its stream's FIFO has fewer than six free places, and a done marker waits
+while the free places would not cover the inserts under way, so the last four places
+are left to markers and no push ever finds the FIFO full. A query at the head is ready
+when its previous frame is complete for matching. Ready heads are judged a cycle ahead,
+and a query reaches the compare engine's input two cycles after it became ready at the
+head. A done marker of frame n leaves the head once it gets there and the compare engine
+holds no query, neither walking nor waiting at its input, releases every region
 of the stream whose frame is n - 1 or older, and arms ``MATCH_DONE`` of the stream
 (below). ``HALT`` holds queries, not markers.
 
@@ -345,4 +359,7 @@ order, not always in consecutive cycles, and records of different streams never
 interleave. Every record whose beats arrived gets exactly one commit or one discard on its
 stream, in the order of the records, after its beat 8. ``commit_idx[k]`` is the record's
 ring index. A frame done follows the commit of the frame's last record by at least one
-cycle.
+cycle. The records of one stream that are in flight, from their beat 0 to their commit or
+discard, all belong to one epoch, because the output settings switch only when none of
+the stream's records is in the writer. Records of an epoch whose settings bank has
+``MATCH_EN`` clear are not captured, and their commits and discards are passed over.
