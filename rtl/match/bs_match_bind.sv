@@ -30,6 +30,8 @@ bind bs_match bs_match_sva #(
     .full_hit          (full_hit),
     .regions           (regions),
     .next_done         (next_done),
+    .outstanding       (u_frames.outstanding),
+    .pending_done      (u_frames.pending_done),
     .marker_valid      (marker_valid),
     .marker_ack        (marker_ack),
     .order_count       (u_order.ram_count),

@@ -61,8 +61,8 @@ module bs_match_frames
 );
 
   localparam int NUM_TAGS = 1 << FTAG_W;
-  localparam int OUT_W = PEND_PLACE_W + 2;
-  localparam int PENDING_W = 4;
+  localparam int OUT_W = TAG_OUTSTANDING_W;
+  localparam int PENDING_W = DONE_PENDING_W;
 
   logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][    OUT_W-1:0] outstanding;
   logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][PENDING_W-1:0] pending_done;

@@ -45,10 +45,12 @@ module bs_match_sva
     input logic [NUM_STREAMS-1:0]            full_hit,
 
     // Regions and dones
-    input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
-    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_done,
-    input logic                                         marker_valid,
-    input logic                                         marker_ack,
+    input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0]                        regions,
+    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                        next_done,
+    input logic    [NUM_STREAMS-1:0][              3:0][TAG_OUTSTANDING_W-1:0] outstanding,
+    input logic    [NUM_STREAMS-1:0][              3:0][   DONE_PENDING_W-1:0] pending_done,
+    input logic                                                                marker_valid,
+    input logic                                                                marker_ack,
 
     // Order
     input logic [NUM_STREAMS-1:0][QCOUNT_W-1:0] order_count,
@@ -288,6 +290,18 @@ module bs_match_sva
     a_order_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         order_write && 32'(order_write_stream) == k |-> 32'(order_count[k]) < QDEPTH);
+  end
+
+  // Per-tag counts of the frames module
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_tags
+    for (genvar t = 0; t < 4; t++) begin : g_tag
+      a_outstanding_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          32'(outstanding[k][t]) <= PEND_DEPTH + 2);
+
+      a_pending_done_range :
+      assert property (@(posedge clk) disable iff (!rst_n) pending_done[k][t] != '1);
+    end
   end
 
   a_marker_hold :
