@@ -9,6 +9,7 @@ rtl/match/bs_match_insert.sv
 rtl/match/bs_match_order.sv
 dv/unit/match/tb_match_table_engine.sv
 rtl/match/bs_match.sv
--f rtl/match/sva.f
+rtl/match/bs_match_sva.sv
+rtl/match/bs_match_bind.sv
 dv/unit/match/tb_match_table_pkg.sv
 dv/unit/match/tb_match_table.sv
