@@ -293,6 +293,11 @@ module tb_match_table
   int start_latency_min;
   int start_latency_max;
   bit measure_start;
+  int last_fin[NUM_STREAMS];
+  int taken_frame[NUM_STREAMS];
+  int taken_cycle[NUM_STREAMS];
+  int fin_take_min;
+  int take_start_min;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -302,6 +307,23 @@ module tb_match_table
       end
       if (dut.u_order.push_valid && measure_start) begin
         push_cycle[int'(dut.u_order.push_stream)].push_back(cycle);
+      end
+      // Last head write of a frame, its done taken, the start of a query of the next frame
+      if (dut.fin_valid) last_fin[int'(dut.fin_stream)] = cycle;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (dut.u_frames.take[k]) begin
+          taken_frame[k] = int'(dut.u_frames.next_done[k]);
+          taken_cycle[k] = cycle;
+          if (cycle - last_fin[k] < fin_take_min) fin_take_min = cycle - last_fin[k];
+        end
+      end
+      if (dut.q_valid && dut.q_ready) begin
+        int k;
+        k = int'(dut.q.stream);
+        if (int'(dut.q.frame_num) == ((taken_frame[k] + 1) & 16'hFFFF) && taken_cycle[k] >= 0) begin
+          if (cycle - taken_cycle[k] < take_start_min) take_start_min = cycle - taken_cycle[k];
+          taken_cycle[k] = -1;
+        end
       end
       if (dut.q_valid && dut.q_ready && measure_start) begin
         int k;
@@ -439,6 +461,12 @@ module tb_match_table
     min_insert_gap = 1 << 30;
     start_latency_min = 1 << 30;
     start_latency_max = 0;
+    fin_take_min = 1 << 30;
+    take_start_min = 1 << 30;
+    foreach (taken_cycle[k]) begin
+      taken_cycle[k] = -1;
+      last_fin[k] = -1000;
+    end
     measure_start = 0;
     paced = 1;
     relaxed = 0;
@@ -610,6 +638,11 @@ module tb_match_table
     if (start_latency_max > 0) begin
       $display("insert push to query start, engine idle: %0d to %0d cycles", start_latency_min,
                start_latency_max);
+    end
+    if (test_name == "interleave") begin
+      $display("last head write of a frame to its done taken: %0d cycles at least", fin_take_min);
+      $display("done taken to the start of a waiting query of the next frame: %0d cycles at least",
+               take_start_min);
     end
     $display("TEST PASSED");
     $finish;
