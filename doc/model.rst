@@ -261,101 +261,122 @@ The tests are listed in ``dv/tlm/tests.txt`` and run with the usual runner.
        fbase + 2``. At s0 = 5 both replays complete.
    * - ``tlm_float_blobs``, ``tlm_float_texture``, ``tlm_float_upright``,
        ``tlm_float_wide``
-     - ``compare.py`` on a generated pair, rotated or scaled, with the model's records,
-       and every target judged
+     - ``compare.py`` on 3 to 90 generated pairs, rotated or scaled, with the model's
+       records, every target judged
    * - ``tlm_recall_rot45``, ``tlm_recall_rot90``, ``tlm_recall_rot135``,
        ``tlm_recall_scale14``, ``tlm_recall_scale2``
-     - ``compare.py --targets recall --min-correspondences 200`` on one to four texture
-       pairs of 320 x 240 pixels, so that one match moves recall by less than 0.005
+     - The same on 2 to 10 texture pairs of 320 x 240 pixels, turned and scaled further
 
 Every float and recall test also checks the bound on ``abs(cos_a) + abs(sin_a)`` and that
 every descriptor read stays inside the Haar rows that admission works out for the point.
-``+pairs=N`` makes N pairs with seeds ``seed`` to ``seed + N - 1``, the pair k turned by
-``rotate + k * rotate_step`` degrees, and the run pools them for recall.
+``+pairs=N`` makes N pairs, the pair k from seed ``seed + k * seed_step`` (``seed_step`` is
+1 unless given, and 100 in every set of the list) and turned by ``rotate + k *
+rotate_step`` degrees. The run pools them for every figure, and ``compare.py`` fails a set
+with fewer than ``+min_matched`` matched points (200 in every set) or ``+min_corr``
+correspondences (500), so that one point or match cannot decide a target.
 
-Results of the last run (``BS_BUILD=build/tlm12 python3 dv/scripts/run_tests.py --list
-dv/tlm/tests.txt --jobs 2``), with lane positions in 1/4096 cell. Everything passes but
-``tlm_float_texture``, which fails on recall alone:
+Results of the last run (``BS_BUILD=build/tests python3 dv/scripts/run_tests.py --list
+dv/tlm/tests.txt --jobs 2``), with lane positions in 1/4096 cell. Everything passes:
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Pairs
+     - Matched points
      - Position within 0.1 px
      - Components within 2 LSB
      - At the record's angle
      - Correspondences
      - Recall gap, largest
    * - ``tlm_float_blobs`` (160x120, 30 degrees)
-     - 1.000
-     - 1.000
-     - 1.000
-     - 8
-     - 0.000
+     - 90
+     - 1,844
+     - 0.9995
+     - 0.9916
+     - 0.9988
+     - 549
+     - 0.014
    * - ``tlm_float_texture`` (128x96, scale 1.2)
-     - 1.000
-     - 0.996
-     - 0.999
-     - 25
-     - 0.040
+     - 24
+     - 2,107
+     - 0.9995
+     - 0.9969
+     - 0.9990
+     - 593
+     - 0.005
    * - ``tlm_float_upright`` (96x64)
-     - 1.000
-     - 1.000
-     - 1.000
-     - 18
+     - 32
+     - 1,144
+     - 1.0000
+     - 1.0000
+     - 1.0000
+     - 574
      - 0.000
    * - ``tlm_float_wide`` (320x240, 45 degrees, scale 1.1, noise)
-     - 0.999
-     - 0.994
-     - 1.000
-     - 214
-     - 0.009
-   * - ``tlm_recall_rot45`` (one pair, 45 degrees)
-     - 1.000
-     - 0.999
-     - 1.000
-     - 270
-     - 0.015
-   * - ``tlm_recall_rot90`` (90 and 180 degrees)
-     - 0.999
-     - 0.998
-     - 1.000
-     - 727
-     - 0.006
-   * - ``tlm_recall_rot135`` (135 degrees, noise)
-     - 1.000
-     - 0.999
-     - 1.000
-     - 271
-     - 0.004
-   * - ``tlm_recall_scale14`` (scale 1.41 at 30 and 225 degrees)
-     - 0.999
-     - 0.998
-     - 1.000
-     - 294
-     - 0.011
-   * - ``tlm_recall_scale2`` (scale 2 at 0, 45, 90 and 135 degrees)
-     - 1.000
-     - 0.997
-     - 1.000
-     - 241
+     - 3
+     - 2,635
+     - 0.9992
+     - 0.9966
+     - 0.9998
+     - 737
      - 0.008
+   * - ``tlm_recall_rot45`` (45 degrees)
+     - 3
+     - 2,425
+     - 1.0000
+     - 0.9983
+     - 0.9995
+     - 762
+     - 0.009
+   * - ``tlm_recall_rot90`` (90 and 180 degrees)
+     - 2
+     - 1,601
+     - 1.0000
+     - 0.9957
+     - 0.9996
+     - 690
+     - 0.003
+   * - ``tlm_recall_rot135`` (135 degrees, noise)
+     - 3
+     - 2,529
+     - 0.9996
+     - 0.9983
+     - 0.9995
+     - 796
+     - 0.008
+   * - ``tlm_recall_scale14`` (scale 1.41 at 30, 225, 60 and 255 degrees)
+     - 4
+     - 3,071
+     - 0.9997
+     - 0.9966
+     - 0.9995
+     - 575
+     - 0.014
+   * - ``tlm_recall_scale2`` (scale 2 at 0 to 405 degrees in steps of 45)
+     - 10
+     - 6,142
+     - 0.9998
+     - 0.9976
+     - 0.9995
+     - 605
+     - 0.004
 
-Correspondences are the model's, and the float model's differ by at most three. In
-``tlm_recall_scale2`` 228 of the 241 correspondences land on octave 2 points of the
-warped frame, in the other recall sets 33 to 114. The recall tests take 26 to 58 s each
-(two at a time on eight shared cores), about four minutes together.
-
-``tlm_float_texture`` misses the recall target by one match: with 25 correspondences the
-model finds 2 correct matches at precision 0.8 and the float model 3, which is 0.04. The
-recall tests are the ones that measure the target.
+Correspondences are the model's, and the float model's differ by at most seven. In
+``tlm_recall_scale2`` 582 of the 605 correspondences land on octave 2 points of the
+warped frame, in the other recall sets 100 to 211. Run one at a time beside another run
+of the list on a loaded machine, the list took 57 processor seconds to compile and 109
+to run, against 51 and 112 for the single-pair sets before them. The pooled sets cost
+no more because the float model describes all points of a scale at once and the frame
+generator evaluates each blob only on the tiles it reaches, with the same results as
+before. ``tlm_float_blobs`` (23 s) and ``tlm_recall_scale2`` (26 s) are the longest.
 
 The descriptor figure depends mostly on how finely the engine places its samples. A
 shift of a few thousandths of a pixel moves components of a low-contrast window by a few
 LSB, and a point's position at cell sizes 3 and 5 is not a whole number of lane steps, so
 the engine floors it. With the lane at 1/256 cell the four float tests gave 0.847 to
 0.972 within 2 LSB, with 1/1024 cell 0.9873 (``tlm_float_texture``) and 0.9876
-(``tlm_float_wide``), and at 1/4096 cell every set is at 0.994 or better. At the coarser
+(``tlm_float_wide``), and at 1/4096 cell every set is at 0.9916 or better. At the coarser
 steps the position also moves the orientation. A point whose best two sectors are almost
 equal can take the other sector. In the blob pair of ``top_accuracy`` (seed 3000) one
 point has two sectors 128 degrees apart whose squared sums differ by 0.09% at the
@@ -364,9 +385,12 @@ same sector as the engine did. Angle differences of a hundredth of a degree alre
 components.
 
 What remains at 1/4096 cell comes from the orientation. At the record's own angle the
-model agrees with the float model to 0.999 or better everywhere. In ``tlm_float_wide``,
-``tlm_recall_rot90`` and ``tlm_recall_scale2`` one or two points per set still have an
-angle up to 8 degrees off, where a Haar sample near a bin edge falls in the other bin.
+model agrees with the float model to 0.9988 or better in every set. Of the 22,492
+oriented records of the sets, 17 have an angle more than 1 degree off and 5 more than 10
+degrees, up to 137.5 degrees in ``tlm_float_wide``. Either a heavily weighted Haar sample
+lies on a bin edge and falls in the other bin, or two sectors far apart have nearly
+equal sums and the engine's rounding picks the other one (Known issues, Limits and
+weaknesses).
 
 Assumptions
 -----------
@@ -388,3 +412,168 @@ stream before its first frame. One assumption remains:
      - The front-end section does not say whether octave 2 maxima are still emitted.
        The parameter table of the interface description leaves the second octave out.
      - None are emitted
+
+Match accuracy
+--------------
+
+The third target of previous-frame matching compares the block's int8 entries with two
+references on frame sequences whose motion is known. We measure it on the model's records,
+which are bit-exact with the block's, so that a run takes seconds.
+
+``dv/model/gen_sequence.py`` draws one scene from a seed, as ``gen_frames.py`` does, and
+renders a sequence from it. Each frame is the one before turned by up to ``--rotate``
+degrees, scaled by up to ``--scale`` (relative) and shifted by up to ``--shift`` pixels on
+each axis, about the frame centre, with every step drawn from the seed. The scene reaches
+half a frame past every edge, so that content moving into view is as dense as the rest, and
+every frame is rendered through its whole chain of homographies from the scene, so that no
+resampling blur builds up. The sidecar of frame k holds the homography from frame k - 1 into
+frame k and names frame k - 1 as its reference, and ``manifest.txt`` lists the frames in the
+manifest format above.
+
+``tb_match_accuracy`` runs the model on every frame of a sequence with the caps off and a
+fixed threshold, and writes the records in candidate order with ring indices from 0. That
+order stands for the ring order. ``dv/model/match_float.py`` then works out every entry by
+the matching rules of the matcher specification (buckets, walk order, ``VISIT_MAX``,
+radius, sign, ties and ``RATIO``) and measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is measured
+     - Target
+   * - Agreement
+     - Over the queries whose best candidate by exact int16 distance (the sum of squared
+       int16 differences over the same visited candidates, with the same tie rule) passes
+       the ratio test, the share whose entry names that same record as best
+     - 0.99 or more
+   * - Precision and recall
+     - Entries with ``RATIO`` set, against a float matcher. The float matcher takes the float
+       model's descriptors at the records' positions and scales, with its own orientation,
+       compares each query with every record of the previous frame within the radius and
+       of the required sign, and applies the same ratio rule to squared distances. A match
+       is correct when the homography takes the matched keypoint within 2 pixels of the
+       query. Recall divides by the queries that have such a keypoint within reach.
+     - Both within 0.02 of the float matcher's
+
+The float matcher has no visit cap and no ``MATCH_PTS`` limit. A figure that rests on fewer
+than 300 queries, correspondences or ratio-passing matches (``--min-queries``) fails the
+run, because one query should never decide it. The script also checks that every walk that
+is not capped finds every stored keypoint within the radius, and refuses a radius larger
+than the buckets.
+
+With ``--entries E`` the figures use the given entries, one per line as ``<stream> <32 hex
+digits>`` with byte 0 first, and every field of every entry is also compared with the rules,
+so that any difference fails the run. Record lines may carry the ring index between the
+stream and the bytes. The top-level test calls it like this, with the settings of its
+streams:
+
+.. code-block:: sh
+
+   python3 dv/model/match_float.py --records R --entries E --manifest M \
+       --radius 32 --bucket-shift 5 --visit-max 128 --sign 1 --ratio 164 --match-pts 2560
+
+The script treats each stream's dump as one epoch of output settings with frame numbers
+counted from reset. ``--write-entries F`` writes the rules' own entries, and ``--targets
+agreement`` prints the precision and recall figures without judging them.
+
+The tests are listed in ``dv/tlm/tests_match.txt``. Every set uses a radius of 32 pixels
+(24 in ``tlm_match_small``), buckets of 32 pixels, ``RATIO`` = 164, ``SIGN`` set (clear in
+``tlm_match_small``) and ``VISIT_MAX`` = 128 (32 in ``tlm_match_capped``). Unless the table
+says otherwise, a step turns by up to 3 degrees, scales by up to 3% and shifts by up to 4
+pixels, the noise has a sigma of 1.5 grey levels (3 in ``tlm_match_mixed``), and the
+threshold is 65536 (16384 in ``tlm_match_texture`` and ``tlm_match_blobs``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Sequence
+     - Agreement
+     - Entries, precision and recall
+     - Float, precision and recall
+   * - ``tlm_match_texture``
+     - texture, 320 x 240, 4 frames, seed 31
+     - 989 of 989
+     - 0.927, 0.848 (991 matches)
+     - 0.929, 0.848 (989)
+   * - ``tlm_match_mixed``
+     - mixed, 320 x 240, 4 frames, seed 32, up to 4 degrees and 5%
+     - 879 of 879
+     - 0.904, 0.857 (878)
+     - 0.903, 0.857 (879)
+   * - ``tlm_match_blobs``
+     - blobs, 320 x 240, 9 frames, seed 33
+     - 470 of 470
+     - 0.826, 0.905 (471)
+     - 0.826, 0.902 (470)
+   * - ``tlm_match_small``
+     - texture, 160 x 120, 8 frames, seed 34, up to 5%
+     - 426 of 426
+     - 0.916, 0.907 (428)
+     - 0.918, 0.905 (426)
+   * - ``tlm_match_upright``
+     - mixed, 240 x 180, 6 frames, seed 35, upright, up to 1 degree
+     - 994 of 994
+     - 0.931, 0.971 (995)
+     - 0.933, 0.972 (994)
+   * - ``tlm_match_capped``
+     - texture, 320 x 240, 4 frames, seed 36
+     - 676 of 676
+     - 0.833, 0.537 (677), not judged
+     - 0.954, 0.901 (993)
+
+Correspondences number 1,084, 927, 430, 432, 954 and 1,051 in the order of the table. The
+six tests take about 45 s of processor time after a build of about 30 s.
+
+``tlm_match_capped`` shows what the cap costs. With ``VISIT_MAX`` = 32, 1,202 of its 1,344
+walks are capped, and a capped walk, which takes the bucket rows from the top, often stops
+before it reaches the true match. Agreement still holds there, because the
+int16 reference walks the same capped candidates, but recall falls to 0.537 against the
+float matcher's 0.901. The precision and recall target is therefore met only where walks are
+not capped, and at ``VISIT_MAX`` = 128 no walk of these sets is.
+
+We chose the shift of 7 from the same data. On the queries of the agreement figure, shifts
+of 6, 7 and 8 all agree on every query, so the target alone does not separate them. Over
+every query with two or more candidates, ratio test or not, shift 7 agrees at least as well
+as the other two in every set, as the table shows. A shift of 6 saturates components above 0.248 of the vector's
+length, and a shift of 8 loses resolution.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Queries
+     - Shift 6
+     - Shift 7
+     - Shift 8
+   * - ``tlm_match_texture``
+     - 1,454
+     - 0.959
+     - 0.994
+     - 0.989
+   * - ``tlm_match_mixed``
+     - 1,358
+     - 0.953
+     - 0.993
+     - 0.985
+   * - ``tlm_match_blobs``
+     - 470
+     - 0.985
+     - 0.996
+     - 0.996
+   * - ``tlm_match_small``
+     - 569
+     - 0.961
+     - 0.998
+     - 0.996
+   * - ``tlm_match_upright``
+     - 1,240
+     - 0.969
+     - 0.998
+     - 0.996
+   * - ``tlm_match_capped``
+     - 1,285
+     - 0.925
+     - 0.993
+     - 0.986
