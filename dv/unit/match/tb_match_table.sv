@@ -7,9 +7,9 @@ module tb_match_table
   import tb_match_table_pkg::*;
 #(
     parameter int NUM_STREAMS = 4,
-    parameter int MAX_WIDTH = 320,
-    parameter int MAX_HEIGHT = 240,
-    parameter int MATCH_PTS = 32
+    parameter int MAX_WIDTH   = 320,
+    parameter int MAX_HEIGHT  = 240,
+    parameter int MATCH_PTS   = 32
 );
   localparam int WATCHDOG = 4000000;
   localparam int MAX_IN_FLIGHT = 8;
@@ -83,20 +83,20 @@ module tb_match_table
   endfunction
 
   typedef table_model#(NUM_STREAMS, MAX_WIDTH, MAX_HEIGHT, MATCH_PTS) model_t;
-  model_t m;
-  int dones_given[NUM_STREAMS];
+  model_t                                   m;
+  int                                       dones_given     [NUM_STREAMS];
 
   // Writer model: beats, then ends in ring order per stream, then frame dones
-  logic              drv_beat_valid;
-  logic [STREAM_W-1:0] drv_beat_stream;
-  logic [EPOCH_W-1:0] drv_beat_epoch;
-  logic [BEAT_W-1:0] drv_beat;
-  logic [AXI_DATA_W-1:0] drv_beat_data;
-  logic [MAX_STREAMS-1:0] drv_commit;
-  logic [MAX_STREAMS-1:0][RING_IDX_W-1:0] drv_commit_idx;
-  logic [MAX_STREAMS-1:0] drv_discard;
-  logic [MAX_STREAMS-1:0] drv_done;
-  logic [MAX_STREAMS-1:0][FTAG_W-1:0] drv_done_tag;
+  logic                                     drv_beat_valid;
+  logic   [   STREAM_W-1:0]                 drv_beat_stream;
+  logic   [    EPOCH_W-1:0]                 drv_beat_epoch;
+  logic   [     BEAT_W-1:0]                 drv_beat;
+  logic   [ AXI_DATA_W-1:0]                 drv_beat_data;
+  logic   [MAX_STREAMS-1:0]                 drv_commit;
+  logic   [MAX_STREAMS-1:0][RING_IDX_W-1:0] drv_commit_idx;
+  logic   [MAX_STREAMS-1:0]                 drv_discard;
+  logic   [MAX_STREAMS-1:0]                 drv_done;
+  logic   [MAX_STREAMS-1:0][    FTAG_W-1:0] drv_done_tag;
 
   assign tap.beat_valid = drv_beat_valid;
   assign tap.beat_stream = drv_beat_stream;
@@ -157,7 +157,7 @@ module tb_match_table
         int id;
         int k;
         id = m.send_order[send_pos];
-        k = m.recs[id].stream;
+        k  = m.recs[id].stream;
         // Within the load contract a frame finds its region released and cleared
         if (paced && m.need_entries[id] > 0) begin
           ready_at = (got[k] < m.need_entries[id]) ? cycle + 1
@@ -302,7 +302,8 @@ module tb_match_table
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_insert.pick_store) begin
-        if (last_pick >= 0 && cycle - last_pick < min_insert_gap) min_insert_gap = cycle - last_pick;
+        if (last_pick >= 0 && cycle - last_pick < min_insert_gap)
+          min_insert_gap = cycle - last_pick;
         last_pick = cycle;
       end
       if (dut.u_order.push_valid && measure_start) begin
@@ -345,16 +346,31 @@ module tb_match_table
   always @(posedge clk) begin
     if (rst_n && trace) begin
       if (dut.rsv_valid)
-        $display("%0d rsv s%0d r%0d take %0d frame %0d", cycle, dut.rsv_stream, dut.rsv_region,
-                 dut.rsv_take, dut.rsv_frame);
-      if (dut.ns_valid) $display("%0d not stored s%0d frame %0d", cycle, dut.ns_stream, dut.ns_frame);
+        $display(
+            "%0d rsv s%0d r%0d take %0d frame %0d",
+            cycle,
+            dut.rsv_stream,
+            dut.rsv_region,
+            dut.rsv_take,
+            dut.rsv_frame
+        );
+      if (dut.ns_valid)
+        $display("%0d not stored s%0d frame %0d", cycle, dut.ns_stream, dut.ns_frame);
       if (dut.release_valid)
         $display("%0d release s%0d frame %0d", cycle, dut.release_stream, dut.release_frame);
       if (dut.marker_valid && dut.marker_ack)
         $display("%0d marker s%0d frame %0d", cycle, dut.marker_stream, dut.marker_frame);
       if (dut.q_valid && dut.q_ready)
-        $display("%0d query s%0d frame %0d r%0d slot %0d prev %0d/%0d", cycle, dut.q.stream,
-                 dut.q.frame_num, dut.q.q_region, dut.q.q_slot, dut.q.prev_valid, dut.q.p_region);
+        $display(
+            "%0d query s%0d frame %0d r%0d slot %0d prev %0d/%0d",
+            cycle,
+            dut.q.stream,
+            dut.q.frame_num,
+            dut.q.q_region,
+            dut.q.q_slot,
+            dut.q.prev_valid,
+            dut.q.p_region
+        );
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (drv_done[k]) $display("%0d done s%0d tag %0d", cycle, k, drv_done_tag[k]);
         if (dut.drop_evt[k]) $display("%0d full drop s%0d", cycle, k);
@@ -401,7 +417,7 @@ module tb_match_table
     m.build_expected();
     m.build_send_order();
     driving = 1;
-    start = cycle;
+    start   = cycle;
     forever begin
       bit all_done;
       @(posedge clk);
@@ -433,18 +449,20 @@ module tb_match_table
         fail("not-stored count");
       end
       if (match_busy[k]) fail($sformatf("match_busy of stream %0d still high", k));
-      if (dones_given[k] > 0 && done_pulses[k] == 0) fail($sformatf("no MATCH_DONE on stream %0d", k));
+      if (dones_given[k] > 0 && done_pulses[k] == 0)
+        fail($sformatf("no MATCH_DONE on stream %0d", k));
       if (got[k] > 0 && last_done_pulse[k] < last_ended[k])
         fail($sformatf("last MATCH_DONE of stream %0d before its last entry ended", k));
     end
     if (!idle) fail("idle low after the run");
-    $display("entries %0d, not stored %0d, flags found %0d ratio %0d no_prev %0d prev_cut %0d capped %0d",
-             got.sum(), ns_seen.sum(), flag_count[MFLAG_FOUND], flag_count[MFLAG_RATIO],
-             flag_count[MFLAG_NO_PREV], flag_count[MFLAG_PREV_CUT], flag_count[MFLAG_CAPPED]);
+    $display(
+        "entries %0d, not stored %0d, flags found %0d ratio %0d no_prev %0d prev_cut %0d capped %0d",
+        got.sum(), ns_seen.sum(), flag_count[MFLAG_FOUND], flag_count[MFLAG_RATIO],
+        flag_count[MFLAG_NO_PREV], flag_count[MFLAG_PREV_CUT], flag_count[MFLAG_CAPPED]);
     if (errors > 0) fail("entry mismatch");
   endtask
 
-  int ids[$];
+  int ids  [$];
   int other[$];
   int mixed[$];
 
@@ -499,7 +517,7 @@ module tb_match_table
     case (test_name)
       "basic": begin
         m.plain_frames(1, 6, 10, 24, 0);
-        measure_start = 1;
+        measure_start   = 1;
         m.end_delay_max = 30;
       end
       "streams": begin
@@ -634,7 +652,8 @@ module tb_match_table
     endcase
     run_and_check((test_name == "wrap") ? 2000000 : 200000);
 
-    if (min_insert_gap < (1 << 30)) $display("insert interval: %0d cycles at least", min_insert_gap);
+    if (min_insert_gap < (1 << 30))
+      $display("insert interval: %0d cycles at least", min_insert_gap);
     if (start_latency_max > 0) begin
       $display("insert push to query start, engine idle: %0d to %0d cycles", start_latency_min,
                start_latency_max);

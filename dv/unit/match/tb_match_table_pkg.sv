@@ -24,9 +24,9 @@ package tb_match_table_pkg;
 
   class table_model #(
       int NUM_STREAMS = 4,
-      int MAX_WIDTH = 320,
-      int MAX_HEIGHT = 240,
-      int MATCH_PTS = 32
+      int MAX_WIDTH   = 320,
+      int MAX_HEIGHT  = 240,
+      int MATCH_PTS   = 32
   );
     bs_cfg_t [NUM_STREAMS-1:0][1:0] cfg;
     int end_delay_max;
@@ -51,16 +51,16 @@ package tb_match_table_pkg;
     rec_t last_frame[NUM_STREAMS][$];
 
     function void add_frame(input int stream, input int epoch, input int frame, input int count,
-                             input int discard_pct, input int cluster);
+                            input int discard_pct, input int cluster);
       rec_t fresh[$];
       for (int i = 0; i < count; i++) begin
         rec_t r;
         r.stream = stream;
-        r.epoch = epoch;
-        r.frame = frame & 16'hFFFF;
+        r.epoch  = epoch;
+        r.frame  = frame & 16'hFFFF;
         if (last_frame[stream].size() > 0 && urand(0, 3) != 0) begin
           rec_t old;
-          old = last_frame[stream][urand(0, last_frame[stream].size() - 1)];
+          old = last_frame[stream][urand(0, last_frame[stream].size()-1)];
           r.x = old.x + urand(-200, 200);
           r.y = old.y + urand(-200, 200);
           r.sign = old.sign;
@@ -123,7 +123,7 @@ package tb_match_table_pkg;
 
     // Global send order from the per-stream ring orders, streams mixed at random
     function void build_send_order();
-      int pos[NUM_STREAMS];
+      int pos  [NUM_STREAMS];
       int left;
       foreach (pos[k]) pos[k] = 0;
       send_order.delete();
@@ -164,7 +164,7 @@ package tb_match_table_pkg;
     endfunction
 
     function bs_match_entry_t predict(input rec_t me, input int prev[$], input bit prev_ok,
-                                                input bit prev_cut);
+                                      input bit prev_cut);
       bs_match_entry_t e;
       bs_cfg_t c;
       int k;
@@ -272,9 +272,9 @@ package tb_match_table_pkg;
         end
         foreach (order[i]) begin
           rec_t me;
-          int pf;
-          int prev[$];
-          bit ok;
+          int   pf;
+          int   prev[$];
+          bit   ok;
           me = recs[order[i]];
           pf = (me.frame - 1) & 16'hFFFF;
           ok = stored.exists(pf) && (epoch_of[pf] % 4 == me.epoch % 4);
@@ -300,7 +300,7 @@ package tb_match_table_pkg;
 
     // Frames f of every listed stream, with their dones
     function void plain_frames(input int streams, input int frames, input int count_lo,
-                                input int count_hi, input int discard_pct);
+                               input int count_hi, input int discard_pct);
       for (int f = 0; f < frames; f++) begin
         for (int k = 0; k < streams; k++) begin
           int ids[$];
