@@ -2,7 +2,9 @@
 // picked by weighted round robin between streams, oldest first within a stream. A six-stage
 // issue path forms the ring address, checks it against the stream's window and splits the
 // record at a 4 KB boundary, then the bursts go out on one AXI ID per stream and the
-// producer index advances when a record's responses are all OKAY.
+// producer index advances when a record's responses are all OKAY. Match entries take turns
+// with records into the same AW queue and go to a second ring per stream, and the record
+// beats, commits and discards are tapped for the matcher.
 module bs_wr
   import bs_pkg::*;
   import bs_wr_pkg::*;
@@ -30,6 +32,11 @@ module bs_wr
     output logic            [NUM_STREAMS-1:0]                 ring_full_evt,
     output logic            [NUM_STREAMS-1:0]                 ring_thresh,
     output logic            [NUM_STREAMS-1:0]                 out_error,
+    input  logic            [NUM_STREAMS-1:0]                 frame_done,
+    input  logic            [NUM_STREAMS-1:0][    FTAG_W-1:0] frame_done_tag,
+           bs_mtap_if.src                                     tap,
+           bs_mentry_if.dst                                   mentry,
+           bs_mring_if.wr                                     mring,
     output logic                                              awvalid,
     input  logic                                              awready,
     output logic            [   AXI_ID_W-1:0]                 awid,
@@ -87,6 +94,19 @@ module bs_wr
   logic       [MAX_STREAMS-1:0]                 room;
   logic       [MAX_STREAMS-1:0]                 halted;
 
+  // Match rings
+  logic       [NUM_STREAMS-1:0]                 match_issue;
+  logic       [NUM_STREAMS-1:0]                 match_commit;
+  logic       [MAX_STREAMS-1:0][RING_IDX_W-1:0] match_alloc_slot;
+  logic       [MAX_STREAMS-1:0][    ADDR_W-1:0] match_base;
+  logic       [MAX_STREAMS-1:0]                 match_room;
+  logic       [MAX_STREAMS-1:0][    ADDR_W-1:0] win_base;
+  logic       [MAX_STREAMS-1:0][    ADDR_W-1:0] win_limit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Consumer writes of match rings that are not built
+  logic       [MAX_STREAMS-1:0]                 unbuilt_cons;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Arbitration
   logic       [MAX_STREAMS-1:0][ NUM_SLOTS-1:0] candidate;
   logic       [MAX_STREAMS-1:0]                 in_issue;
@@ -129,6 +149,25 @@ module bs_wr
   logic                                         decide_blocked;
   logic                                         decide_go;
   logic                                         drop_go;
+  logic                                         rec_push_req;
+  logic                                         rec_hold;
+
+  // Match entries
+  logic                                         entry_push;
+  logic       [   STREAM_W-1:0]                 entry_stream;
+  logic       [     ADDR_W-1:0]                 entry_addr;
+  logic                                         entry_data_full;
+  logic       [NUM_STREAMS-1:0]                 entry_commit;
+  logic       [NUM_STREAMS-1:0]                 entry_found;
+  logic       [NUM_STREAMS-1:0]                 entry_fail;
+  logic       [NUM_STREAMS-1:0]                 entry_written;
+  logic       [NUM_STREAMS-1:0]                 entry_written_found;
+  logic       [NUM_STREAMS-1:0]                 entry_drop_full;
+  logic       [NUM_STREAMS-1:0]                 entry_drop_window;
+  logic       [NUM_STREAMS-1:0]                 entry_drop_bus;
+  logic       [NUM_STREAMS-1:0]                 entry_ended;
+  logic       [NUM_STREAMS-1:0]                 entry_error;
+  logic                                         entry_busy;
 
   // Address and write channels
   aw_entry_t                                    aw_in;
@@ -146,12 +185,30 @@ module bs_wr
   logic       [   ENGINE_W-1:0]                 w_release_engine;
   logic       [     SLOT_W-1:0]                 w_release_slot;
   logic                                         wch_empty;
+  logic                                         w_beat_valid;
+  logic       [   STREAM_W-1:0]                 w_beat_stream;
+  logic       [    EPOCH_W-1:0]                 w_beat_epoch;
+  logic       [     BEAT_W-1:0]                 w_beat_num;
+
+  // Matcher tap
+  logic                                         tap_beat_valid;
+  logic       [   STREAM_W-1:0]                 tap_beat_stream;
+  logic       [    EPOCH_W-1:0]                 tap_beat_epoch;
+  logic       [     BEAT_W-1:0]                 tap_beat_num;
+  logic       [ AXI_DATA_W-1:0]                 tap_beat_data;
+  logic       [MAX_STREAMS-1:0]                 tap_commit;
+  logic       [MAX_STREAMS-1:0][RING_IDX_W-1:0] tap_commit_idx;
+  logic       [MAX_STREAMS-1:0]                 tap_discard;
+  logic       [MAX_STREAMS-1:0]                 tap_done;
+  logic       [MAX_STREAMS-1:0][    FTAG_W-1:0] tap_done_tag;
 
   // Responses
   b_entry_t                                     b_in;
   logic                                         b_hs;
   logic                                         b_resolve;
   logic       [MAX_STREAMS-1:0]                 b_empty;
+  logic       [NUM_STREAMS-1:0]                 rec_discard;
+  logic       [NUM_STREAMS-1:0]                 rec_error;
   logic                                         resolve_busy;
   logic       [NUM_ENGINES-1:0]                 release_valid;
   logic       [NUM_ENGINES-1:0][    SLOT_W-1:0] release_slot;
@@ -199,6 +256,8 @@ module bs_wr
   );
 
   // Rings
+  // Unused ring outputs are left open
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_ring
     assign out_cfg[k] = cfg[k][out_epoch[k][0]];
     assign weight[k]  = out_cfg[k].weight;
@@ -223,6 +282,7 @@ module bs_wr
         .ring_epoch   (ring_epoch[k]),
         .fill         (ring_fill[k]),
         .room         (room[k]),
+        .full         (),
         .full_evt     (ring_full_evt[k]),
         .thresh       (ring_thresh[k]),
         .halted       (halted[k])
@@ -230,7 +290,40 @@ module bs_wr
 
     assign credit.ring_fill[k]  = ring_fill[k];
     assign credit.out_halted[k] = halted[k];
+
+    // Match ring. Its halt is the record ring's, which the same bus errors set and the same
+    // switch clears, so its own copy and its threshold outputs are left open.
+    bs_wr_ring u_match_ring (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cfg_base     (out_cfg[k].match_base),
+        .cfg_records  (out_cfg[k].match_size),
+        .cfg_thresh   ('0),
+        .out_epoch    (out_epoch[k]),
+        .issue        (match_issue[k]),
+        .commit       (match_commit[k]),
+        .bus_error    (ring_bus_error[k]),
+        .cons_wr      (mring.cons_wr[k]),
+        .cons_wr_idx  (mring.cons_wr_idx[k]),
+        .cons_wr_epoch(mring.cons_wr_epoch[k]),
+        .alloc_slot   (match_alloc_slot[k]),
+        .ring_base    (match_base[k]),
+        .prod_idx     (mring.prod_idx[k]),
+        .cons_idx     (mring.cons_idx[k]),
+        .ring_epoch   (mring.ring_epoch[k]),
+        .fill         (mring.fill[k]),
+        .room         (match_room[k]),
+        .full         (mring.full[k]),
+        .full_evt     (),
+        .thresh       (),
+        .halted       ()
+    );
+
+    assign win_base[k]     = out_cfg[k].win_base;
+    assign win_limit[k]    = out_cfg[k].win_limit;
+    assign unbuilt_cons[k] = 1'b0;
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   for (genvar k = NUM_STREAMS; k < MAX_STREAMS; k++) begin : g_no_ring
     assign out_cfg[k]           = '0;
@@ -241,6 +334,17 @@ module bs_wr
     assign halted[k]            = 1'b0;
     assign credit.ring_fill[k]  = '0;
     assign credit.out_halted[k] = 1'b0;
+    assign match_alloc_slot[k]  = '0;
+    assign match_base[k]        = '0;
+    assign match_room[k]        = 1'b0;
+    assign win_base[k]          = '0;
+    assign win_limit[k]         = '0;
+    assign mring.prod_idx[k]    = '0;
+    assign mring.cons_idx[k]    = '0;
+    assign mring.ring_epoch[k]  = '0;
+    assign mring.fill[k]        = '0;
+    assign mring.full[k]        = 1'b0;
+    assign unbuilt_cons[k]      = mring.cons_wr[k] ^ (|mring.cons_wr_idx[k]) ^ (|mring.cons_wr_epoch[k]);
   end
 
   // Next record
@@ -342,7 +446,8 @@ module bs_wr
     end
   end
 
-  assign decide_blocked = drop ? (b_resolve || w_release) : aw_full;
+  assign rec_push_req = s5_valid && !drop && !aw_full;
+  assign decide_blocked = drop ? (b_resolve || w_release) : (aw_full || rec_hold);
   assign decide_go = s5_valid && !decide_blocked;
   assign drop_go = decide_go && drop;
 
@@ -352,14 +457,81 @@ module bs_wr
     end
   end
 
+  // Match entries
+  bs_wr_entry #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_entry (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mentry_valid (mentry.valid),
+      .mentry_stream(mentry.stream),
+      .mentry_ready (mentry.ready),
+      .alloc_slot   (match_alloc_slot),
+      .match_base   (match_base),
+      .win_base     (win_base),
+      .win_limit    (win_limit),
+      .room         (match_room),
+      .halted       (halted),
+      .aw_full      (aw_full),
+      .data_full    (entry_data_full),
+      .rec_push_req (rec_push_req),
+      .rec_hold     (rec_hold),
+      .entry_push   (entry_push),
+      .entry_stream (entry_stream),
+      .entry_addr   (entry_addr),
+      .ring_issue   (match_issue),
+      .entry_commit (entry_commit),
+      .entry_found  (entry_found),
+      .entry_fail   (entry_fail),
+      .written      (entry_written),
+      .found        (entry_written_found),
+      .drop_full    (entry_drop_full),
+      .drop_window  (entry_drop_window),
+      .drop_bus     (entry_drop_bus),
+      .ended        (entry_ended),
+      .error        (entry_error),
+      .busy         (entry_busy)
+  );
+
+  for (genvar k = 0; k < MAX_STREAMS; k++) begin : g_entry_events
+    if (k < NUM_STREAMS) begin : g_used
+      assign mring.written[k]     = entry_written[k];
+      assign mring.found[k]       = entry_written_found[k];
+      assign mring.drop_full[k]   = entry_drop_full[k];
+      assign mring.drop_window[k] = entry_drop_window[k];
+      assign mring.drop_bus[k]    = entry_drop_bus[k];
+      assign mentry.ended[k]      = entry_ended[k];
+    end else begin : g_unused
+      assign mring.written[k]     = 1'b0;
+      assign mring.found[k]       = 1'b0;
+      assign mring.drop_full[k]   = 1'b0;
+      assign mring.drop_window[k] = 1'b0;
+      assign mring.drop_bus[k]    = 1'b0;
+      assign mentry.ended[k]      = 1'b0;
+    end
+  end
+
+  assign match_commit = entry_commit;
+
   // Address queue
-  assign aw_in = '{
-          tag: s5_tag,
-          addr: s5_addr,
-          page_next: s5_page_next,
-          split: s5_split,
-          first_beats: s5_first_beats
-      };
+  always_comb begin
+    aw_in = '{
+        match_entry: 1'b0,
+        found: 1'b0,
+        tag: s5_tag,
+        addr: s5_addr,
+        page_next: s5_page_next,
+        split: s5_split,
+        first_beats: s5_first_beats
+    };
+    if (entry_push) begin
+      aw_in = '0;
+      aw_in.match_entry = 1'b1;
+      aw_in.found = mentry.entry.flags[MFLAG_FOUND];
+      aw_in.tag.stream = entry_stream;
+      aw_in.addr = entry_addr;
+    end
+  end
 
   // Unused status outputs of the FIFO are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -369,7 +541,7 @@ module bs_wr
   ) u_aw_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (decide_go && !drop),
+      .push     ((decide_go && !drop) || entry_push),
       .push_data(aw_in),
       .pop      (aw_pop),
       .head     (aw_head),
@@ -382,7 +554,9 @@ module bs_wr
   assign aw_rec_last = !aw_head.split || aw_second;
   assign aw_first = aw_second ? aw_head.first_beats : '0;
   always_comb begin
-    if (!aw_head.split) begin
+    if (aw_head.match_entry) begin
+      aw_beats = BEAT_W'(1);
+    end else if (!aw_head.split) begin
       aw_beats = BEAT_W'(REC_BEATS);
     end else if (aw_second) begin
       aw_beats = BEAT_W'(REC_BEATS) - aw_head.first_beats;
@@ -428,7 +602,13 @@ module bs_wr
       .cmd_slot      (aw_head.tag.slot),
       .cmd_first     (aw_first),
       .cmd_beats     (aw_beats),
-      .cmd_rec_last  (aw_rec_last),
+      .cmd_rec_last  (aw_rec_last && !aw_head.match_entry),
+      .cmd_match_entry(aw_head.match_entry),
+      .cmd_stream    (aw_head.tag.stream),
+      .cmd_epoch     (aw_head.tag.epoch),
+      .entry_push    (entry_push),
+      .entry_data    (mentry.entry),
+      .entry_full    (entry_data_full),
       .rd_en         (ram_rd_en),
       .rd_addr       (ram_rd_addr),
       .rd_data       (ram_rd_data),
@@ -439,13 +619,23 @@ module bs_wr
       .release_valid (w_release),
       .release_engine(w_release_engine),
       .release_slot  (w_release_slot),
+      .beat_valid    (w_beat_valid),
+      .beat_stream   (w_beat_stream),
+      .beat_epoch    (w_beat_epoch),
+      .beat_num      (w_beat_num),
       .empty         (wch_empty)
   );
 
   assign wstrb = '1;
 
   // Responses, resolves and slot release
-  assign b_in  = '{rec_last: aw_rec_last, frame: aw_head.tag.frame, epoch: aw_head.tag.epoch};
+  assign b_in = '{
+          match_entry: aw_head.match_entry,
+          found: aw_head.found,
+          rec_last: aw_rec_last && !aw_head.match_entry,
+          frame: aw_head.tag.frame,
+          epoch: aw_head.tag.epoch
+      };
 
   bs_wr_resp #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -472,10 +662,14 @@ module bs_wr
       .b_resolve       (b_resolve),
       .ring_commit     (ring_commit),
       .ring_bus_error  (ring_bus_error),
+      .rec_discard     (rec_discard),
+      .entry_commit    (entry_commit),
+      .entry_found     (entry_found),
+      .entry_fail      (entry_fail),
       .b_empty         (b_empty),
       .resolve         (resolve),
       .resolve_busy    (resolve_busy),
-      .out_error       (out_error),
+      .out_error       (rec_error),
       .release_valid   (release_valid),
       .release_slot    (release_slot)
   );
@@ -490,6 +684,65 @@ module bs_wr
     end
   end
 
+  assign out_error = rec_error | entry_error;
+
+  // Matcher tap. Beats are passed on one cycle after their W handshake, commits and
+  // discards one cycle after the B handshake, and frame done one cycle after the ledger.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_beat_valid  <= 1'b0;
+      tap_beat_stream <= '0;
+      tap_beat_epoch  <= '0;
+      tap_beat_num    <= '0;
+    end else begin
+      tap_beat_valid <= w_beat_valid;
+      if (w_beat_valid) begin
+        tap_beat_stream <= w_beat_stream;
+        tap_beat_epoch  <= w_beat_epoch;
+        tap_beat_num    <= w_beat_num;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_beat_valid) begin
+      tap_beat_data <= wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_commit     <= '0;
+      tap_commit_idx <= '0;
+      tap_discard    <= '0;
+      tap_done       <= '0;
+      tap_done_tag   <= '0;
+    end else begin
+      tap_commit  <= MAX_STREAMS'(ring_commit);
+      tap_discard <= MAX_STREAMS'(rec_discard);
+      tap_done    <= MAX_STREAMS'(frame_done);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (ring_commit[k]) begin
+          tap_commit_idx[k] <= prod_idx[k];
+        end
+        if (frame_done[k]) begin
+          tap_done_tag[k] <= frame_done_tag[k];
+        end
+      end
+    end
+  end
+
+  assign tap.beat_valid = tap_beat_valid;
+  assign tap.beat_stream = tap_beat_stream;
+  assign tap.beat_epoch = tap_beat_epoch;
+  assign tap.beat = tap_beat_num;
+  assign tap.beat_data = tap_beat_data;
+  assign tap.commit = tap_commit;
+  assign tap.commit_idx = tap_commit_idx;
+  assign tap.discard = tap_discard;
+  assign tap.done = tap_done;
+  assign tap.done_tag = tap_done_tag;
+
   // Idle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -497,7 +750,7 @@ module bs_wr
     end else begin
       idle <= (held == '0) && (outstanding == '0) && aw_empty && wch_empty
           && !(s1_valid || s2_valid || s3_valid || s4_valid || s5_valid)
-          && !resolve_busy && (&b_empty);
+          && !resolve_busy && (&b_empty) && !entry_busy;
     end
   end
 

@@ -23,7 +23,10 @@ package bs_wr_pkg;
     logic [EPOCH_W-1:0]  epoch;
   } rec_meta_t;
 
+  // A match entry is one beat, and its tag holds only the stream
   typedef struct packed {
+    logic              match_entry;
+    logic              found;
     rec_tag_t          tag;
     logic [ADDR_W-1:0] addr;
     logic [ADDR_W-1:0] page_next;
@@ -32,6 +35,8 @@ package bs_wr_pkg;
   } aw_entry_t;
 
   typedef struct packed {
+    logic               match_entry;
+    logic               found;
     logic               rec_last;
     logic [FTAG_W-1:0]  frame;
     logic [EPOCH_W-1:0] epoch;

@@ -1,7 +1,8 @@
 // Write responses of the record writer. Each stream queues its bursts in AW order, and
 // the response to a record's last burst resolves the record as emitted or as a bus
 // error. Drops from the issue path share the resolve and slot release outputs, and the
-// issue path holds a drop back while a response or a W release uses them.
+// issue path holds a drop back while a response or a W release uses them. A match
+// entry's response commits the entry or fails it, and never resolves a record.
 module bs_wr_resp
   import bs_pkg::*;
   import bs_wr_pkg::*;
@@ -40,6 +41,10 @@ module bs_wr_resp
     output logic                                      b_resolve,
     output logic        [NUM_STREAMS-1:0]             ring_commit,
     output logic        [NUM_STREAMS-1:0]             ring_bus_error,
+    output logic        [NUM_STREAMS-1:0]             rec_discard,
+    output logic        [NUM_STREAMS-1:0]             entry_commit,
+    output logic        [NUM_STREAMS-1:0]             entry_found,
+    output logic        [NUM_STREAMS-1:0]             entry_fail,
     output logic        [MAX_STREAMS-1:0]             b_empty,
     output bs_resolve_t                               resolve,
     output logic                                      resolve_busy,
@@ -60,6 +65,8 @@ module bs_wr_resp
   logic        [NUM_STREAMS-1:0] b_pop;
   logic        [MAX_STREAMS-1:0] rec_error;
   logic                          b_emitted;
+  logic                          b_entry_end;
+  logic                          b_entry_ok;
   bs_resolve_t                   resolve_in;
   bs_resolve_t [RESOLVE_LAT-1:0] resolve_pipe;
 
@@ -109,11 +116,17 @@ module bs_wr_resp
 
   assign b_resolve = b_hs && b_entry.rec_last;
   assign b_emitted = !(rec_error[b_stream] || b_error || halted[b_stream]);
+  assign b_entry_end = b_hs && b_entry.match_entry;
+  assign b_entry_ok = !(b_error || halted[b_stream]);
 
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       ring_commit[k] = b_resolve && b_emitted && (32'(b_stream) == k);
       ring_bus_error[k] = b_hs && b_error && (32'(b_stream) == k);
+      rec_discard[k] = b_resolve && !b_emitted && (32'(b_stream) == k);
+      entry_commit[k] = b_entry_end && b_entry_ok && (32'(b_stream) == k);
+      entry_found[k] = entry_commit[k] && b_entry.found;
+      entry_fail[k] = b_entry_end && !b_entry_ok && (32'(b_stream) == k);
     end
   end
 
@@ -123,7 +136,7 @@ module bs_wr_resp
       bready_q  <= 1'b0;
     end else begin
       bready_q <= 1'b1;
-      if (b_hs) begin
+      if (b_hs && !b_entry.match_entry) begin
         rec_error[b_stream] <= b_entry.rec_last ? 1'b0 : (rec_error[b_stream] || b_error);
       end
     end

@@ -27,6 +27,7 @@ module bs_wr_ring
     output logic [   EPOCH_W-1:0] ring_epoch,
     output logic [  RING_IDX_W:0] fill,
     output logic                  room,
+    output logic                  full,
     output logic                  full_evt,
     output logic                  thresh,
     output logic                  halted
@@ -54,7 +55,6 @@ module bs_wr_ring
   logic [    FILL_W-1:0] size_q;
   logic [    FILL_W-1:0] two_n_q;
   logic [    FILL_W-1:0] neg_size_q;
-  logic                  full;
   logic                  full_q;
 
   // Output epoch switch

@@ -1,6 +1,7 @@
 // W channel of the record writer. Bursts are queued at their AW handshake and their beats
 // are read from the engine's record RAM ahead of the W handshake into a four-entry output
 // FIFO, which covers the two cycles of RAM latency so that beats can leave on every cycle.
+// A match entry's beat comes from a small data FIFO instead, in the RAM read's place.
 module bs_wr_wch
   import bs_pkg::*;
 #(
@@ -17,6 +18,14 @@ module bs_wr_wch
     input logic [  BEAT_W-1:0] cmd_first,
     input logic [  BEAT_W-1:0] cmd_beats,
     input logic                cmd_rec_last,
+    input logic                cmd_match_entry,
+    input logic [STREAM_W-1:0] cmd_stream,
+    input logic [ EPOCH_W-1:0] cmd_epoch,
+
+    // Match entry data, in AW queue order
+    input  logic                  entry_push,
+    input  logic [AXI_DATA_W-1:0] entry_data,
+    output logic                  entry_full,
 
     // Record RAM read ports
     output logic [NUM_ENGINES-1:0]                 rd_en,
@@ -33,14 +42,24 @@ module bs_wr_wch
     output logic [ENGINE_W-1:0] release_engine,
     output logic [  SLOT_W-1:0] release_slot,
 
+    // Record beat accepted
+    output logic                beat_valid,
+    output logic [STREAM_W-1:0] beat_stream,
+    output logic [ EPOCH_W-1:0] beat_epoch,
+    output logic [  BEAT_W-1:0] beat_num,
+
     output logic empty
 );
 
   localparam int CMD_DEPTH = 8;
   localparam int OUT_DEPTH = 4;
   localparam int RD_LAT = 2;
+  localparam int ENTRY_DEPTH = 2;
 
   typedef struct packed {
+    logic                match_entry;
+    logic [STREAM_W-1:0] stream;
+    logic [EPOCH_W-1:0]  epoch;
     logic [ENGINE_W-1:0] engine;
     logic [SLOT_W-1:0]   slot;
     logic [BEAT_W-1:0]   first;
@@ -49,6 +68,10 @@ module bs_wr_wch
   } cmd_t;
 
   typedef struct packed {
+    logic                match_entry;
+    logic [STREAM_W-1:0] stream;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [BEAT_W-1:0]   beat;
     logic [ENGINE_W-1:0] engine;
     logic [SLOT_W-1:0]   slot;
     logic                last;
@@ -78,8 +101,14 @@ module bs_wr_wch
   logic  [       2:0] out_count;
   logic  [       2:0] in_flight;
 
+  logic  [AXI_DATA_W-1:0] entry_head;
+  logic                   entry_pop;
+
   // Burst queue
   assign cmd_in = '{
+          match_entry: cmd_match_entry,
+          stream: cmd_stream,
+          epoch: cmd_epoch,
           engine: cmd_engine,
           slot: cmd_slot,
           first: cmd_first,
@@ -114,7 +143,7 @@ module bs_wr_wch
 
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
-      rd_en[e] = rd_go && (32'(cmd.engine) == e);
+      rd_en[e] = rd_go && !cmd.match_entry && (32'(cmd.engine) == e);
     end
   end
 
@@ -131,9 +160,39 @@ module bs_wr_wch
   end
 
   always_ff @(posedge clk) begin
-    tag_pipe[0] <= '{engine: cmd.engine, slot: cmd.slot, last: rd_last, rec_last: cmd.rec_last};
+    tag_pipe[0] <= '{
+        match_entry: cmd.match_entry,
+        stream: cmd.stream,
+        epoch: cmd.epoch,
+        beat: rd_addr[BEAT_W-1:0],
+        engine: cmd.engine,
+        slot: cmd.slot,
+        last: rd_last,
+        rec_last: cmd.rec_last
+    };
     tag_pipe[1] <= tag_pipe[0];
   end
+
+  // Match entry data, taken when the entry's place in the read pipeline comes out
+  assign entry_pop = tag_valid[1] && tag_pipe[1].match_entry;
+
+  // Unused status outputs of the FIFO are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bs_wr_fifo #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entry_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (entry_push),
+      .push_data(entry_data),
+      .pop      (entry_pop),
+      .head     (entry_head),
+      .empty    (),
+      .full     (entry_full),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Output FIFO
   always_comb begin
@@ -142,6 +201,9 @@ module bs_wr_wch
       if (32'(tag_pipe[1].engine) == e) begin
         out_in.data = rd_data[e];
       end
+    end
+    if (tag_pipe[1].match_entry) begin
+      out_in.data = entry_head;
     end
   end
   assign out_pop = wvalid && wready;
@@ -171,6 +233,11 @@ module bs_wr_wch
   assign release_valid = out_pop && out_head.tag.last && out_head.tag.rec_last;
   assign release_engine = out_head.tag.engine;
   assign release_slot = out_head.tag.slot;
+
+  assign beat_valid = out_pop && !out_head.tag.match_entry;
+  assign beat_stream = out_head.tag.stream;
+  assign beat_epoch = out_head.tag.epoch;
+  assign beat_num = out_head.tag.beat;
 
   assign empty = cmd_empty && (tag_valid == '0) && out_empty;
 

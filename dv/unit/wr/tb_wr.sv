@@ -50,8 +50,14 @@ module tb_wr
   logic        [   AXI_ID_W-1:0]                 bid;
   logic        [            1:0]                 bresp;
 
+  logic        [NUM_STREAMS-1:0]                 frame_done;
+  logic        [NUM_STREAMS-1:0][    FTAG_W-1:0] frame_done_tag;
+
   bs_rec_if rec[NUM_ENGINES] ();
   bs_credit_if credit ();
+  bs_mtap_if tap ();
+  bs_mentry_if mentry ();
+  bs_mring_if mring ();
 
   bs_wr #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -77,6 +83,11 @@ module tb_wr
       .ring_full_evt(ring_full_evt),
       .ring_thresh  (ring_thresh),
       .out_error    (out_error),
+      .frame_done   (frame_done),
+      .frame_done_tag(frame_done_tag),
+      .tap          (tap),
+      .mentry       (mentry),
+      .mring        (mring),
       .awvalid      (awvalid),
       .awready      (awready),
       .awid         (awid),
@@ -98,6 +109,27 @@ module tb_wr
       .bid          (bid),
       .bresp        (bresp)
   );
+
+  // Match entry driver and match ring consumer
+  logic                                   ent_valid;
+  logic [STREAM_W-1:0]                    ent_stream;
+  bs_match_entry_t                        ent_data;
+  logic [NUM_STREAMS-1:0]                 mcons_wr;
+  logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] mcons_idx;
+  logic [NUM_STREAMS-1:0][   EPOCH_W-1:0] mcons_epoch;
+
+  assign mentry.valid = ent_valid;
+  assign mentry.stream = ent_stream;
+  assign mentry.entry = ent_data;
+  assign mring.cons_wr = MAX_STREAMS'(mcons_wr);
+  always_comb begin
+    mring.cons_wr_idx = '0;
+    mring.cons_wr_epoch = '0;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      mring.cons_wr_idx[k] = mcons_idx[k];
+      mring.cons_wr_epoch[k] = mcons_epoch[k];
+    end
+  end
 
   // Test knobs
   string test_name;
@@ -1149,6 +1181,14 @@ module tb_wr
     man_wr = '0;
     man_idx = '0;
     man_epoch = '0;
+    ent_valid = 1'b0;
+    ent_stream = '0;
+    ent_data = '0;
+    mcons_wr = '0;
+    mcons_idx = '0;
+    mcons_epoch = '0;
+    frame_done = '0;
+    frame_done_tag = '0;
     next_id = 0;
     split_bursts = 0;
     w_beats = 0;
