@@ -88,6 +88,10 @@ module bs_wr
   logic       [MAX_STREAMS-1:0]                 ring_issue;
   logic       [NUM_STREAMS-1:0]                 ring_commit;
   logic       [NUM_STREAMS-1:0]                 ring_bus_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The record ring's next index is for the checker
+  logic       [MAX_STREAMS-1:0][RING_IDX_W-1:0] alloc_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [MAX_STREAMS-1:0][RING_IDX_W-1:0] alloc_slot;
   logic       [MAX_STREAMS-1:0][    ADDR_W-1:0] ring_base;
   logic       [NUM_STREAMS-1:0][  RING_IDX_W:0] ring_fill;
@@ -151,6 +155,7 @@ module bs_wr
   logic                                         drop_go;
   logic                                         rec_push_req;
   logic                                         rec_hold;
+  logic                                         entry_req;
 
   // Match entries
   logic                                         entry_push;
@@ -275,6 +280,7 @@ module bs_wr
         .cons_wr      (cons_wr[k]),
         .cons_wr_idx  (cons_wr_idx[k]),
         .cons_wr_epoch(cons_wr_epoch[k]),
+        .alloc_idx    (alloc_idx[k]),
         .alloc_slot   (alloc_slot[k]),
         .ring_base    (ring_base[k]),
         .prod_idx     (prod_idx[k]),
@@ -306,6 +312,7 @@ module bs_wr
         .cons_wr      (mring.cons_wr[k]),
         .cons_wr_idx  (mring.cons_wr_idx[k]),
         .cons_wr_epoch(mring.cons_wr_epoch[k]),
+        .alloc_idx    (),
         .alloc_slot   (match_alloc_slot[k]),
         .ring_base    (match_base[k]),
         .prod_idx     (mring.prod_idx[k]),
@@ -328,6 +335,7 @@ module bs_wr
   for (genvar k = NUM_STREAMS; k < MAX_STREAMS; k++) begin : g_no_ring
     assign out_cfg[k]           = '0;
     assign weight[k]            = '0;
+    assign alloc_idx[k]         = '0;
     assign alloc_slot[k]        = '0;
     assign ring_base[k]         = '0;
     assign room[k]              = 1'b0;
@@ -475,6 +483,7 @@ module bs_wr
       .aw_full      (aw_full),
       .data_full    (entry_data_full),
       .rec_push_req (rec_push_req),
+      .entry_req    (entry_req),
       .rec_hold     (rec_hold),
       .entry_push   (entry_push),
       .entry_stream (entry_stream),

@@ -27,6 +27,7 @@ module bs_wr_entry
     input  logic                aw_full,
     input  logic                data_full,
     input  logic                rec_push_req,
+    output logic                entry_req,
     output logic                rec_hold,
     output logic                entry_push,
     output logic [STREAM_W-1:0] entry_stream,
@@ -150,6 +151,7 @@ module bs_wr_entry
   assign drop_go = e4_valid && (drop != DROP_NONE) && (open[e4_stream] == '0);
 
   // Records and entries take turns when both wait to push
+  assign entry_req = push_req;
   assign rec_hold = push_req && entry_turn;
   assign entry_push = push_req && (entry_turn || !rec_push_req);
   assign decide_go = entry_push || drop_go;

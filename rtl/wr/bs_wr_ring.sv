@@ -20,6 +20,7 @@ module bs_wr_ring
     input logic [RING_IDX_W-1:0] cons_wr_idx,
     input logic [   EPOCH_W-1:0] cons_wr_epoch,
 
+    output logic [RING_IDX_W-1:0] alloc_idx,
     output logic [RING_IDX_W-1:0] alloc_slot,
     output logic [    ADDR_W-1:0] ring_base,
     output logic [RING_IDX_W-1:0] prod_idx,
@@ -37,7 +38,6 @@ module bs_wr_ring
 
   logic [   EPOCH_W-1:0] epoch_seen;
   logic [RING_IDX_W-1:0] ring_size;
-  logic [RING_IDX_W-1:0] alloc_idx;
   logic [RING_IDX_W-1:0] prod_slot;
   logic                  switching;
   logic                  ring_moved;

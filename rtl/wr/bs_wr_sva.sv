@@ -1,5 +1,5 @@
 // Checker of the record writer: AXI write manager rules, record buffer, pick and resolve,
-// and the release of every accepted record exactly once.
+// the release of every accepted record exactly once, match entries and the matcher tap.
 module bs_wr_sva
   import bs_pkg::*;
 #(
@@ -47,8 +47,41 @@ module bs_wr_sva
     input bs_wr_pkg::rec_meta_t [MAX_ENGINES-1:0]       rec_meta,
     input logic        [MAX_ENGINES-1:0]                release_valid,
     input logic        [MAX_ENGINES-1:0][   SLOT_W-1:0] release_slot,
+    input logic        [MAX_STREAMS-1:0][RING_IDX_W-1:0] alloc_idx,
+    input logic        [MAX_STREAMS-1:0][RING_IDX_W-1:0] mtap_commit_idx,
+    input logic        [MAX_STREAMS-1:0][   FTAG_W-1:0] mtap_done_tag,
+    input bs_match_entry_t                              mentry_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                         idle
+    input logic                                         idle,
+
+    // Match entries
+    input logic                                         mentry_valid,
+    input logic                                         mentry_ready,
+    input logic        [     STREAM_W-1:0]              mentry_stream,
+    input logic        [  MAX_STREAMS-1:0]              mentry_ended,
+    input logic        [  MAX_STREAMS-1:0]              mring_written,
+    input logic        [  MAX_STREAMS-1:0]              mring_found,
+    input logic        [  MAX_STREAMS-1:0]              mring_drop_full,
+    input logic        [  MAX_STREAMS-1:0]              mring_drop_window,
+    input logic        [  MAX_STREAMS-1:0]              mring_drop_bus,
+    input logic                                         aw_match_entry,
+    input logic                                         aw_rec_last,
+    input logic        [  NUM_STREAMS-1:0]              ring_issue,
+    input logic                                         rec_push_req,
+    input logic                                         rec_hold,
+    input logic                                         entry_req,
+    input logic                                         entry_push,
+
+    // Matcher tap and frame done
+    input logic                                         mtap_beat_valid,
+    input logic        [     STREAM_W-1:0]              mtap_beat_stream,
+    input logic        [      EPOCH_W-1:0]              mtap_beat_epoch,
+    input logic        [       BEAT_W-1:0]              mtap_beat,
+    input logic        [  MAX_STREAMS-1:0]              mtap_commit,
+    input logic        [  MAX_STREAMS-1:0]              mtap_discard,
+    input logic        [  MAX_STREAMS-1:0]              mtap_done,
+    input logic        [  NUM_STREAMS-1:0]              frame_done,
+    input logic        [  NUM_STREAMS-1:0][ FTAG_W-1:0] frame_done_tag
 );
 
   localparam int MAX_BURSTS = 8;
@@ -293,6 +326,211 @@ module bs_wr_sva
       idle |-> accepted == '0 && pending == '0)
   else $error("writer idle with a record not released or not resolved");
 
+  // Match entries: the matcher holds an entry stable until it is taken, and every entry
+  // taken ends once, with exactly one of the ring events
+  a_mentry_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mentry_valid && !mentry_ready |=> mentry_valid && $stable({mentry_stream, mentry_entry}))
+  else $error("match entry changed or withdrawn before it was taken");
+
+  a_mentry_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mentry_ready |-> mentry_valid && 32'(mentry_stream) < NUM_STREAMS);
+
+  a_mentry_reset :
+  assert property (@(posedge clk) !rst_n |-> !mentry_ready);
+
+  localparam int OPEN_W = 5;
+
+  logic [NUM_STREAMS-1:0][OPEN_W-1:0] entries_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entries_open <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        entries_open[k] <= entries_open[k]
+            + OPEN_W'(mentry_valid && mentry_ready && 32'(mentry_stream) == k)
+            - OPEN_W'(mentry_ended[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_entry
+    a_entry_end_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mentry_ended[k] |-> entries_open[k] != '0)
+    else $error("stream %0d match entry ended without an entry taken", k);
+
+    a_entry_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mentry_ended[k] == (mring_written[k] || mring_drop_full[k] || mring_drop_window[k]
+                            || mring_drop_bus[k])
+        && $onehot0({mring_written[k], mring_drop_full[k], mring_drop_window[k], mring_drop_bus[k]}));
+
+    a_entry_found :
+    assert property (@(posedge clk) disable iff (!rst_n) mring_found[k] |-> mring_written[k]);
+
+    a_switch_no_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_epoch[k] != $past(out_epoch[k]) |-> entries_open[k] == '0)
+    else $error("stream %0d output settings switched with a match entry in the writer", k);
+  end
+
+  for (genvar k = NUM_STREAMS; k < MAX_STREAMS; k++) begin : g_no_entry
+    a_entry_none :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !mentry_ended[k] && !mring_written[k] && !mring_found[k] && !mring_drop_full[k] && !mring_drop_window[k]
+        && !mring_drop_bus[k] && !mtap_commit[k] && !mtap_discard[k] && !mtap_done[k]);
+  end
+
+  a_idle_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> entries_open == '0)
+  else $error("writer idle with a match entry not ended");
+
+  // An entry burst is one beat, and nothing comes between the two bursts of a split record
+  logic                split_open;
+  logic [AXI_ID_W-1:0] split_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_open <= 1'b0;
+      split_id   <= '0;
+    end else if (aw_hs) begin
+      split_open <= !aw_match_entry && !aw_rec_last;
+      split_id   <= awid;
+    end
+  end
+
+  // Records and entries take turns at the AW queue, so neither is refused twice in a row
+  a_turn_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_req && !entry_push |=> !(entry_req && !entry_push))
+  else $error("match entry refused the AW queue twice in a row");
+
+  a_turn_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_push_req && rec_hold |=> !(rec_push_req && rec_hold))
+  else $error("record refused the AW queue twice in a row");
+
+  c_entry_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_req && !entry_push);
+
+  c_record_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_push_req && rec_hold);
+
+  a_entry_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs && aw_match_entry |-> awlen == '0);
+
+  a_split_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_hs && split_open |-> !aw_match_entry && awid == split_id)
+  else $error("burst between the two bursts of a split record");
+
+  // Tap beats: 0 to 8 per record, records never interleave, and a record's beats keep its
+  // stream and epoch
+  logic [ BEAT_W-1:0] tap_next_beat;
+  logic [STREAM_W-1:0] tap_stream;
+  logic [ EPOCH_W-1:0] tap_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_next_beat <= '0;
+      tap_stream    <= '0;
+      tap_epoch     <= '0;
+    end else if (mtap_beat_valid) begin
+      tap_next_beat <= (mtap_beat == BEAT_W'(REC_BEATS - 1)) ? '0 : mtap_beat + 1'b1;
+      tap_stream    <= mtap_beat_stream;
+      tap_epoch     <= mtap_beat_epoch;
+    end
+  end
+
+  a_tap_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mtap_beat_valid |-> mtap_beat == tap_next_beat
+                          && (mtap_beat == '0
+                              || (mtap_beat_stream == tap_stream && mtap_beat_epoch == tap_epoch)))
+  else $error("tap beat %0d of stream %0d out of order", mtap_beat, mtap_beat_stream);
+
+  // Tap ends: every record issued gets one commit or one discard, after its beat 8, in
+  // the order of its stream, and a commit carries the index the record was issued with
+  localparam int ISSUED_DEPTH = 16;
+  localparam int ISSUED_PTR_W = 5;
+
+  logic [NUM_STREAMS-1:0][ISSUED_DEPTH-1:0][RING_IDX_W-1:0] issued_idx;
+  logic [NUM_STREAMS-1:0][ISSUED_PTR_W-1:0]               issued_wr;
+  logic [NUM_STREAMS-1:0][ISSUED_PTR_W-1:0]               issued_rd;
+  logic [NUM_STREAMS-1:0][ISSUED_PTR_W-1:0]               beats_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_wr <= '0;
+      issued_rd <= '0;
+      beats_out <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (ring_issue[k]) begin
+          issued_idx[k][issued_wr[k][ISSUED_PTR_W-2:0]] <= alloc_idx[k];
+          issued_wr[k] <= issued_wr[k] + 1'b1;
+        end
+        if (mtap_commit[k] || mtap_discard[k]) begin
+          issued_rd[k] <= issued_rd[k] + 1'b1;
+        end
+        beats_out[k] <= beats_out[k]
+            + ISSUED_PTR_W'(mtap_beat_valid && 32'(mtap_beat_stream) == k
+                            && mtap_beat == BEAT_W'(REC_BEATS - 1))
+            - ISSUED_PTR_W'(mtap_commit[k] || mtap_discard[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_tap
+    a_tap_end_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mtap_commit[k] || mtap_discard[k] |-> !(mtap_commit[k] && mtap_discard[k])
+                                              && issued_wr[k] != issued_rd[k]
+                                              && beats_out[k] != '0)
+    else $error("stream %0d tap commit or discard without a record whose beats left", k);
+
+    a_tap_commit_idx :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mtap_commit[k] |-> mtap_commit_idx[k] == issued_idx[k][issued_rd[k][ISSUED_PTR_W-2:0]])
+    else $error("stream %0d tap commit of index %0d out of ring order", k, mtap_commit_idx[k]);
+
+    // The ledger raises frame done from its counts, which take a record's resolve one cycle
+    // later, so a done is at least two cycles behind the resolve of its frame's last
+    // record. The tap's commit is two cycles ahead of that resolve and its done one cycle
+    // behind the ledger's, so the matcher sees the done at least five cycles after the
+    // commit.
+    logic              resolved_valid;
+    logic [FTAG_W-1:0] resolved_tag;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        resolved_valid <= 1'b0;
+      end else begin
+        resolved_valid <= resolve.valid && 32'(resolve.stream) == k;
+      end
+      resolved_tag <= resolve.frame;
+    end
+
+    a_done_after_resolve :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_done[k] |-> !(resolve.valid && 32'(resolve.stream) == k
+                            && resolve.frame == frame_done_tag[k])
+                          && !(resolved_valid && resolved_tag == frame_done_tag[k]))
+    else $error("stream %0d frame done within a cycle of its frame's resolve", k);
+
+    a_done_tap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_done[k] |=> mtap_done[k] && mtap_done_tag[k] == $past(frame_done_tag[k]));
+  end
+
+  a_idle_tap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> issued_wr == issued_rd && beats_out == '0)
+  else $error("writer idle with a record whose tap commit or discard is due");
+
 endmodule
 
 bind bs_wr bs_wr_sva #(
@@ -335,5 +573,34 @@ bind bs_wr bs_wr_sva #(
     .rec_meta   (rec_meta),
     .release_valid(credit.release_valid),
     .release_slot(credit.release_slot),
-    .idle       (idle)
+    .alloc_idx  (alloc_idx),
+    .mtap_commit_idx(tap.commit_idx),
+    .mtap_done_tag(tap.done_tag),
+    .mentry_entry(mentry.entry),
+    .idle       (idle),
+    .mentry_valid(mentry.valid),
+    .mentry_ready(mentry.ready),
+    .mentry_stream(mentry.stream),
+    .mentry_ended(mentry.ended),
+    .mring_written(mring.written),
+    .mring_found(mring.found),
+    .mring_drop_full(mring.drop_full),
+    .mring_drop_window(mring.drop_window),
+    .mring_drop_bus(mring.drop_bus),
+    .aw_match_entry(aw_head.match_entry),
+    .aw_rec_last(aw_rec_last),
+    .ring_issue (ring_issue[NUM_STREAMS-1:0]),
+    .rec_push_req(rec_push_req),
+    .rec_hold   (rec_hold),
+    .entry_req  (entry_req),
+    .entry_push (entry_push),
+    .mtap_beat_valid(tap.beat_valid),
+    .mtap_beat_stream(tap.beat_stream),
+    .mtap_beat_epoch(tap.beat_epoch),
+    .mtap_beat  (tap.beat),
+    .mtap_commit(tap.commit),
+    .mtap_discard(tap.discard),
+    .mtap_done  (tap.done),
+    .frame_done (frame_done),
+    .frame_done_tag(frame_done_tag)
 );

@@ -174,6 +174,8 @@ module tb_wr
     beat_t beats[REC_BEATS];
     int abort_beat;
     int refill_stream;
+    bs_reason_e ref_reason;
+    int ref_index;
   } record_t;
 
   record_t records[int];
@@ -218,6 +220,8 @@ module tb_wr
     bs_cfg_t c = active_cfg(k);
     logic [ADDR_W:0] addr;
     logic [ADDR_W:0] last;
+    records[id].ref_index = -1;
+    records[id].ref_reason = RSN_BUS_ERROR;
     if (ref_halted[k]) begin
       ref_bus_error[k]++;
       return;
@@ -225,12 +229,14 @@ module tb_wr
     if (ring_full_expected[k] > 0) begin
       ring_full_expected[k]--;
       ref_ring_full[k]++;
+      records[id].ref_reason = RSN_RING_FULL;
       return;
     end
     addr = (ADDR_W + 1)'(c.ring_base) + (ADDR_W + 1)'(ref_slot[k] * REC_BYTES);
     last = addr + REC_BYTES;
     if (addr < (ADDR_W + 1)'(c.win_base) || last > (ADDR_W + 1)'(c.win_limit)) begin
       ref_window[k]++;
+      records[id].ref_reason = RSN_WINDOW;
       return;
     end
     if (addr + REC_BYTES > (ADDR_W + 1)'(err_lo[k]) && addr < (ADDR_W + 1)'(err_hi[k])) begin
@@ -239,6 +245,8 @@ module tb_wr
       return;
     end
     ring_content[k][ref_alloc[k]] = id;
+    records[id].ref_index = ref_alloc[k];
+    records[id].ref_reason = RSN_EMITTED;
     ref_emitted[k]++;
     ref_alloc[k] = (ref_alloc[k] + 1 == 2 * ring_n(k)) ? 0 : ref_alloc[k] + 1;
     ref_slot[k]  = (ref_slot[k] + 1 == ring_n(k)) ? 0 : ref_slot[k] + 1;
@@ -448,19 +456,126 @@ module tb_wr
   end
 
   // ---------------------------------------------------------------------------
-  // AXI memory
+  // Reference of the match rings. An entry is judged when the writer takes it, from the
+  // memory's own responses: halted once an error response of its stream has come back,
+  // else outside the window, else the ring full, else issued with the next match index.
+  // An issued entry is written when its response is OKAY and no error response of its
+  // stream came before it.
 
+  // Bursts and responses of the memory below
   typedef struct {
     int id;
     logic [ADDR_W-1:0] addr;
     int beats;
+    int entry;
+    int entry_index;
   } burst_t;
 
   typedef struct {
     longint due;
     int id;
     logic [1:0] resp;
+    int entry;
+    int entry_index;
   } bresp_t;
+
+  localparam int EV_WRITTEN = 0;
+  localparam int EV_FOUND = 1;
+  localparam int EV_FULL = 2;
+  localparam int EV_WINDOW = 3;
+  localparam int EV_BUS = 4;
+
+  typedef struct {
+    int entry;
+    int index;
+    logic [ADDR_W-1:0] addr;
+  } entry_aw_t;
+
+  bs_match_entry_t entries[int];
+  int entry_stream_of[int];
+  int next_entry;
+
+  logic [ADDR_W-1:0] mbase_cfg[NUM_STREAMS];
+  int msize_cfg[NUM_STREAMS];
+
+  bit entry_halted[NUM_STREAMS];
+  int ref_malloc[NUM_STREAMS];
+  int ref_mslot[NUM_STREAMS];
+  int ref_mprod[NUM_STREAMS];
+  int ref_mring_epoch[NUM_STREAMS];
+  int mcons_model[NUM_STREAMS];
+  int match_content[NUM_STREAMS][int];  // match index -> entry id
+  entry_aw_t entry_aw[NUM_STREAMS][$];
+  int expect_event[NUM_STREAMS][$];
+  int ref_event[NUM_STREAMS][5];
+  int got_event[NUM_STREAMS][5];
+  int entry_out_error[NUM_STREAMS];
+  int entry_bursts;
+  int entries_taken;
+
+  function automatic int msize(input int k);
+    return int'(active_cfg(k).match_size);
+  endfunction
+
+  function automatic bit in_match_ring(input int k, input logic [ADDR_W-1:0] a);
+    bs_cfg_t c = active_cfg(k);
+    return (c.match_size != 0) && (a >= c.match_base)
+        && ((ADDR_W + 1)'(a) < (ADDR_W + 1)'(c.match_base) + (ADDR_W + 1)'(16 * int'(c.match_size)));
+  endfunction
+
+  function automatic void note_event(input int k, input int ev);
+    expect_event[k].push_back(ev);
+    ref_event[k][ev]++;
+    if (ev == EV_FOUND) ref_event[k][EV_WRITTEN]++;
+    if (ev == EV_WINDOW || ev == EV_BUS) entry_out_error[k]++;
+  endfunction
+
+  task automatic entry_decided();
+    int k = int'(mentry.stream);
+    int id = int'(mentry.entry.ring_idx) | (int'(mentry.entry.frame_num) << 16);
+    bs_cfg_t c = active_cfg(k);
+    logic [ADDR_W:0] a = (ADDR_W + 1)'(c.match_base) + (ADDR_W + 1)'(16 * ref_mslot[k]);
+    int used;
+    entries_taken++;
+    if (!entries.exists(id) || entry_stream_of[id] != k || entries[id] !== mentry.entry) begin
+      fail($sformatf("match entry %0d taken with other data or stream", id));
+    end
+    used = ref_malloc[k] - mcons_model[k];
+    if (used < 0) used += 2 * msize(k);
+    if (entry_halted[k]) begin
+      note_event(k, EV_BUS);
+    end else if (a < (ADDR_W + 1)'(c.win_base) || a + 16 > (ADDR_W + 1)'(c.win_limit)) begin
+      note_event(k, EV_WINDOW);
+    end else if (msize(k) == 0 || used >= msize(k)) begin
+      note_event(k, EV_FULL);
+    end else begin
+      entry_aw_t x;
+      x.entry = id;
+      x.index = ref_malloc[k];
+      x.addr  = a[ADDR_W-1:0];
+      entry_aw[k].push_back(x);
+      ref_malloc[k] = (ref_malloc[k] + 1 == 2 * msize(k)) ? 0 : ref_malloc[k] + 1;
+      ref_mslot[k]  = (ref_mslot[k] + 1 == msize(k)) ? 0 : ref_mslot[k] + 1;
+    end
+  endtask
+
+  task automatic entry_answered(input bresp_t r);
+    int k = r.id;
+    if (r.resp != 2'b00 || entry_halted[k]) begin
+      note_event(k, EV_BUS);
+    end else begin
+      if (r.entry_index != ref_mprod[k]) begin
+        fail($sformatf("stream %0d entry index %0d written, producer %0d", k, r.entry_index,
+                       ref_mprod[k]));
+      end
+      match_content[k][r.entry_index] = r.entry;
+      ref_mprod[k] = (ref_mprod[k] + 1 == 2 * msize(k)) ? 0 : ref_mprod[k] + 1;
+      note_event(k, entries[r.entry].flags[MFLAG_FOUND] ? EV_FOUND : EV_WRITTEN);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI memory
 
   beat_t mem[logic [ADDR_W-1:0]];
   burst_t aw_q[$];
@@ -472,6 +587,7 @@ module tb_wr
   int split_bursts;
   int w_beats;
   int error_bursts;
+  bresp_t b_shown;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -484,12 +600,29 @@ module tb_wr
       w_beat = 0;
       outstanding_bursts = 0;
     end else begin
+      // Match entry taken in this cycle, judged before this cycle's response
+      if (mentry.valid && mentry.ready) entry_decided();
+
       // AW
       if (awvalid && awready) begin
         burst_t b;
         b.id = int'(awid);
         b.addr = awaddr;
         b.beats = int'(awlen) + 1;
+        b.entry = -1;
+        b.entry_index = -1;
+        if (in_match_ring(b.id, awaddr)) begin
+          entry_aw_t x;
+          if (entry_aw[b.id].size() == 0) fail($sformatf("unexpected burst at %h in the match ring", awaddr));
+          x = entry_aw[b.id].pop_front();
+          if (x.addr != awaddr || awlen != 0) begin
+            fail($sformatf("stream %0d entry %0d at %h length %0d, expected %h", b.id, x.entry,
+                           awaddr, awlen, x.addr));
+          end
+          b.entry = x.entry;
+          b.entry_index = x.index;
+          entry_bursts++;
+        end
         if (awsize != 3'd4 || awburst != 2'b01 || wstrb != '1) fail("AW attributes");
         if (b.beats > REC_BEATS) fail("burst longer than a record");
         if ((awaddr & 40'hFFF) + 40'(b.beats * 16) > 40'h1000) fail("burst crosses 4 KB");
@@ -528,6 +661,8 @@ module tb_wr
           w_beat = 0;
           r.id   = b.id;
           r.resp = burst_error ? 2'b10 : 2'b00;
+          r.entry = b.entry;
+          r.entry_index = b.entry_index;
           if (burst_error) error_bursts++;
           r.due = cycle + longint'(urand(1, b_latency_max));
           if (r.due < last_due[b.id]) r.due = last_due[b.id];
@@ -541,6 +676,14 @@ module tb_wr
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         outstanding_bursts--;
+        if (b_shown.entry >= 0) entry_answered(b_shown);
+        if (b_shown.resp != 2'b00) begin
+          if (b_shown.entry >= 0 && in_flight[b_shown.id] != 0) begin
+            fail("test setup: entry bus error with records of its stream in flight");
+          end
+          if (b_shown.entry >= 0) ref_halted[b_shown.id] = 1'b1;
+          entry_halted[b_shown.id] = 1'b1;
+        end
       end
       if (!bvalid || bready) begin
         int pick;
@@ -557,6 +700,7 @@ module tb_wr
           bvalid <= 1'b1;
           bid <= AXI_ID_W'(b_q[pick].id);
           bresp <= b_q[pick].resp;
+          b_shown = b_q[pick];
           b_q.delete(pick);
         end
       end
@@ -652,6 +796,298 @@ module tb_wr
   end
 
   // ---------------------------------------------------------------------------
+  // Match entries, their consumer, the tap and frame done. Their random choices come from
+  // a generator of their own, so that the record traffic of a seed does not change when
+  // entries are added.
+
+  logic [31:0] entry_rng;
+
+  function automatic int erand(input int lo, input int hi);
+    entry_rng = entry_rng ^ (entry_rng << 13);
+    entry_rng = entry_rng ^ (entry_rng >> 17);
+    entry_rng = entry_rng ^ (entry_rng << 5);
+    return lo + int'(entry_rng % 32'(hi - lo + 1));
+  endfunction
+
+  int entry_pct;
+  bit entry_on[NUM_STREAMS];
+  bit entry_keep_room[NUM_STREAMS];
+  int entry_inflight[NUM_STREAMS];
+  int entry_force[$];
+
+  function automatic bs_match_entry_t new_entry(input int k);
+    bs_match_entry_t d;
+    int id = next_entry++;
+    d.ring_idx = RING_IDX_W'(id);
+    d.frame_num = FRAME_NUM_W'(id >> 16);
+    d.best_idx = RING_IDX_W'(erand(0, 65535));
+    d.flags = 8'(erand(0, 31));
+    d.candidates = 8'(erand(0, 255));
+    d.best_dist = 32'(erand(0, 1 << 22));
+    d.second_dist = d.flags[MFLAG_FOUND] ? 32'(erand(0, 1 << 22)) : 32'hFFFF_FFFF;
+    entries[id] = d;
+    entry_stream_of[id] = k;
+    return d;
+  endfunction
+
+  function automatic bit entry_room(input int k);
+    return !entry_keep_room[k] || (int'(mring.fill[k]) + entry_inflight[k] < msize(k));
+  endfunction
+
+  // Entry driver: an entry stays on the port with its data until the writer takes it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ent_valid <= 1'b0;
+    end else begin
+      bit busy;
+      int k;
+      busy = ent_valid && !mentry.ready;
+      for (int j = 0; j < NUM_STREAMS; j++) begin
+        if (mentry.ended[j]) entry_inflight[j]--;
+      end
+      if (!busy) begin
+        k = -1;
+        if (entry_force.size() != 0) begin
+          k = entry_force.pop_front();
+        end else if (entry_pct > 0 && erand(0, 99) < entry_pct) begin
+          int start;
+          start = erand(0, NUM_STREAMS - 1);
+          for (int i = 0; i < NUM_STREAMS && k < 0; i++) begin
+            if (entry_on[(start+i)%NUM_STREAMS] && entry_room((start + i) % NUM_STREAMS)) begin
+              k = (start + i) % NUM_STREAMS;
+            end
+          end
+        end
+        ent_valid <= (k >= 0);
+        if (k >= 0) begin
+          ent_stream <= STREAM_W'(k);
+          ent_data <= new_entry(k);
+          entry_inflight[k]++;
+        end
+      end
+    end
+  end
+
+  // Entry ends against the reference, in order per stream, and out_error cycle by cycle.
+  // The turns at the AW queue are counted from the writer's own request signals.
+  int out_error_both[NUM_STREAMS];
+  int entry_waits;
+  int record_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.entry_req && !dut.entry_push) entry_waits++;
+    if (rst_n && dut.rec_push_req && dut.rec_hold) record_waits++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        int ev;
+        int pulses;
+        bit record_error;
+        bit entry_error;
+        ev = -1;
+        pulses = 0;
+        if (mring.written[k]) begin
+          ev = mring.found[k] ? EV_FOUND : EV_WRITTEN;
+          pulses++;
+        end
+        if (mring.drop_full[k]) begin
+          ev = EV_FULL;
+          pulses++;
+        end
+        if (mring.drop_window[k]) begin
+          ev = EV_WINDOW;
+          pulses++;
+        end
+        if (mring.drop_bus[k]) begin
+          ev = EV_BUS;
+          pulses++;
+        end
+        if (pulses > 1 || (mring.found[k] && !mring.written[k]) || mentry.ended[k] != (ev >= 0)) begin
+          fail($sformatf("stream %0d entry events %b%b%b%b%b, ended %b", k, mring.written[k],
+                         mring.found[k], mring.drop_full[k], mring.drop_window[k],
+                         mring.drop_bus[k], mentry.ended[k]));
+        end
+        if (ev >= 0) begin
+          int want;
+          got_event[k][ev]++;
+          if (ev == EV_FOUND) got_event[k][EV_WRITTEN]++;
+          if (expect_event[k].size() == 0) fail($sformatf("stream %0d entry event %0d unexpected", k, ev));
+          want = expect_event[k].pop_front();
+          if (want != ev) fail($sformatf("stream %0d entry event %0d, expected %0d", k, ev, want));
+        end
+        record_error = resolve.valid && int'(resolve.stream) == k
+            && (resolve.reason == RSN_WINDOW || resolve.reason == RSN_BUS_ERROR);
+        entry_error = mring.drop_window[k] || mring.drop_bus[k];
+        if (out_error[k] != (record_error || entry_error)) begin
+          fail($sformatf("stream %0d out_error %0d with record error %0d, entry error %0d", k,
+                         out_error[k], record_error, entry_error));
+        end
+        if (record_error && entry_error) out_error_both[k]++;
+      end
+    end
+  end
+
+  // Match ring consumer
+  bit mconsume_on[NUM_STREAMS];
+  int mconsume_all_req[NUM_STREAMS];
+  int mconsume_max[NUM_STREAMS];
+  int entries_consumed;
+
+  task automatic check_entry_at(input int k, input logic [ADDR_W-1:0] base, input int n,
+                                input int index);
+    int slot = (index >= n) ? index - n : index;
+    logic [ADDR_W-1:0] a = base + ADDR_W'(slot * MATCH_ENTRY_BYTES);
+    int id;
+    if (!match_content[k].exists(index)) fail($sformatf("stream %0d match index %0d has no entry", k, index));
+    id = match_content[k][index];
+    if (!mem.exists(a) || mem[a] !== AXI_DATA_W'(entries[id])) begin
+      fail($sformatf("stream %0d match index %0d: memory %h, expected entry %0d %h", k, index,
+                     mem.exists(a) ? mem[a] : 'x, id, entries[id]));
+    end
+    match_content[k].delete(index);
+    entries_consumed++;
+  endtask
+
+  task automatic mconsume(input int k, input int max_entries);
+    int p = int'(mring.prod_idx[k]);
+    int c = int'(mring.cons_idx[k]);
+    int n = msize(k);
+    int count = 0;
+    while (c != p && count < max_entries) begin
+      check_entry_at(k, active_cfg(k).match_base, n, c);
+      c = (c + 1 == 2 * n) ? 0 : c + 1;
+      count++;
+    end
+    if (count > 0) begin
+      mcons_wr[k] <= 1'b1;
+      mcons_idx[k] <= RING_IDX_W'(c);
+      mcons_epoch[k] <= mring.ring_epoch[k];
+      mcons_model[k] = c;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mcons_wr <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        mcons_wr[k] <= 1'b0;
+        if (mconsume_all_req[k] == 2) begin
+          mconsume_all_req[k] = 1;
+        end else if (mconsume_all_req[k] == 3) begin
+          mconsume(k, mconsume_max[k]);
+          mconsume_all_req[k] = 2;
+        end else if (mconsume_on[k] && !mcons_wr[k] && entry_pct > 0 && erand(0, 99) < 5) begin
+          mconsume(k, erand(1, 8));
+        end
+      end
+    end
+  end
+
+  // Tap: every beat that leaves belongs to the record being sent, and every record that
+  // left gets its commit, at its reference index, or its discard, in order per stream
+  int tap_record;
+  int tap_next_beat;
+  int tap_waiting[NUM_STREAMS][$];
+  int tap_commits;
+  int tap_discards;
+  int tap_dones;
+  logic [NUM_STREAMS-1:0] done_last;
+  logic [NUM_STREAMS-1:0][FTAG_W-1:0] done_tag_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tap_record = -1;
+      tap_next_beat = 0;
+      for (int k = 0; k < NUM_STREAMS; k++) tap_waiting[k].delete();
+      done_last <= '0;
+    end else begin
+      if (tap.beat_valid) begin
+        int id;
+        int b;
+        id = int'(tap.beat_data[15:0]);
+        b = int'(tap.beat);
+        if (b != tap_next_beat || (b != 0 && id != tap_record) || !records.exists(id)) begin
+          fail($sformatf("tap beat %0d of record %0d, expected beat %0d of record %0d", b, id,
+                         tap_next_beat, tap_record));
+        end
+        if (tap.beat_data !== records[id].beats[b] || int'(tap.beat_stream) != records[id].stream
+            || tap.beat_epoch != records[id].epoch) begin
+          fail($sformatf("tap beat %0d of record %0d: stream %0d epoch %0d data %h", b, id,
+                         tap.beat_stream, tap.beat_epoch, tap.beat_data));
+        end
+        if (records[id].ref_reason == RSN_WINDOW || records[id].ref_reason == RSN_RING_FULL) begin
+          fail($sformatf("tap beats of record %0d, which was not to be issued", id));
+        end
+        tap_record = id;
+        tap_next_beat = (b == REC_BEATS - 1) ? 0 : b + 1;
+        if (b == REC_BEATS - 1) tap_waiting[records[id].stream].push_back(id);
+      end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (tap.commit[k] || tap.discard[k]) begin
+          int id;
+          if (tap.commit[k] && tap.discard[k]) fail($sformatf("stream %0d commit and discard at once", k));
+          if (tap_waiting[k].size() == 0) fail($sformatf("stream %0d tap end without a record", k));
+          id = tap_waiting[k].pop_front();
+          if (tap.commit[k] && (records[id].ref_reason != RSN_EMITTED
+                                || int'(tap.commit_idx[k]) != records[id].ref_index)) begin
+            fail($sformatf("stream %0d tap commit of index %0d for record %0d, reference %0d", k,
+                           tap.commit_idx[k], id, records[id].ref_index));
+          end
+          if (tap.discard[k] && records[id].ref_reason != RSN_BUS_ERROR) begin
+            fail($sformatf("stream %0d tap discard of record %0d", k, id));
+          end
+          if (tap.commit[k]) tap_commits++;
+          else tap_discards++;
+        end
+        if (tap.done[k] != done_last[k] || (tap.done[k] && tap.done_tag[k] != done_tag_last[k])) begin
+          fail($sformatf("stream %0d tap done %0d tag %0d after frame done %0d tag %0d", k,
+                         tap.done[k], tap.done_tag[k], done_last[k], done_tag_last[k]));
+        end
+        if (tap.done[k]) begin
+          tap_dones++;
+          foreach (tap_waiting[k][i]) begin
+            if (records[tap_waiting[k][i]].frame == tap.done_tag[k]) begin
+              fail($sformatf("stream %0d tap done of tag %0d before the end of record %0d", k,
+                             tap.done_tag[k], tap_waiting[k][i]));
+            end
+          end
+        end
+      end
+      done_last <= frame_done;
+      done_tag_last <= frame_done_tag;
+    end
+  end
+
+  // Frame done: random pulses carry a tag that no record in flight has, and frame_done_now
+  // raises the done of a drained frame as the ledger would
+  int done_pct;
+  int done_force[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_done <= '0;
+    end else begin
+      frame_done <= '0;
+      if (done_force.size() != 0) begin
+        int k;
+        k = done_force.pop_front();
+        frame_done[k] <= 1'b1;
+        frame_done_tag[k] <= frame_tag[k];
+      end else if (done_pct > 0) begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
+          if (erand(0, 999) < done_pct) begin
+            frame_done[k] <= 1'b1;
+            frame_done_tag[k] <= frame_tag[k] + 2'd2;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Settings
 
   task automatic set_stream(input int k, input int bank, input logic [ADDR_W-1:0] base, input int n,
@@ -665,6 +1101,9 @@ module tb_wr
     cfg[k][bank].win_base = win_lo;
     cfg[k][bank].win_limit = win_hi;
     cfg[k][bank].weight = WEIGHT_W'(weight);
+    cfg[k][bank].match_enable = (msize_cfg[k] != 0);
+    cfg[k][bank].match_base = mbase_cfg[k];
+    cfg[k][bank].match_size = RING_IDX_W'(msize_cfg[k]);
   endtask
 
   // Waits until nothing of the stream is in flight, then moves its output epoch
@@ -673,15 +1112,34 @@ module tb_wr
                                input int weight);
     int bank = 1 - int'(out_epoch[k][0]);
     bit moved;
+    bit match_moved;
+    bit entries_were_on = entry_on[k];
+    bit mconsume_was_on = mconsume_on[k];
     dispatch_on[k] = 1'b0;
-    wait (in_flight[k] == 0);
+    entry_on[k] = 1'b0;
+    wait (in_flight[k] == 0 && entry_inflight[k] == 0);
+    mconsume_on[k] = 1'b0;
     repeat (4) @(posedge clk);
     set_stream(k, bank, base, n, win_lo, win_hi, weight);
     moved = (base != active_cfg(k).ring_base) || (n != ring_n(k));
+    match_moved = (mbase_cfg[k] != active_cfg(k).match_base) || (msize_cfg[k] != msize(k));
     @(negedge clk);
     out_epoch[k] = out_epoch[k] + 1'b1;
     @(posedge clk);
     #0;
+    if (match_moved) begin
+      if (match_content[k].size() != 0) fail("match ring moved with entries unread");
+      ref_malloc[k] = 0;
+      ref_mprod[k] = 0;
+      mcons_model[k] = 0;
+      ref_mring_epoch[k] = int'(out_epoch[k]);
+    end else begin
+      ref_malloc[k] = ref_mprod[k];
+    end
+    ref_mslot[k] = (ref_malloc[k] >= msize(k)) ? ref_malloc[k] - msize(k) : ref_malloc[k];
+    entry_halted[k] = 1'b0;
+    entry_on[k] = entries_were_on;
+    mconsume_on[k] = mconsume_was_on;
     if (moved) begin
       ref_alloc[k] = 0;
       ref_slot[k]  = 0;
@@ -696,7 +1154,9 @@ module tb_wr
 
   task automatic drain_all();
     for (int k = 0; k < NUM_STREAMS; k++) dispatch_on[k] = 1'b0;
-    for (int k = 0; k < NUM_STREAMS; k++) wait (in_flight[k] == 0);
+    for (int k = 0; k < NUM_STREAMS; k++) entry_on[k] = 1'b0;
+    wait (entry_force.size() == 0);
+    for (int k = 0; k < NUM_STREAMS; k++) wait (in_flight[k] == 0 && entry_inflight[k] == 0);
     for (int k = 0; k < NUM_STREAMS; k++) wait (engine_queue[k%NUM_ENGINES].size() == 0);
     repeat (20) @(posedge clk);
   endtask
@@ -726,12 +1186,27 @@ module tb_wr
              ref_ring_full[k]
              ));
       end
-      if (got_out_error[k] != ref_window[k] + ref_bus_error[k]) begin
+      if (got_out_error[k] != ref_window[k] + ref_bus_error[k] + entry_out_error[k]
+          - out_error_both[k]) begin
         fail($sformatf("%s: stream %0d out_error pulses %0d", where, k, got_out_error[k]));
       end
       if (int'(prod_idx[k]) != ref_alloc[k]) begin
         fail($sformatf(
              "%s: stream %0d producer %0d, expected %0d", where, k, prod_idx[k], ref_alloc[k]));
+      end
+      for (int ev = 0; ev < 5; ev++) begin
+        if (got_event[k][ev] != ref_event[k][ev]) begin
+          fail($sformatf("%s: stream %0d entry event %0d seen %0d times, expected %0d", where, k,
+                         ev, got_event[k][ev], ref_event[k][ev]));
+        end
+      end
+      if (expect_event[k].size() != 0 || entry_aw[k].size() != 0) begin
+        fail($sformatf("%s: stream %0d has %0d entry ends and %0d entry bursts still due", where,
+                       k, expect_event[k].size(), entry_aw[k].size()));
+      end
+      if (int'(mring.prod_idx[k]) != ref_mprod[k] || int'(mring.ring_epoch[k]) != ref_mring_epoch[k] % 4) begin
+        fail($sformatf("%s: stream %0d match producer %0d epoch %0d, expected %0d epoch %0d", where,
+                       k, mring.prod_idx[k], mring.ring_epoch[k], ref_mprod[k], ref_mring_epoch[k] % 4));
       end
       if (int'(ring_epoch[k]) != ref_ring_epoch[k] % 4) begin
         fail($sformatf(
@@ -748,15 +1223,29 @@ module tb_wr
       $write(" %0d/%0d/%0d", got_emitted[k], got_window[k], got_bus_error[k]);
     end
     $write("\n");
+    if (next_entry > 0) begin
+      $write("cycle %0d %s: entries written/found/full/window/bus", cycle, where);
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        $write(" %0d/%0d/%0d/%0d/%0d", got_event[k][EV_WRITTEN], got_event[k][EV_FOUND],
+               got_event[k][EV_FULL], got_event[k][EV_WINDOW], got_event[k][EV_BUS]);
+      end
+      $write("\n");
+    end
   endtask
 
   task automatic consume_all();
     for (int k = 0; k < NUM_STREAMS; k++) consume_on[k] = 1'b0;
+    for (int k = 0; k < NUM_STREAMS; k++) mconsume_on[k] = 1'b0;
     repeat (4) @(posedge clk);
     for (int k = 0; k < NUM_STREAMS; k++) begin
       consume_all_req[k] = 3;
       wait (consume_all_req[k] == 1);
       consume_all_req[k] = 0;
+      if (msize_cfg[k] != 0) begin
+        mconsume_all_req[k] = 3;
+        wait (mconsume_all_req[k] == 1);
+        mconsume_all_req[k] = 0;
+      end
     end
     repeat (4) @(posedge clk);
   endtask
@@ -776,6 +1265,74 @@ module tb_wr
 
   // ---------------------------------------------------------------------------
   // Tests
+
+  // With entries on, the match ring of stream k sits 64 KB below its record ring, with
+  // an odd slot offset, and the window starts at the match ring
+  function automatic logic [ADDR_W-1:0] match_below(input int k, input logic [ADDR_W-1:0] base,
+                                                    input int m);
+    mbase_cfg[k] = base - 40'h1_0000 + ADDR_W'(16 * (3 * k + 1));
+    msize_cfg[k] = m;
+    return mbase_cfg[k];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] window_low(input int k, input logic [ADDR_W-1:0] base);
+    return (msize_cfg[k] != 0) ? mbase_cfg[k] : base;
+  endfunction
+
+  task automatic entries_start(input int k);
+    entry_on[k] = (msize_cfg[k] != 0);
+    mconsume_on[k] = (msize_cfg[k] != 0);
+  endtask
+
+  // Frame done of every stream's current frame, once its records are drained
+  task automatic frame_done_now();
+    for (int k = 0; k < NUM_STREAMS; k++) done_force.push_back(k);
+    wait (done_force.size() == 0);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Entries forced onto one stream, whatever the room, and their ends awaited
+  task automatic offer_entries(input int k, input int count);
+    bit keep = entry_keep_room[k];
+    entry_keep_room[k] = 1'b0;
+    repeat (count) entry_force.push_back(k);
+    wait (entry_force.size() == 0);
+    wait (entry_inflight[k] == 0);
+    repeat (4) @(posedge clk);
+    entry_keep_room[k] = keep;
+  endtask
+
+  function automatic int entry_bursts_pending();
+    int count = 0;
+    for (int k = 0; k < NUM_STREAMS; k++) count += entry_aw[k].size();
+    foreach (aw_q[i]) if (aw_q[i].entry >= 0) count++;
+    foreach (b_q[i]) if (b_q[i].entry >= 0) count++;
+    return count;
+  endfunction
+
+  task automatic entry_model_reset();
+    entry_force.delete();
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      entry_aw[k].delete();
+      expect_event[k].delete();
+      match_content[k].delete();
+      ref_malloc[k] = 0;
+      ref_mslot[k] = 0;
+      ref_mprod[k] = 0;
+      ref_mring_epoch[k] = 0;
+      mcons_model[k] = 0;
+      entry_halted[k] = 1'b0;
+      entry_inflight[k] = 0;
+      entry_out_error[k] = 0;
+      out_error_both[k] = 0;
+      mconsume_all_req[k] = 0;
+      mconsume_max[k] = 1 << 16;
+      for (int ev = 0; ev < 5; ev++) begin
+        got_event[k][ev] = 0;
+        ref_event[k][ev] = 0;
+      end
+    end
+  endtask
 
   task automatic test_random();
     logic [ADDR_W-1:0] base[NUM_STREAMS];
@@ -840,6 +1397,270 @@ module tb_wr
     if (ref_window[3] == 0) fail("no window violation was produced");
   endtask
 
+  // Records and entries on every stream, with a bus error on a record while entries of
+  // its stream wait, and window drops of entries
+  task automatic test_entry();
+    logic [ADDR_W-1:0] base[NUM_STREAMS];
+    int n[NUM_STREAMS];
+    base[0] = 40'h1_0000_0F40;
+    n[0] = 37;
+    base[1] = 40'h2_0000_0000;
+    n[1] = 64;
+    base[2] = 40'h3_0000_0FF0;
+    n[2] = 100;
+    base[3] = 40'h4_0000_0E10;
+    n[3] = 13;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      void'(match_below(k, base[k], 11 + 9 * k));
+      switch_output(k, base[k], n[k], window_low(k, base[k]), base[k] + ADDR_W'(n[k] * REC_BYTES),
+                    urand(1, 4));
+    end
+
+    // Open traffic
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+      entries_start(k);
+    end
+    run_cycles(20000);
+    drain_all();
+    consume_all();
+    check_counts("open traffic");
+    frame_done_now();
+
+    // A record of stream 1 gets an error response while its entries keep coming
+    err_lo[1] = base[1] + ADDR_W'(20 * REC_BYTES);
+    err_hi[1] = err_lo[1] + 16;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+      entries_start(k);
+    end
+    run_cycles(15000);
+    drain_all();
+    consume_all();
+    check_counts("record bus error");
+    if (!ref_halted[1] || got_event[1][EV_BUS] == 0) fail("no entry met the halted stream");
+    err_lo[1] = '1;
+    err_hi[1] = '1;
+    switch_output(1, base[1], n[1], window_low(1, base[1]), base[1] + ADDR_W'(n[1] * REC_BYTES), 2);
+
+    // Stream 3's window loses the first slots of its match ring
+    switch_output(3, base[3], n[3], mbase_cfg[3] + 40'h30, base[3] + ADDR_W'(n[3] * REC_BYTES), 3);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+      entries_start(k);
+    end
+    run_cycles(10000);
+    drain_all();
+    consume_all();
+    check_counts("entry window");
+    frame_done_now();
+    if (got_event[3][EV_WINDOW] == 0) fail("no entry window violation was produced");
+  endtask
+
+  // A match ring that software stops reading fills, and later entries are dropped until
+  // it is read again
+  task automatic test_entry_full();
+    logic [ADDR_W-1:0] base[NUM_STREAMS];
+    int n[NUM_STREAMS];
+    int m = 8;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      base[k] = 40'h7_0000_0000 + ADDR_W'(k) * 40'h100_0000;
+      n[k] = 30;
+      void'(match_below(k, base[k], (k == 0) ? m : 16));
+      switch_output(k, base[k], n[k], window_low(k, base[k]), base[k] + ADDR_W'(n[k] * REC_BYTES),
+                    1);
+    end
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+      if (k != 0) entries_start(k);
+    end
+    run_cycles(2000);
+
+    // Four entries, then seven more: four fit and three are dropped
+    offer_entries(0, m - 4);
+    offer_entries(0, 7);
+    run_cycles(4);
+    if (!mring.full[0] || int'(mring.fill[0]) != m) begin
+      fail($sformatf("match ring fill %0d full %0d after it filled", mring.fill[0], mring.full[0]));
+    end
+    if (got_event[0][EV_FULL] != 3) fail($sformatf("%0d entries dropped as full", got_event[0][EV_FULL]));
+
+    // Read back, and the ring takes entries again
+    mconsume_all_req[0] = 3;
+    wait (mconsume_all_req[0] == 1);
+    mconsume_all_req[0] = 0;
+    run_cycles(4);
+    if (mring.full[0] || mring.fill[0] != 0) fail("match ring not empty after it was read");
+    offer_entries(0, 5);
+    run_cycles(2000);
+    drain_all();
+    consume_all();
+    check_counts("full match ring");
+    frame_done_now();
+  endtask
+
+  // An error response to an entry halts the stream: later entries and records are
+  // dropped until the stream is switched, and the match producer stays at the failed entry
+  task automatic test_entry_error();
+    logic [ADDR_W-1:0] base[NUM_STREAMS];
+    int n[NUM_STREAMS];
+    int fail_index;
+    int fail_slot;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      base[k] = 40'h9_0000_0FC0 + ADDR_W'(k) * 40'h100_0000;
+      n[k] = 25 + k;
+      void'(match_below(k, base[k], 10 + 2 * k));
+      switch_output(k, base[k], n[k], window_low(k, base[k]), base[k] + ADDR_W'(n[k] * REC_BYTES),
+                    k + 1);
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+      entries_start(k);
+    end
+    run_cycles(5000);
+
+    // Stream 1's records stop, its match ring is read empty, and its fourth entry from
+    // here fails
+    dispatch_on[1] = 1'b0;
+    entry_on[1] = 1'b0;
+    mconsume_on[1] = 1'b0;
+    wait (in_flight[1] == 0 && entry_inflight[1] == 0);
+    repeat (4) @(posedge clk);
+    mconsume_all_req[1] = 3;
+    wait (mconsume_all_req[1] == 1);
+    mconsume_all_req[1] = 0;
+    repeat (4) @(posedge clk);
+    fail_index = (ref_mprod[1] + 3) % (2 * msize(1));
+    fail_slot = (fail_index >= msize(1)) ? fail_index - msize(1) : fail_index;
+    err_lo[1] = mbase_cfg[1] + ADDR_W'(16 * fail_slot);
+    err_hi[1] = err_lo[1] + 16;
+    offer_entries(1, 12);
+    if (!entry_halted[1] || int'(mring.prod_idx[1]) != fail_index) begin
+      fail($sformatf("match producer %0d after the failed entry at %0d", mring.prod_idx[1], fail_index));
+    end
+
+    // Records of the halted stream are dropped as bus errors too
+    dispatch_on[1] = 1'b1;
+    run_cycles(3000);
+    drain_all();
+    consume_all();
+    check_counts("entry bus error");
+    if (got_bus_error[1] == 0 || got_event[1][EV_BUS] < 9) fail("halt by an entry error not seen");
+
+    // Re-armed with the same rings, both go on from their producer indices
+    err_lo[1] = '1;
+    err_hi[1] = '1;
+    switch_output(1, base[1], n[1], window_low(1, base[1]), base[1] + ADDR_W'(n[1] * REC_BYTES), 2);
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      dispatch_on[k] = 1'b1;
+      consume_on[k]  = 1'b1;
+      entries_start(k);
+    end
+    run_cycles(5000);
+    drain_all();
+    consume_all();
+    check_counts("after re-arm");
+    frame_done_now();
+  endtask
+
+  // The match ring keeps its indices over a re-arm with the same ring and restarts when it
+  // moves, while the record ring of the stream stays
+  task automatic test_entry_switch();
+    logic [ADDR_W-1:0] base = 40'h8_4000_0000;
+    logic [ADDR_W-1:0] mbase;
+    int n = 200;
+    int m = 40;
+    int p;
+    mbase = match_below(2, base, m);
+    switch_output(2, base, n, mbase, base + ADDR_W'(n * REC_BYTES), 1);
+    dispatch_on[2] = 1'b1;
+    consume_on[2] = 1'b1;
+
+    // 30 entries, 25 consumed, then the same rings are re-armed
+    offer_entries(2, 30);
+    mconsume_max[2] = 25;
+    mconsume_all_req[2] = 3;
+    wait (mconsume_all_req[2] == 1);
+    mconsume_all_req[2] = 0;
+    mconsume_max[2] = 1 << 16;
+    run_cycles(4);
+    p = int'(mring.prod_idx[2]);
+    switch_output(2, base, n, mbase, base + ADDR_W'(n * REC_BYTES), 1);
+    run_cycles(4);
+    if (int'(mring.prod_idx[2]) != p || mring.cons_idx[2] != 16'd25 || mring.fill[2] != 5) begin
+      fail($sformatf("same match ring re-armed: producer %0d consumer %0d fill %0d",
+                     mring.prod_idx[2], mring.cons_idx[2], mring.fill[2]));
+    end
+
+    // Entries wrap the ring, all read
+    for (int i = 0; i < 2; i++) begin
+      offer_entries(2, 30);
+      mconsume_all_req[2] = 3;
+      wait (mconsume_all_req[2] == 1);
+      mconsume_all_req[2] = 0;
+    end
+    check_counts("same match ring");
+
+    // Ten unread, then only the match ring moves. A consumer write of the old epoch in the
+    // cycle of the switch and another after it are both ignored.
+    offer_entries(2, 10);
+    dispatch_on[2] = 1'b0;
+    wait (in_flight[2] == 0);
+    repeat (4) @(posedge clk);
+    begin
+      logic [EPOCH_W-1:0] old_epoch = mring.ring_epoch[2];
+      logic [EPOCH_W-1:0] old_ring_epoch = ring_epoch[2];
+      logic [ADDR_W-1:0] old_mbase = mbase;
+      int first = int'(mring.cons_idx[2]);
+      int bank = 1 - int'(out_epoch[2][0]);
+      mbase = match_below(2, base + 40'h20_0000, 24);
+      set_stream(2, bank, base, n, base - 40'h10_0000, base + 40'h20_0000, 1);
+      @(negedge clk);
+      mcons_wr[2] = 1'b1;
+      mcons_idx[2] = 16'd3;
+      mcons_epoch[2] = old_epoch;
+      out_epoch[2] = out_epoch[2] + 1'b1;
+      @(negedge clk);
+      mcons_wr[2] = 1'b0;
+      for (int i = 0; i < 10; i++) check_entry_at(2, old_mbase, m, (first + i) % (2 * m));
+      if (match_content[2].size() != 0) fail("old match ring has entries beyond its producer");
+      ref_malloc[2] = 0;
+      ref_mslot[2] = 0;
+      ref_mprod[2] = 0;
+      mcons_model[2] = 0;
+      ref_mring_epoch[2] = int'(out_epoch[2]);
+      frame_tag[2] = frame_tag[2] + 1'b1;
+      run_cycles(3);
+      if (mring.prod_idx[2] != 0 || mring.cons_idx[2] != 0 || mring.ring_epoch[2] != out_epoch[2]
+          || ring_epoch[2] != old_ring_epoch || int'(prod_idx[2]) != ref_alloc[2]) begin
+        fail($sformatf("moved match ring: producer %0d consumer %0d epoch %0d, record ring epoch %0d producer %0d",
+                       mring.prod_idx[2], mring.cons_idx[2], mring.ring_epoch[2], ring_epoch[2],
+                       prod_idx[2]));
+      end
+      @(negedge clk);
+      mcons_wr[2] = 1'b1;
+      mcons_idx[2] = 16'd5;
+      mcons_epoch[2] = old_epoch;
+      @(negedge clk);
+      mcons_wr[2] = 1'b0;
+      run_cycles(3);
+      if (mring.cons_idx[2] != 0) fail("stale match consumer write taken after the ring moved");
+    end
+    dispatch_on[2] = 1'b1;
+    offer_entries(2, 30);
+    run_cycles(10);
+    if (mring.fill[2] != 24 || !mring.full[2]) begin
+      fail($sformatf("moved match ring fill %0d full %0d", mring.fill[2], mring.full[2]));
+    end
+    drain_all();
+    consume_all();
+    check_counts("moved match ring");
+    frame_done_now();
+  endtask
+
   // Two streams and one engine, as in the layout build
   task automatic test_small();
     logic [ADDR_W-1:0] base[2];
@@ -849,9 +1670,12 @@ module tb_wr
     base[1] = 40'h2_0000_0FA0;
     n[1] = 45;
     for (int k = 0; k < 2; k++) begin
-      switch_output(k, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), k + 1);
+      if (entry_pct > 0) void'(match_below(k, base[k], 9 + 4 * k));
+      switch_output(k, base[k], n[k], window_low(k, base[k]), base[k] + ADDR_W'(n[k] * REC_BYTES),
+                    k + 1);
       dispatch_on[k] = 1'b1;
       consume_on[k]  = 1'b1;
+      entries_start(k);
     end
     run_cycles(15000);
     drain_all();
@@ -860,10 +1684,11 @@ module tb_wr
 
     err_lo[1] = base[1] + ADDR_W'(10 * REC_BYTES);
     err_hi[1] = err_lo[1] + 16;
-    switch_output(0, base[0], n[0], base[0], base[0] + ADDR_W'(20 * REC_BYTES), 1);
+    switch_output(0, base[0], n[0], window_low(0, base[0]), base[0] + ADDR_W'(20 * REC_BYTES), 1);
     for (int k = 0; k < 2; k++) begin
       dispatch_on[k] = 1'b1;
       consume_on[k]  = 1'b1;
+      entries_start(k);
     end
     run_cycles(15000);
     drain_all();
@@ -880,20 +1705,27 @@ module tb_wr
     for (int k = 0; k < NUM_STREAMS; k++) begin
       base[k] = 40'h1_0000_0F00 + ADDR_W'(k) * 40'h1_0000_0000;
       n[k] = 20 + 7 * k;
-      switch_output(k, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), k + 1);
+      if (entry_pct > 0) void'(match_below(k, base[k], 12 + 5 * k));
+      switch_output(k, base[k], n[k], window_low(k, base[k]), base[k] + ADDR_W'(n[k] * REC_BYTES),
+                    k + 1);
       dispatch_on[k] = 1'b1;
       consume_on[k]  = 1'b1;
+      entries_start(k);
     end
     run_cycles(3000);
-    while (!(wvalid && outstanding_bursts > 2)) @(negedge clk);
+    while (!(wvalid && outstanding_bursts > 2 && (entry_pct == 0 || entry_bursts_pending() > 0)))
+      @(negedge clk);
     $display("cycle %0d: reset with %0d bursts outstanding", cycle, outstanding_bursts);
     rst_n = 1'b0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       dispatch_on[k] = 1'b0;
       consume_on[k]  = 1'b0;
+      entry_on[k] = 1'b0;
+      mconsume_on[k] = 1'b0;
     end
     repeat (3) @(negedge clk);
-    if (awvalid || wvalid || bready) fail("AXI handshake signal high in reset");
+    if (awvalid || wvalid || bready || mentry.ready) fail("handshake signal high in reset");
+    entry_model_reset();
 
     // Models back to their reset state
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -921,18 +1753,30 @@ module tb_wr
     // The new settings take effect as reset ends and a record starts in the next cycle
     for (int k = 0; k < NUM_STREAMS; k++) begin
       base[k] = base[k] + 40'h10_0000;
-      set_stream(k, 1, base[k], n[k], base[k], base[k] + ADDR_W'(n[k] * REC_BYTES), 2);
+      if (entry_pct > 0) void'(match_below(k, base[k], 12 + 5 * k));
+      set_stream(k, 1, base[k], n[k], window_low(k, base[k]), base[k] + ADDR_W'(n[k] * REC_BYTES),
+                 2);
       out_epoch[k] = 2'd1;
       ref_ring_epoch[k] = 1;
+      ref_mring_epoch[k] = (msize_cfg[k] != 0) ? 1 : 0;
       frame_tag[k] = frame_tag[k] + 1'b1;
     end
     for (int k = 0; k < NUM_ENGINES; k++) dispatch_one(k);
+
+    // An entry waits on the port as reset ends
+    if (entry_pct > 0) begin
+      ent_stream = STREAM_W'(NUM_STREAMS - 1);
+      ent_data = new_entry(NUM_STREAMS - 1);
+      ent_valid = 1'b1;
+      entry_inflight[NUM_STREAMS-1]++;
+    end
     rst_n = 1'b1;
     @(posedge clk);
     #0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       dispatch_on[k] = 1'b1;
       consume_on[k]  = 1'b1;
+      entries_start(k);
     end
     run_cycles(8000);
     drain_all();
@@ -1173,6 +2017,18 @@ module tb_wr
     if (!$value$plusargs("beat_gap=%d", beat_gap_pct)) beat_gap_pct = 20;
     if (!$value$plusargs("dispatch=%d", dispatch_pct)) dispatch_pct = 10;
     if (!$value$plusargs("abort=%d", abort_pct)) abort_pct = 0;
+    if (!$value$plusargs("entries=%d", entry_pct)) entry_pct = 0;
+    if (!$value$plusargs("frame_done=%d", done_pct)) done_pct = 0;
+    entry_rng = 32'h9E37_79B9 ^ seed;
+    next_entry = 0;
+    entry_bursts = 0;
+    entries_taken = 0;
+    entries_consumed = 0;
+    tap_commits = 0;
+    tap_discards = 0;
+    tap_dones = 0;
+    entry_waits = 0;
+    record_waits = 0;
     consume_pct = 5;
     cycle = 0;
     halt = 1'b0;
@@ -1204,7 +2060,13 @@ module tb_wr
       got_ring_full[k] = 0;
       ring_full_expected[k] = 0;
       overcommit[k] = 1'b0;
+      mbase_cfg[k] = '0;
+      msize_cfg[k] = 0;
+      entry_on[k] = 1'b0;
+      entry_keep_room[k] = 1'b1;
+      mconsume_on[k] = 1'b0;
     end
+    entry_model_reset();
     repeat (5) @(posedge clk);
     if (awvalid || wvalid || bready) fail("AXI handshake signal high in reset");
     @(negedge clk);
@@ -1217,6 +2079,10 @@ module tb_wr
       "halt":   test_halt();
       "small":  test_small();
       "abort":  test_abort();
+      "entry":  test_entry();
+      "entry_full": test_entry_full();
+      "entry_error": test_entry_error();
+      "entry_switch": test_entry_switch();
       default:  fail({"unknown test ", test_name});
     endcase
 
@@ -1224,8 +2090,23 @@ module tb_wr
     for (int k = 0; k < NUM_STREAMS; k++) begin
       if (ring_content[k].size() != 0) fail($sformatf("stream %0d has unread records", k));
     end
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (match_content[k].size() != 0) fail($sformatf("stream %0d has unread match entries", k));
+      if (tap_waiting[k].size() != 0) fail($sformatf("stream %0d has records without a tap end", k));
+    end
     $display("records %0d, cycles %0d, W beats %0d, split bursts %0d, failed bursts %0d", next_id,
              cycle, w_beats, split_bursts, error_bursts);
+    $display("tap commits %0d, discards %0d, frame dones %0d", tap_commits, tap_discards, tap_dones);
+    if (next_entry > 0) begin
+      $display("entries %0d, taken %0d, bursts %0d, read back %0d", next_entry, entries_taken,
+               entry_bursts, entries_consumed);
+      $display("AW queue turns: an entry waited %0d times, a record %0d times", entry_waits,
+               record_waits);
+      if (test_name == "entry" && (entry_waits == 0 || record_waits == 0)) begin
+        fail("records and entries never met at the AW queue");
+      end
+      if (entry_bursts == 0 || entries_consumed == 0) fail("no entry was written and read back");
+    end
     if (abort_pct > 0) begin
       $display("aborts %0d, %0d on a last beat, %0d slots refilled at once, releases %0d", aborts,
                aborts_on_last_beat, refills_same_slot, releases);
