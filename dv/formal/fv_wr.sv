@@ -57,6 +57,19 @@ module fv_wr
   bs_rec_if rec_if[NE] ();
   bs_credit_if credit_if ();
 
+  // Match entries, their ring and frame done are tied off, so the proof covers the record
+  // path as it was before matching
+  bs_mtap_if mtap_if ();
+  bs_mentry_if mentry_if ();
+  bs_mring_if mring_if ();
+
+  assign mentry_if.valid = 1'b0;
+  assign mentry_if.stream = '0;
+  assign mentry_if.entry = '0;
+  assign mring_if.cons_wr = '0;
+  assign mring_if.cons_wr_idx = '0;
+  assign mring_if.cons_wr_epoch = '0;
+
   logic        [        NS-1:0][RING_IDX_W-1:0] prod_idx;
   logic        [        NS-1:0][RING_IDX_W-1:0] cons_idx;
   logic        [        NS-1:0][   EPOCH_W-1:0] ring_epoch;
@@ -119,6 +132,11 @@ module fv_wr
       .ring_full_evt(ring_full_evt),
       .ring_thresh  (ring_thresh),
       .out_error    (out_error),
+      .frame_done   ('0),
+      .frame_done_tag('0),
+      .tap          (mtap_if),
+      .mentry       (mentry_if),
+      .mring        (mring_if),
       .awvalid      (awvalid),
       .awready      (awready),
       .awid         (awid),
@@ -329,10 +347,13 @@ module fv_wr
   // Invariants for the induction
 
   // Entries of the writer's queues, with a live flag each. The W channel's entry types
-  // are local to bs_wr_wch: a burst is {engine, slot, first, beats, rec_last}, and the tag
-  // of a beat, below its data, is {engine, slot, last, rec_last}.
+  // are local to bs_wr_wch: a burst is {match_entry, stream, epoch, engine, slot, first,
+  // beats, rec_last}, and the tag of a beat, below its data, is {match_entry, stream,
+  // epoch, beat, engine, slot, last, rec_last}.
   localparam int CMD_SLOT_LSB = 2 * BEAT_W + 1;
+  localparam int CMD_ENTRY_BIT = CMD_SLOT_LSB + GSLOT_W + EPOCH_W + STREAM_W;
   localparam int BEAT_SLOT_LSB = 2;
+  localparam int BEAT_ENTRY_BIT = BEAT_SLOT_LSB + GSLOT_W + BEAT_W + EPOCH_W + STREAM_W;
 
   function automatic logic live(input logic [3:0] index, input logic [3:0] rd_ptr,
                                 input logic [4:0] count, input logic [3:0] mask);
@@ -529,6 +550,29 @@ module fv_wr
       for (int k = 0; k < NS; k++) begin
         assert (answerable[k] <= COUNT_W'(MAX_BURSTS));
         assert (5'(b_count[k]) == answerable[k] + 5'(w_due[k]));
+      end
+
+      // With no match entry offered, the entry path and every queue hold none
+      assert (!u_wr.u_entry.e1_valid && !u_wr.u_entry.e2_valid && !u_wr.u_entry.e3_valid &&
+              !u_wr.u_entry.e4_valid);
+      assert (u_wr.u_entry.open == '0 && u_wr.u_entry.ended == '0);
+      assert (u_wr.u_wch.u_entry_fifo.count == '0);
+      for (int i = 0; i < AW_DEPTH; i++) begin
+        if (aw_live[i]) assert (!aw_entry[i].match_entry);
+      end
+      for (int i = 0; i < CMD_DEPTH; i++) begin
+        if (cmd_live[i]) assert (!u_wr.u_wch.u_cmd_fifo.entries[i][CMD_ENTRY_BIT]);
+      end
+      for (int i = 0; i < TAG_STAGES; i++) begin
+        if (u_wr.u_wch.tag_valid[i]) assert (!u_wr.u_wch.tag_pipe[i].match_entry);
+      end
+      for (int i = 0; i < OUT_DEPTH; i++) begin
+        if (out_live[i]) assert (!u_wr.u_wch.u_out_fifo.entries[i][BEAT_ENTRY_BIT]);
+      end
+      for (int k = 0; k < NS; k++) begin
+        for (int i = 0; i < MAX_BURSTS; i++) begin
+          if (b_live[k][i]) assert (!b_entry[k][i].match_entry);
+        end
       end
 
       // Slots: each holds its record in exactly one place from its last beat to its

@@ -64,6 +64,26 @@ module tb_wr_gate;
   logic       [               1:0]                  bid;
   logic       [               1:0]                  bresp;
 
+  // Matcher tap and match rings. Entries and consumer writes are tied off, and the control
+  // outputs are checked for known values.
+  logic                                             tap_beat_valid;
+  logic       [MAX_STREAMS-1:0]                     tap_commit;
+  logic       [MAX_STREAMS*RING_IDX_W-1:0]          tap_commit_idx;
+  logic       [MAX_STREAMS-1:0]                     tap_discard;
+  logic       [MAX_STREAMS-1:0]                     tap_done;
+  logic                                             mentry_ready;
+  logic       [MAX_STREAMS-1:0]                     mentry_ended;
+  logic       [MAX_STREAMS*RING_IDX_W-1:0]          mring_prod_idx;
+  logic       [MAX_STREAMS*RING_IDX_W-1:0]          mring_cons_idx;
+  logic       [MAX_STREAMS*EPOCH_W-1:0]             mring_ring_epoch;
+  logic       [MAX_STREAMS*(RING_IDX_W+1)-1:0]      mring_fill;
+  logic       [MAX_STREAMS-1:0]                     mring_full;
+  logic       [MAX_STREAMS-1:0]                     mring_written;
+  logic       [MAX_STREAMS-1:0]                     mring_found;
+  logic       [MAX_STREAMS-1:0]                     mring_drop_full;
+  logic       [MAX_STREAMS-1:0]                     mring_drop_window;
+  logic       [MAX_STREAMS-1:0]                     mring_drop_bus;
+
   always #1.1765 clk = !clk;
 
 `ifdef BS_GATE_RTL
@@ -114,6 +134,36 @@ module tb_wr_gate;
       .ring_full_evt           (ring_full_evt),
       .ring_thresh             (ring_thresh),
       .out_error               (out_error),
+      .frame_done              ('0),
+      .frame_done_tag          ('0),
+      .\tap.beat_valid         (tap_beat_valid),
+      .\tap.beat_stream        (),
+      .\tap.beat_epoch         (),
+      .\tap.beat               (),
+      .\tap.beat_data          (),
+      .\tap.commit             (tap_commit),
+      .\tap.commit_idx         (tap_commit_idx),
+      .\tap.discard            (tap_discard),
+      .\tap.done               (tap_done),
+      .\tap.done_tag           (),
+      .\mentry.valid           (1'b0),
+      .\mentry.ready           (mentry_ready),
+      .\mentry.stream          ('0),
+      .\mentry.entry           ('0),
+      .\mentry.ended           (mentry_ended),
+      .\mring.cons_wr          ('0),
+      .\mring.cons_wr_idx      ('0),
+      .\mring.cons_wr_epoch    ('0),
+      .\mring.prod_idx         (mring_prod_idx),
+      .\mring.cons_idx         (mring_cons_idx),
+      .\mring.ring_epoch       (mring_ring_epoch),
+      .\mring.fill             (mring_fill),
+      .\mring.full             (mring_full),
+      .\mring.written          (mring_written),
+      .\mring.found            (mring_found),
+      .\mring.drop_full        (mring_drop_full),
+      .\mring.drop_window      (mring_drop_window),
+      .\mring.drop_bus         (mring_drop_bus),
       .awvalid                 (awvalid),
       .awready                 (awready),
       .awid                    (awid),
@@ -160,6 +210,20 @@ module tb_wr_gate;
     if ($isunknown(ring_full_evt)) names = {names, " ring_full_evt"};
     if ($isunknown(ring_thresh)) names = {names, " ring_thresh"};
     if ($isunknown(out_error)) names = {names, " out_error"};
+    if ($isunknown(tap_beat_valid)) names = {names, " tap.beat_valid"};
+    if ($isunknown(tap_commit)) names = {names, " tap.commit"};
+    if ($isunknown(tap_commit_idx)) names = {names, " tap.commit_idx"};
+    if ($isunknown(tap_discard)) names = {names, " tap.discard"};
+    if ($isunknown(tap_done)) names = {names, " tap.done"};
+    if ($isunknown(mentry_ready)) names = {names, " mentry.ready"};
+    if ($isunknown(mentry_ended)) names = {names, " mentry.ended"};
+    if ($isunknown({mring_prod_idx, mring_cons_idx, mring_ring_epoch, mring_fill, mring_full})) begin
+      names = {names, " mring indices"};
+    end
+    if ($isunknown({mring_written, mring_found, mring_drop_full, mring_drop_window, mring_drop_bus}))
+    begin
+      names = {names, " mring events"};
+    end
     return names;
   endfunction
 
@@ -241,9 +305,11 @@ module tb_wr_gate;
   assign bid = 2'(STREAM);
   assign bresp = 2'b00;
 
-  // Resolves and slot releases
+  // Resolves, slot releases and the tap
   int emitted = 0;
   int released = 0;
+  int tap_beats = 0;
+  int tap_commits = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -255,6 +321,12 @@ module tb_wr_gate;
       end
       if (release_valid != '0) begin
         released <= released + $countones(release_valid);
+      end
+      if (tap_beat_valid) begin
+        tap_beats <= tap_beats + 1;
+      end
+      if (tap_commit != '0) begin
+        tap_commits <= tap_commits + $countones(tap_commit);
       end
     end
   end
@@ -333,6 +405,10 @@ module tb_wr_gate;
     end
     if (emitted != 2 || released != 2) begin
       fail($sformatf("%0d resolves and %0d releases, expected 2 each", emitted, released));
+    end
+    if (tap_beats != 18 || tap_commits != 2) begin
+      fail($sformatf("%0d tap beats and %0d tap commits, expected 18 and 2", tap_beats,
+                     tap_commits));
     end
     if (ring_fill[STREAM] !== 17'd2) begin
       fail($sformatf("ring fill %0d, expected 2", ring_fill[STREAM]));
