@@ -4,7 +4,9 @@ Record writer (bs_wr)
 The writer takes finished records from the engines, gives each one the next index of its
 stream's ring and writes it to memory through the AXI4 write manager. It holds the ring
 producer and consumer indices, checks every write against the stream's address window,
-and reports the end of every record to the scheduler and the statistics.
+and reports the end of every record to the scheduler and the statistics. It also writes
+the matcher's 16-byte entries into a second ring of each stream, the match ring, and
+passes every record it sends, and the end of each, to the matcher on a tap.
 
 Record buffer
 -------------
@@ -121,6 +123,147 @@ is high whenever the writer is out of reset. AXI returns the responses of one ID
 and the ID is the stream, so the writer pairs each response with its stream's oldest
 outstanding burst.
 
+Match entries
+-------------
+
+The matcher offers one entry at a time on ``bs_mentry_if``, with its stream, and holds it
+with its data stable until ``ready``. We work on the entry where it stands: a four-stage
+path takes the slot of the match ring's next index, adds it to the base, forms the end
+address with the lower window bound, and checks the upper bound. The entry is taken
+(``ready`` high for one cycle) only when it is pushed into the AW queue or dropped, so a
+taken entry never needs a buffer of its own. One entry is in the path at a time, and the
+path takes five cycles per entry, far more than the matcher's one entry per 144 cycles at
+most.
+
+Entry i of stream k is written at
+
+``address = MATCH_BASE + (i mod M) * 16``
+
+with ``M = MATCH_SIZE``, which the writer forms as ``MATCH_BASE + (slot << 4)``. The 16
+bytes must lie in the stream's window, ``WIN_BASE <= A`` and ``A + 16 <= WIN_LIMIT``. An
+entry is then decided by the first row that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - The stream's output is halted by a bus error
+     - Dropped, ``mring.drop_bus[k]``
+   * - The 16 bytes are outside the window
+     - Dropped, ``mring.drop_window[k]``
+   * - The match ring has no room, counting entries issued and not yet answered
+     - Dropped, ``mring.drop_full[k]``
+   * - Otherwise
+     - One burst of one beat (``awlen`` 0) with the stream's AXI ID
+
+A dropped entry uses no index, so the next entry of the stream takes the same one. For
+example, with M = 8, an empty ring and no reads, entries 0 to 7 are written and the ninth
+is dropped as full. If the window instead ends at slot 3 of the ring, the entries at
+slots 0 to 2 are written and every entry after them is dropped as a window violation.
+
+The data of an issued entry waits in a two-place FIFO from its push into the AW queue to
+its W beat, and the W channel takes the beat from there in the place of a RAM read. An
+entry that finds the FIFO full waits at the AW queue.
+
+The response of an entry's burst is paired with the stream's oldest outstanding burst,
+as for records. If it is OKAY and the stream is not halted, the match ring's producer
+index advances and ``mring.written[k]`` pulses, with ``mring.found[k]`` when the entry's
+``FOUND`` flag is set. Otherwise the entry counts as ``mring.drop_bus[k]``. An error
+response to an entry halts the stream's output exactly as an error to a record does:
+later records end as ``BUS_ERROR``, later entries are dropped as ``drop_bus``, and the
+match producer index stays at the failed entry.
+
+Every entry taken ends with one ``mentry.ended[k]`` pulse, together with exactly one of
+``written``, ``drop_full``, ``drop_window`` and ``drop_bus``, one cycle after the
+decision or after the response. The ends of a stream's entries come in the order of the
+entries, because a drop waits until every issued entry of its stream has its response.
+``out_error[k]`` pulses with every ``drop_window`` and ``drop_bus``, in the same cycle,
+and a record's error in that cycle gives one pulse for both. The register file takes
+``ERR_STATUS`` bits 3 and 4 of entries from ``mring.drop_window`` and ``mring.drop_bus``,
+because entries have no resolve.
+
+Records and entries at the AW queue
+-----------------------------------
+
+Records leave the issue path and entries the entry path into the same AW queue, one push
+per cycle. When both wait in the same cycle they take turns: a flag set by every record
+push and cleared by every entry push gives the next contested push to the other kind. A
+record or an entry is therefore never refused twice in a row. A split record is a single
+queue element that issues its two bursts back to back, so no entry comes between them,
+and the tap never sees the beats of two records interleave. Entry bursts count towards
+the limit of 8 outstanding bursts.
+
+An entry costs the W channel one beat against a record's nine. At the matcher's one
+entry per 144 cycles and the pool's one record per 214 cycles, the W channel stays below
+a tenth of its capacity, so the record targets are not affected.
+
+Match ring
+----------
+
+Each stream has a second ``bs_wr_ring`` for its match ring, with the base
+``MATCH_BASE``, the size ``MATCH_SIZE`` and no threshold, taken from the same output
+settings as the record ring. Its indices count modulo 2M, its fill level and full flag
+follow the record ring's rules and timing, and ``MATCH_CONS`` writes arrive on
+``mring.cons_wr`` with the match ring epoch. At a switch of the output settings the
+match ring keeps or restarts its indices by comparing its own base and size, so a re-arm
+can move one ring and keep the other.
+
+The halt is shared. An error response to a record or to an entry halts both rings of the
+stream, and the switch lifts both. The match ring's own halt copy is therefore left
+unused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``mring.prod_idx[k]``, ``mring.cons_idx[k]``, ``mring.ring_epoch[k]``
+     - Match producer and consumer index and the match ring epoch
+   * - ``mring.fill[k]``, ``mring.full[k]``
+     - Fill level, two cycles after an index changes, and full as a level
+   * - ``mring.written[k]``, ``mring.found[k]``
+     - Pulse per entry written and acknowledged, and per such entry with ``FOUND``
+   * - ``mring.drop_full[k]``, ``mring.drop_window[k]``, ``mring.drop_bus[k]``
+     - Pulse per entry dropped for each reason
+
+Matcher tap
+-----------
+
+The matcher reads the records off the W channel instead of having a port of its own.
+Every tap output is registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``tap.beat_valid``, ``tap.beat_stream``, ``tap.beat_epoch``, ``tap.beat``,
+       ``tap.beat_data``
+     - A record beat, one cycle after its W handshake, with the record's stream, output
+       epoch and beat number 0 to 8, counted on across the two bursts of a split record.
+       Entry beats never appear.
+   * - ``tap.commit[k]``, ``tap.commit_idx[k]``
+     - One cycle after the B handshake that commits a record of stream k, in the cycle in
+       which ``prod_idx[k]`` shows the advance. ``commit_idx`` is the record's index.
+   * - ``tap.discard[k]``
+     - One cycle after the B handshake of the last burst of a record that ends as
+       ``BUS_ERROR``
+   * - ``tap.done[k]``, ``tap.done_tag[k]``
+     - ``frame_done[k]`` and ``frame_done_tag[k]`` of the ledger, one cycle later
+
+A record whose bursts were issued gets exactly one commit or one discard, after its beat
+8 and in the order of its stream's records. A record dropped at the address check sends
+no beat and gets neither.
+
+A frame's done must reach the matcher after the commits of its records. The ledger counts
+a record's resolve one cycle after it and raises frame done from the counts in the cycle
+after that, so its done comes at least two cycles after the resolve of the frame's last
+record, which is itself three cycles after that record's B handshake. The tap's commit
+comes one cycle after the B handshake and its done one cycle after the ledger's, so the
+matcher sees the done at least five cycles after the last commit. The checker asserts
+the ledger's two cycles.
+
 Record end and errors
 ---------------------
 
@@ -150,7 +293,8 @@ finish their bursts and end as ``BUS_ERROR``, later records are dropped at the a
 check, and P stays at the index of the failed record. A record that reached the address
 check before the error response arrived is still checked against the window, so it can
 end as ``WINDOW``. ``out_error[k]`` pulses together with the resolve of every record that
-ends as ``WINDOW`` or ``BUS_ERROR``. The halt is lifted when the stream's output settings
+ends as ``WINDOW`` or ``BUS_ERROR``, and with every entry dropped for the window or a bus
+error. The halt is lifted when the stream's output settings
 are next switched, that is after software re-arms the stream. Other streams are not
 affected.
 
@@ -181,14 +325,16 @@ Ring level outputs
      - P, C and the ring epoch
    * - ``idle``
      - no record in the buffer (from its beat 0 to its release), no record in the issue
-       pipeline, no burst outstanding and no resolve pending
+       pipeline, no entry in the entry path, no burst queued or outstanding, and no
+       resolve or entry end pending
 
 Switching the output settings
 -----------------------------
 
 The writer takes the ring, window and weight of stream k from ``cfg[k][out_epoch[k][0]]``.
-The scheduler changes ``out_epoch[k]`` only when every point of the old epoch has ended, so
-no record of stream k is in the writer when it changes. The ring epoch is the output epoch
+The scheduler changes ``out_epoch[k]`` only when every point of the old epoch has ended
+and the matcher holds no record of the stream, so no record or entry of stream k is in
+the writer when it changes. The ring epoch is the output epoch
 under which the current ring settings took effect. It is 0 after reset.
 
 In the cycle ``out_epoch[k]`` changes, the writer compares the new ring base and size with
@@ -220,24 +366,25 @@ Halt and reset
 --------------
 
 ``HALT`` does not stop the writer. It finishes every record in its buffer, every record that
-engines still deliver for points dispatched before the halt, and every accepted burst, and
-``idle`` then rises. The only change under ``HALT`` is the ``RING_FULL`` drop above, which
+engines still deliver for points dispatched before the halt, every entry the matcher still
+hands over and every accepted burst, and ``idle`` then rises. The only change under ``HALT`` is the ``RING_FULL`` drop above, which
 keeps a stalled ring from holding the writer busy.
 
 AXI4 cannot abandon a burst. A reset of the block while bursts are outstanding is
 therefore only legal when the interconnect is reset with it. To reset the block alone,
-software sets ``HALT`` and waits until ``STATUS.IDLE`` reads 1. ``awvalid``, ``wvalid`` and
-``bready`` are low in every cycle in which ``rst_n`` is low, and the reset returns all
-indices, epochs and halts to 0. The slot release and the resolve to the scheduler come
-from flops with a synchronous reset, so they can still pulse in the first cycle of a
-reset, which the scheduler ignores because it shares the reset. They are low from the
-second cycle on.
+software sets ``HALT`` and waits until ``STATUS.IDLE`` reads 1. ``awvalid``, ``wvalid``,
+``bready`` and ``mentry.ready`` are low in every cycle in which ``rst_n`` is low, and the
+reset returns all indices, epochs and halts to 0.
+The slot release, the resolve to the scheduler, the entry ends and the tap come from
+flops with a synchronous reset, so they can still pulse in the first cycle of a reset,
+which the scheduler and the matcher ignore because they share the reset. They are low
+from the second cycle on.
 
 Modules
 -------
 
 The writer is split by function. ``bs_wr`` holds the rings, the issue pipeline, the
-address check and the AW queue, and instantiates the rest.
+address check, the AW queue and the tap, and instantiates the rest.
 
 .. list-table::
    :header-rows: 1
@@ -251,12 +398,15 @@ address check and the AW queue, and instantiates the rest.
      - Oldest complete record per stream, weighted round robin, one record per stream
        in the issue path
    * - ``bs_wr_ring``
-     - Ring indices, fill level, room and ring events of one stream
+     - Indices, fill level, room and ring events of one record or match ring
+   * - ``bs_wr_entry``
+     - Entry path, entry decision, turns at the AW queue, entry ends
    * - ``bs_wr_wch``
-     - W channel: burst commands, RAM reads ahead of the W handshake, slot release at
-       the last beat
+     - W channel: burst commands, RAM reads ahead of the W handshake, entry data FIFO,
+       slot release at the last beat
    * - ``bs_wr_resp``
-     - B queues per stream, record resolve, bus error and slot release outputs
+     - B queues per stream, record resolve, entry commit and failure, bus error and
+       slot release outputs
    * - ``bs_wr_fifo``
      - Small FIFO of the AW and B queues
    * - ``bs_wr_pkg``
