@@ -20,7 +20,7 @@ if [ "${BS_SIZE:-layout}" = full ]; then
   esac
 else
   case $top in
-    bs_regs) params="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 QUEUE_DEPTH 64" ;;
+    bs_regs) params="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 QUEUE_DEPTH 64 MATCH_PTS 256" ;;
     bs_det | bs_nms) params="NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1" ;;
     bs_iig | bs_msr) params="MAX_WIDTH 320" ;;
     bs_adm) params="MAX_WIDTH 320 QUEUE_DEPTH 64" ;;

@@ -205,6 +205,8 @@ module tb_sched;
       .resolve    (resolve),
       .out_epoch  (out_epoch),
       .frame_done (frame_done),
+      .frame_done_tag(),
+      .match_busy('0),
       .idle       (idle)
   );
 

@@ -134,6 +134,8 @@ module tb_sched_directed;
       .resolve    (resolve),
       .out_epoch  (out_epoch),
       .frame_done (frame_done),
+      .frame_done_tag(),
+      .match_busy('0),
       .idle       (idle)
   );
 

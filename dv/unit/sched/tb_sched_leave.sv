@@ -164,6 +164,8 @@ module tb_sched_leave;
       .resolve    (resolve),
       .out_epoch  (out_epoch),
       .frame_done (frame_done),
+      .frame_done_tag(),
+      .match_busy('0),
       .idle       (idle)
   );
 
