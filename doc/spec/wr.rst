@@ -384,7 +384,7 @@ Modules
 -------
 
 The writer is split by function. ``bs_wr`` holds the rings, the issue pipeline, the
-address check, the AW queue and the tap, and instantiates the rest.
+address check and the AW queue, and instantiates the rest.
 
 .. list-table::
    :header-rows: 1
@@ -401,6 +401,8 @@ address check, the AW queue and the tap, and instantiates the rest.
      - Indices, fill level, room and ring events of one record or match ring
    * - ``bs_wr_entry``
      - Entry path, entry decision, turns at the AW queue, entry ends
+   * - ``bs_wr_tap``
+     - Registered record beats, commits, discards and frame done for the matcher
    * - ``bs_wr_wch``
      - W channel: burst commands, RAM reads ahead of the W handshake, entry data FIFO,
        slot release at the last beat

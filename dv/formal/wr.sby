@@ -30,12 +30,12 @@ cover: btor btormc
 reset_cover: smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr.sv fv_wr.sv
-prove2: read_slang -DFORMAL --top fv_wr -G NE=2 bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr.sv fv_wr.sv
-reset: read_slang -DFORMAL -DFV_RESET --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr.sv fv_wr.sv
-reset2: read_slang -DFORMAL -DFV_RESET --top fv_wr -G NE=2 bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr.sv fv_wr.sv
-reset_cover: read_slang -DFORMAL -DFV_RESET --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr.sv fv_wr.sv
-cover: read_slang -DFORMAL -DFV_COVER --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr.sv fv_wr.sv
+prove: read_slang -DFORMAL --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr_tap.sv bs_wr.sv fv_wr.sv
+prove2: read_slang -DFORMAL --top fv_wr -G NE=2 bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr_tap.sv bs_wr.sv fv_wr.sv
+reset: read_slang -DFORMAL -DFV_RESET --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr_tap.sv bs_wr.sv fv_wr.sv
+reset2: read_slang -DFORMAL -DFV_RESET --top fv_wr -G NE=2 bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr_tap.sv bs_wr.sv fv_wr.sv
+reset_cover: read_slang -DFORMAL -DFV_RESET --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr_tap.sv bs_wr.sv fv_wr.sv
+cover: read_slang -DFORMAL -DFV_COVER --top fv_wr bs_pkg.sv bs_rec_if.sv bs_credit_if.sv bs_mtap_if.sv bs_mentry_if.sv bs_mring_if.sv bs_ram_1r1w.sv bs_wr_pkg.sv bs_wr_fifo.sv bs_wr_ring.sv bs_wr_wch.sv bs_wr_slots.sv bs_wr_arb.sv bs_wr_resp.sv bs_wr_entry.sv bs_wr_tap.sv bs_wr.sv fv_wr.sv
 prep -top fv_wr
 # Ring room and halt, the ring address and the window check are cut to free values, so
 # records are accounted for whatever the rings and windows decide. The address arithmetic
@@ -58,5 +58,6 @@ rtl/wr/bs_wr_slots.sv
 rtl/wr/bs_wr_arb.sv
 rtl/wr/bs_wr_resp.sv
 rtl/wr/bs_wr_entry.sv
+rtl/wr/bs_wr_tap.sv
 rtl/wr/bs_wr.sv
 dv/formal/fv_wr.sv

@@ -195,25 +195,13 @@ module bs_wr
   logic       [    EPOCH_W-1:0]                 w_beat_epoch;
   logic       [     BEAT_W-1:0]                 w_beat_num;
 
-  // Matcher tap
-  logic                                         tap_beat_valid;
-  logic       [   STREAM_W-1:0]                 tap_beat_stream;
-  logic       [    EPOCH_W-1:0]                 tap_beat_epoch;
-  logic       [     BEAT_W-1:0]                 tap_beat_num;
-  logic       [ AXI_DATA_W-1:0]                 tap_beat_data;
-  logic       [MAX_STREAMS-1:0]                 tap_commit;
-  logic       [MAX_STREAMS-1:0][RING_IDX_W-1:0] tap_commit_idx;
-  logic       [MAX_STREAMS-1:0]                 tap_discard;
-  logic       [MAX_STREAMS-1:0]                 tap_done;
-  logic       [MAX_STREAMS-1:0][    FTAG_W-1:0] tap_done_tag;
-
   // Responses
   b_entry_t                                     b_in;
   logic                                         b_hs;
   logic                                         b_resolve;
   logic       [MAX_STREAMS-1:0]                 b_empty;
   logic       [NUM_STREAMS-1:0]                 rec_discard;
-  logic       [NUM_STREAMS-1:0]                 rec_error;
+  logic       [NUM_STREAMS-1:0]                 rec_out_error;
   logic                                         resolve_busy;
   logic       [NUM_ENGINES-1:0]                 release_valid;
   logic       [NUM_ENGINES-1:0][    SLOT_W-1:0] release_slot;
@@ -678,7 +666,7 @@ module bs_wr
       .b_empty         (b_empty),
       .resolve         (resolve),
       .resolve_busy    (resolve_busy),
-      .out_error       (rec_error),
+      .out_error       (rec_out_error),
       .release_valid   (release_valid),
       .release_slot    (release_slot)
   );
@@ -693,64 +681,26 @@ module bs_wr
     end
   end
 
-  assign out_error = rec_error | entry_error;
+  assign out_error = rec_out_error | entry_error;
 
-  // Matcher tap. Beats are passed on one cycle after their W handshake, commits and
-  // discards one cycle after the B handshake, and frame done one cycle after the ledger.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tap_beat_valid  <= 1'b0;
-      tap_beat_stream <= '0;
-      tap_beat_epoch  <= '0;
-      tap_beat_num    <= '0;
-    end else begin
-      tap_beat_valid <= w_beat_valid;
-      if (w_beat_valid) begin
-        tap_beat_stream <= w_beat_stream;
-        tap_beat_epoch  <= w_beat_epoch;
-        tap_beat_num    <= w_beat_num;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w_beat_valid) begin
-      tap_beat_data <= wdata;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tap_commit     <= '0;
-      tap_commit_idx <= '0;
-      tap_discard    <= '0;
-      tap_done       <= '0;
-      tap_done_tag   <= '0;
-    end else begin
-      tap_commit  <= MAX_STREAMS'(ring_commit);
-      tap_discard <= MAX_STREAMS'(rec_discard);
-      tap_done    <= MAX_STREAMS'(frame_done);
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (ring_commit[k]) begin
-          tap_commit_idx[k] <= prod_idx[k];
-        end
-        if (frame_done[k]) begin
-          tap_done_tag[k] <= frame_done_tag[k];
-        end
-      end
-    end
-  end
-
-  assign tap.beat_valid = tap_beat_valid;
-  assign tap.beat_stream = tap_beat_stream;
-  assign tap.beat_epoch = tap_beat_epoch;
-  assign tap.beat = tap_beat_num;
-  assign tap.beat_data = tap_beat_data;
-  assign tap.commit = tap_commit;
-  assign tap.commit_idx = tap_commit_idx;
-  assign tap.discard = tap_discard;
-  assign tap.done = tap_done;
-  assign tap.done_tag = tap_done_tag;
+  // Matcher tap
+  bs_wr_tap #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_tap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .beat_valid    (w_beat_valid),
+      .beat_stream   (w_beat_stream),
+      .beat_epoch    (w_beat_epoch),
+      .beat_num      (w_beat_num),
+      .beat_data     (wdata),
+      .ring_commit   (ring_commit),
+      .prod_idx      (prod_idx),
+      .rec_discard   (rec_discard),
+      .frame_done    (frame_done),
+      .frame_done_tag(frame_done_tag),
+      .tap           (tap)
+  );
 
   // Idle
   always_ff @(posedge clk) begin

@@ -491,6 +491,12 @@ module tb_wr
     logic [ADDR_W-1:0] addr;
   } entry_aw_t;
 
+  // Entries taken and not yet ended, in the order taken, with their end once it is known
+  typedef struct {
+    int entry;
+    int outcome;
+  } entry_end_t;
+
   bs_match_entry_t entries[int];
   int entry_stream_of[int];
   int next_entry;
@@ -506,7 +512,7 @@ module tb_wr
   int mcons_model[NUM_STREAMS];
   int match_content[NUM_STREAMS][int];  // match index -> entry id
   entry_aw_t entry_aw[NUM_STREAMS][$];
-  int expect_event[NUM_STREAMS][$];
+  entry_end_t entry_pending[NUM_STREAMS][$];
   int ref_event[NUM_STREAMS][5];
   int got_event[NUM_STREAMS][5];
   int entry_out_error[NUM_STREAMS];
@@ -523,8 +529,10 @@ module tb_wr
         && ((ADDR_W + 1)'(a) < (ADDR_W + 1)'(c.match_base) + (ADDR_W + 1)'(16 * int'(c.match_size)));
   endfunction
 
-  function automatic void note_event(input int k, input int ev);
-    expect_event[k].push_back(ev);
+  function automatic void note_event(input int k, input int id, input int ev);
+    foreach (entry_pending[k][i]) begin
+      if (entry_pending[k][i].entry == id) entry_pending[k][i].outcome = ev;
+    end
     ref_event[k][ev]++;
     if (ev == EV_FOUND) ref_event[k][EV_WRITTEN]++;
     if (ev == EV_WINDOW || ev == EV_BUS) entry_out_error[k]++;
@@ -542,12 +550,13 @@ module tb_wr
     end
     used = ref_malloc[k] - mcons_model[k];
     if (used < 0) used += 2 * msize(k);
+    entry_pending[k].push_back('{entry: id, outcome: -1});
     if (entry_halted[k]) begin
-      note_event(k, EV_BUS);
+      note_event(k, id, EV_BUS);
     end else if (a < (ADDR_W + 1)'(c.win_base) || a + 16 > (ADDR_W + 1)'(c.win_limit)) begin
-      note_event(k, EV_WINDOW);
+      note_event(k, id, EV_WINDOW);
     end else if (msize(k) == 0 || used >= msize(k)) begin
-      note_event(k, EV_FULL);
+      note_event(k, id, EV_FULL);
     end else begin
       entry_aw_t x;
       x.entry = id;
@@ -562,7 +571,7 @@ module tb_wr
   task automatic entry_answered(input bresp_t r);
     int k = r.id;
     if (r.resp != 2'b00 || entry_halted[k]) begin
-      note_event(k, EV_BUS);
+      note_event(k, r.entry, EV_BUS);
     end else begin
       if (r.entry_index != ref_mprod[k]) begin
         fail($sformatf("stream %0d entry index %0d written, producer %0d", k, r.entry_index,
@@ -570,7 +579,7 @@ module tb_wr
       end
       match_content[k][r.entry_index] = r.entry;
       ref_mprod[k] = (ref_mprod[k] + 1 == 2 * msize(k)) ? 0 : ref_mprod[k] + 1;
-      note_event(k, entries[r.entry].flags[MFLAG_FOUND] ? EV_FOUND : EV_WRITTEN);
+      note_event(k, r.entry, entries[r.entry].flags[MFLAG_FOUND] ? EV_FOUND : EV_WRITTEN);
     end
   endtask
 
@@ -910,12 +919,19 @@ module tb_wr
                          mring.drop_bus[k], mentry.ended[k]));
         end
         if (ev >= 0) begin
-          int want;
+          entry_end_t head;
           got_event[k][ev]++;
           if (ev == EV_FOUND) got_event[k][EV_WRITTEN]++;
-          if (expect_event[k].size() == 0) fail($sformatf("stream %0d entry event %0d unexpected", k, ev));
-          want = expect_event[k].pop_front();
-          if (want != ev) fail($sformatf("stream %0d entry event %0d, expected %0d", k, ev, want));
+          if (entry_pending[k].size() == 0) fail($sformatf("stream %0d entry event %0d unexpected", k, ev));
+          head = entry_pending[k].pop_front();
+          if (head.outcome < 0) begin
+            fail($sformatf("stream %0d entry event %0d ahead of the end of entry %0d", k, ev,
+                           head.entry));
+          end
+          if (head.outcome != ev) begin
+            fail($sformatf("stream %0d entry %0d ended as %0d, expected %0d", k, head.entry, ev,
+                           head.outcome));
+          end
         end
         record_error = resolve.valid && int'(resolve.stream) == k
             && (resolve.reason == RSN_WINDOW || resolve.reason == RSN_BUS_ERROR);
@@ -1200,9 +1216,9 @@ module tb_wr
                          ev, got_event[k][ev], ref_event[k][ev]));
         end
       end
-      if (expect_event[k].size() != 0 || entry_aw[k].size() != 0) begin
+      if (entry_pending[k].size() != 0 || entry_aw[k].size() != 0) begin
         fail($sformatf("%s: stream %0d has %0d entry ends and %0d entry bursts still due", where,
-                       k, expect_event[k].size(), entry_aw[k].size()));
+                       k, entry_pending[k].size(), entry_aw[k].size()));
       end
       if (int'(mring.prod_idx[k]) != ref_mprod[k] || int'(mring.ring_epoch[k]) != ref_mring_epoch[k] % 4) begin
         fail($sformatf("%s: stream %0d match producer %0d epoch %0d, expected %0d epoch %0d", where,
@@ -1314,7 +1330,7 @@ module tb_wr
     entry_force.delete();
     for (int k = 0; k < NUM_STREAMS; k++) begin
       entry_aw[k].delete();
-      expect_event[k].delete();
+      entry_pending[k].delete();
       match_content[k].delete();
       ref_malloc[k] = 0;
       ref_mslot[k] = 0;
