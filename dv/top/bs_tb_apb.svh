@@ -62,6 +62,9 @@ class bs_tb_regs;
   // Counts read just before each STAT_CLEAR, which firmware adds to every later read
   bs_tb_stats cleared[4];
   semaphore stats_lock;
+  // Set once a test uses matching: configurations then write the match registers, and
+  // statistics snapshots include the match counters
+  bit match_regs;
 
   function new(bs_tb_apb apb);
     this.apb = apb;
@@ -121,7 +124,25 @@ class bs_tb_regs;
     swrite(stream, SREG_WIN_BASE_HI, 32'(cfg.win_base[39:32]));
     swrite(stream, SREG_WIN_LIMIT_LO, cfg.win_limit[31:0]);
     swrite(stream, SREG_WIN_LIMIT_HI, 32'(cfg.win_limit[39:32]));
+    if (match_regs) bs_match_config(stream, cfg);
     swrite(stream, SREG_CFG, {30'h0, cfg.upright, cfg.enable});
+  endtask
+
+  // Match settings and match ring, shadow registers like the others
+  task bs_match_config(int stream, bs_tb_stream_cfg cfg);
+    swrite(stream, SREG_MATCH_CFG, {
+           8'(cfg.match_ratio),
+           8'(cfg.match_visit),
+           8'(cfg.match_radius),
+           1'b0,
+           3'(cfg.match_shift),
+           2'b00,
+           cfg.match_sign,
+           cfg.match_en
+           });
+    swrite(stream, SREG_MATCH_BASE_LO, cfg.match_base[31:0]);
+    swrite(stream, SREG_MATCH_BASE_HI, 32'(cfg.match_base[39:32]));
+    swrite(stream, SREG_MATCH_SIZE, 32'(cfg.match_size));
   endtask
 
   // bs_stream_arm: shadow registers latch at the next start of frame
@@ -164,6 +185,17 @@ class bs_tb_regs;
     stats.timing_err = value[14];
     stats.overrun_err = value[15];
     stats.frames = value[16];
+    if (match_regs) begin
+      logic [31:0] match_value[NUM_MATCH_STATS];
+      for (int i = 0; i < NUM_MATCH_STATS; i++)
+        sread(stream, SREG_STAT_MATCH_FIRST + 4 * i, match_value[i]);
+      stats.match_entries = match_value[0];
+      stats.match_found = match_value[1];
+      stats.match_not_stored = match_value[2];
+      stats.match_drop_full = match_value[3];
+      stats.match_drop_window = match_value[4];
+      stats.match_drop_bus = match_value[5];
+    end
   endtask
 
   task set_halt(bit halt);

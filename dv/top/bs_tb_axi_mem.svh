@@ -33,6 +33,8 @@ class bs_tb_axi_mem;
   // Bursts of an ID still to be answered with an error, and how many to answer OKAY first
   int error_count[4];
   int error_skip[4];
+  // Only bursts at or above this address of an ID are answered with an error
+  longint unsigned error_from[4];
 
   // State
   bs_tb_axi_burst aw_queue[$];
@@ -217,7 +219,7 @@ class bs_tb_axi_mem;
       end
       burst.w_cycle = sys.cycle;
       burst.resp = RESP_OKAY;
-      if (error_count[burst.id] > 0) begin
+      if (error_count[burst.id] > 0 && burst.addr >= error_from[burst.id]) begin
         if (error_skip[burst.id] > 0) error_skip[burst.id]--;
         else begin
           burst.resp = RESP_SLVERR;

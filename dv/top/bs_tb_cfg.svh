@@ -20,6 +20,15 @@ class bs_tb_stream_cfg;
   logic [39:0] ring_base;
   logic [39:0] win_base;
   logic [39:0] win_limit;
+  // Previous-frame matching and the match ring
+  bit match_en;
+  bit match_sign;
+  int unsigned match_shift;
+  int unsigned match_radius;
+  int unsigned match_visit;
+  int unsigned match_ratio;
+  logic [39:0] match_base;
+  int unsigned match_size;
 
   // Frame sizes of the CI runs, and line periods with room for the other streams
   int unsigned max_width = 320;
@@ -80,6 +89,14 @@ class bs_tb_stream_cfg;
     th_gain = 31;
     ring_size = 256;
     ring_thresh = 16;
+    match_en = 1'b0;
+    match_sign = 1'b1;
+    match_shift = 5;
+    match_radius = 16;
+    match_visit = 128;
+    match_ratio = 164;
+    match_base = '0;
+    match_size = 64;
     place(stream);
   endfunction
 
@@ -116,6 +133,14 @@ class bs_tb_stream_cfg;
     other.ring_base = ring_base;
     other.win_base = win_base;
     other.win_limit = win_limit;
+    other.match_en = match_en;
+    other.match_sign = match_sign;
+    other.match_shift = match_shift;
+    other.match_radius = match_radius;
+    other.match_visit = match_visit;
+    other.match_ratio = match_ratio;
+    other.match_base = match_base;
+    other.match_size = match_size;
     return other;
   endfunction
 

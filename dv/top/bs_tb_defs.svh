@@ -9,6 +9,7 @@ typedef struct {
   bit octave2_en;
   int det_lanes;
   int queue_depth;
+  int match_pts;
 } bs_tb_build_t;
 
 // Global registers
@@ -56,11 +57,21 @@ localparam int SREG_THRESHOLD = 'h6C;
 localparam int SREG_STAT_CLEAR = 'h7C;
 localparam int SREG_STAT_CANDIDATES = 'h80;
 localparam int SREG_STAT_LAST = 'hC0;
+localparam int SREG_MATCH_CFG = 'hC4;
+localparam int SREG_MATCH_BASE_LO = 'hC8;
+localparam int SREG_MATCH_BASE_HI = 'hCC;
+localparam int SREG_MATCH_SIZE = 'hD0;
+localparam int SREG_MATCH_PROD = 'hD4;
+localparam int SREG_MATCH_CONS = 'hD8;
+localparam int SREG_MATCH_STATUS = 'hDC;
+localparam int SREG_STAT_MATCH_FIRST = 'hE4;
+localparam int NUM_MATCH_STATS = 6;
 
 // Interrupt and error bits
 localparam int IRQ_FRAME_DONE = 0;
 localparam int IRQ_RING_THRESH = 1;
 localparam int IRQ_ERROR = 2;
+localparam int IRQ_MATCH_DONE = 3;
 localparam int ERR_INGRESS = 0;
 localparam int ERR_TIMING = 1;
 localparam int ERR_OVERRUN = 2;
@@ -146,6 +157,14 @@ class bs_tb_stats;
   int unsigned timing_err;
   int unsigned overrun_err;
   int unsigned frames;
+  // Match entries written, written with a match, records not stored, entries dropped
+  // because the match ring was full, by the window and by a bus error
+  int unsigned match_entries;
+  int unsigned match_found;
+  int unsigned match_not_stored;
+  int unsigned match_drop_full;
+  int unsigned match_drop_window;
+  int unsigned match_drop_bus;
 
   function void add(bs_tb_stats other);
     candidates += other.candidates;
@@ -160,6 +179,16 @@ class bs_tb_stats;
     timing_err += other.timing_err;
     overrun_err += other.overrun_err;
     frames += other.frames;
+    match_entries += other.match_entries;
+    match_found += other.match_found;
+    match_not_stored += other.match_not_stored;
+    match_drop_full += other.match_drop_full;
+    match_drop_window += other.match_drop_window;
+    match_drop_bus += other.match_drop_bus;
+  endfunction
+
+  function int unsigned match_dropped();
+    return match_drop_full + match_drop_window + match_drop_bus;
   endfunction
 
   function int unsigned dropped();

@@ -13,6 +13,7 @@ class bs_tb_env;
   bs_tb_ring_monitor ring_monitor;
   bs_tb_irq_monitor irq_monitor;
   bs_tb_model model;
+  bs_tb_match_scoreboard match;
   bs_tb_stream_cfg cfg[4];
 
   string test_name;
@@ -50,6 +51,8 @@ class bs_tb_env;
     scoreboard = new(build);
     scoreboard.cameras = cameras;
     mem.scoreboard = scoreboard;
+    match = new(build, regs, mem, scoreboard, sys);
+    scoreboard.match = match;
     ring_monitor = new(regs, scoreboard, mem, sys, build.num_streams);
     irq_monitor = new(this, regs, sys, build.num_streams);
     foreach (cfg[k]) cfg[k] = new(k);
@@ -110,6 +113,7 @@ class bs_tb_env;
       mem.run();
       ring_monitor.run();
       irq_monitor.run();
+      match.run();
       watchdog();
     join_none
   endtask
@@ -159,6 +163,7 @@ class bs_tb_env;
     scoreboard.reset();
     ring_monitor.reset();
     model.reset();
+    match.reset();
     foreach (cameras[k]) cameras[k].reset_count();
     foreach (scoreboard.acked[k]) begin
       scoreboard.acked[k] = 0;
@@ -176,6 +181,7 @@ class bs_tb_env;
   // bs_stream_config and bs_stream_arm, then note the epoch when the arm is taken
   task configure(int stream, bs_tb_stream_cfg setting, bit arm = 1'b1);
     if (arm) cameras[stream].wait_arm_point();
+    match.prepare(stream, setting, arm);
     cfg[stream] = setting.copy();
     regs.bs_stream_config(stream, setting);
     irq_monitor.set_enable(stream, 3'b111);
@@ -222,6 +228,7 @@ class bs_tb_env;
     if (arm + 1 < arm_start[stream].size() && arm_start[stream][arm+1] == start) return;
     ring_monitor.epoch_cfg[stream][epoch] = armed;
     scoreboard.halted[stream] = 1'b0;
+    match.arm_taken(stream);
     ring_monitor.enabled[stream] = armed.enable;
     bs_tb_log::debug($sformatf("stream %0d arm taken, epoch %0d", stream, epoch));
   endtask
@@ -239,8 +246,12 @@ class bs_tb_env;
   endfunction
 
   task send(int stream, bs_tb_camera_job job);
-    scoreboard.note_frame(stream, cameras[stream].frames_started + cameras[stream].pending -
-                          model.refused[stream], job.frame);
+    int number = cameras[stream].frames_started + cameras[stream].pending - model.refused[stream];
+    scoreboard.note_frame(stream, number, job.frame);
+    if (cfg[stream].enable) begin
+      match.note_frame(stream, number, cfg[stream]);
+      if (job.early_tuser_row >= 0) match.note_frame(stream, number + 1, cfg[stream]);
+    end
     if (cfg[stream].enable && frames_expected[stream] >= 0) begin
       frames_expected[stream] += (job.early_tuser_row >= 0) ? 2 : 1;
     end
@@ -281,6 +292,7 @@ class bs_tb_env;
     accounting_checks++;
     last_stats[stream] = stats;
     scoreboard.rej_queue_seen[stream] = stats.rej_queue;
+    match.check_counts(stream, stats);
     in_flight = stats.in_flight();
     if (stats.candidates != stats.admitted + stats.rejected())
       bs_tb_log::error($sformatf(
@@ -440,6 +452,7 @@ class bs_tb_env;
         regs.bs_stream_stats(k, stats);
         if (stats.in_flight() != 0) settled = 1'b0;
         if (frames_expected[k] >= 0 && stats.frames < frames_expected[k]) settled = 1'b0;
+        if (!match.settled(k, stats)) settled = 1'b0;
       end
       if (!mem.quiet()) settled = 1'b0;
       if (settled) break;
@@ -451,6 +464,7 @@ class bs_tb_env;
     wait_cycles(200);
     for (int k = 0; k < build.num_streams; k++) begin
       if (ring_monitor.enabled[k] && ring_monitor.drain[k]) ring_monitor.bs_ring_pop(k);
+      if (match.used[k] && !match.manual[k]) match.service(k);
     end
   endtask
 
@@ -483,6 +497,9 @@ class bs_tb_env;
   task end_test();
     read_rej_queue();
     foreach (scoreboard.capped_records[k]) scoreboard.judge_capped(k, scoreboard.rej_queue_seen[k]);
+    for (int k = 0; k < build.num_streams; k++)
+      if (match.used[k]) match.judge(k, 1'b1, last_stats[k]);
+    match.report();
     scoreboard.report();
     scoreboard.close_dump();
     bs_tb_log::info($sformatf(

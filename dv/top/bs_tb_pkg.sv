@@ -34,8 +34,10 @@ package bs_tb_pkg;
   `include "bs_tb_frame.svh"
   `include "bs_tb_camera.svh"
   `include "bs_tb_axi_mem.svh"
+  typedef class bs_tb_match_scoreboard;
   `include "bs_tb_scoreboard.svh"
   `include "bs_tb_apb.svh"
+  `include "bs_tb_match.svh"
   `include "bs_tb_model.svh"
   `include "bs_tb_ledger.svh"
   `include "bs_tb_monitors.svh"

@@ -156,6 +156,7 @@ class bs_tb_scoreboard;
   string capped_records[4][$];
   int unsigned rej_queue_seen[4];
   bs_tb_adm_monitor admission;
+  bs_tb_match_scoreboard match;
 
   function new(bs_tb_build_t build);
     this.build = build;
@@ -222,6 +223,10 @@ class bs_tb_scoreboard;
     bs_tb_stream_cfg ring;
     longint unsigned slot_addr;
     bs_tb_slot slot;
+    if (match != null && match.claims(burst)) begin
+      match.on_burst(burst);
+      return;
+    end
     if (stream >= build.num_streams) begin
       bs_tb_log::error($sformatf("AXI ID %0d is no stream", stream));
       return;
@@ -287,6 +292,7 @@ class bs_tb_scoreboard;
 
   function void on_response(bs_tb_axi_burst burst);
     bs_tb_slot slot;
+    if (match != null) match.on_response(burst);
     if (!burst_slot.exists(burst)) return;
     slot = burst_slot[burst];
     burst_slot.delete(burst);
@@ -297,6 +303,7 @@ class bs_tb_scoreboard;
       else begin
         slot.acked = 1'b1;
         acked[slot.stream]++;
+        if (match != null) match.on_commit(slot.record, ring_of(slot.stream, slot.addr));
       end
     end
   endfunction

@@ -9,7 +9,8 @@ module tb_top #(
     parameter int DET_LANES = 2,
     parameter int QUEUE_DEPTH = 64,
     parameter int AXI_ADDR_W = 40,
-    parameter int AXI_ID_W = 2
+    parameter int AXI_ID_W = 2,
+    parameter int MATCH_PTS = 2560
 );
   import bs_tb_pkg::*;
 
@@ -133,6 +134,7 @@ module tb_top #(
     build.octave2_en = OCTAVE2_EN;
     build.det_lanes = DET_LANES;
     build.queue_depth = QUEUE_DEPTH;
+    build.match_pts = MATCH_PTS;
     env = new(build, sys_if, apb_if, axi_if, axis_if[0], axis_if[1], axis_if[2], axis_if[3]);
     bs_tb_tests::bs_tb_run_test(env);
   end
