@@ -20,6 +20,7 @@ localparam int REG_PARAM1 = 'h00C;
 localparam int REG_CTRL = 'h010;
 localparam int REG_STATUS = 'h014;
 localparam int REG_CYCLES = 'h018;
+localparam int REG_PARAM2 = 'h01C;
 localparam int REG_ENG_BUSY = 'h020;
 
 localparam logic [31:0] ID_VALUE = 32'h4253_5246;

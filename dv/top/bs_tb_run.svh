@@ -53,6 +53,21 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_ring_sizes": test_ring_sizes(env);
     "top_weight_zero": test_weight_zero(env);
     "top_boot_streams": test_boot_streams(env);
+    "top_match_streams": test_match_streams(env);
+    "top_match_prev_empty": test_match_prev_empty(env);
+    "top_match_over_pts": test_match_over_pts(env);
+    "top_match_ring_full": test_match_ring_full(env);
+    "top_match_interleave": test_match_interleave(env);
+    "top_match_early_commit": test_match_early_commit(env);
+    "top_match_capped": test_match_capped(env);
+    "top_match_ties": test_match_ties(env);
+    "top_match_border": test_match_border(env);
+    "top_match_width_change": test_match_width_change(env);
+    "top_match_halt_reset": test_match_halt_reset(env);
+    "top_match_camera_stop": test_match_camera_stop(env);
+    "top_match_window_bus": test_match_window_bus(env);
+    "top_match_stat_clear": test_match_stat_clear(env);
+    "top_match_random": test_match_random(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
