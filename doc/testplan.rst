@@ -669,6 +669,173 @@ must equal the statistics. The stream sends dots three pixels apart on a grid of
 cells with ``MAX_PTS`` = 78, so the first rows with candidates fill the queue of scale 0
 and three cells, and the fourth cell reaches the frame cap once the engine takes points.
 
+Previous-frame matching
+-----------------------
+
+With matching on, the testbench treats the match ring of every stream the way it treats
+the record ring: it sees every entry on the write channel and reads the ring as firmware
+would. The expected entries come from the matcher model (``dv/tlm``), which we feed per
+stream with the records the block committed, in ring order, each with the settings of its
+frame. A record counts as committed when every response of its bursts returned OKAY, and
+its ring index is its place in the ring's commit order since the ring took effect, so the
+model sees the ring order that the block wrote, interleaved frames included. The settings
+of a frame are those of the last arm before its camera sent it, as for the record model,
+and each arm starts a new settings generation, which stands for the epoch. Frame done
+events go to the model right behind the last record of their frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Function and checks
+   * - Match settings
+     - ``+match``, or a test that sets ``MATCH_EN``, makes ``bs_stream_config`` write
+       ``MATCH_CFG``, ``MATCH_BASE`` and ``MATCH_SIZE`` and makes every statistics
+       snapshot read ``0xE4`` to ``0xF8``. With ``+match`` every stream gets ``MATCH_EN``,
+       ``SIGN``, k = 5, R = 16, ``VISIT_MAX`` = 128 and ``RATIO`` = 164, and a ring of 64
+       entries right behind its record ring. A window that fitted the record ring grows to
+       hold it.
+   * - Entry scoreboard
+     - A burst into a match ring of its stream is an entry. It must be one beat, inside
+       the window, and at ``MATCH_BASE + 16 * (i mod M)`` with i the entries acknowledged
+       and in flight in that ring, and it may not overwrite an entry that software has not
+       read. An entry is written when its response is OKAY. An error response halts the
+       stream for the record scoreboard too, as a record's does.
+   * - Entry rules
+     - Without the model: every written entry names a committed record of matching
+       settings, its ``NO_PREV`` and ``PREV_CUT`` follow from the records committed for
+       the previous frame number, ``FOUND``, the candidate count and both distances agree,
+       ``RATIO`` follows from the distances and the frame's ``RATIO``, and the best match
+       is a record of the previous frame within the radius, of the same sign under
+       ``SIGN``, at the int8 distance the entry gives.
+   * - Model comparison
+     - The written entries must be the model's entries of the same records, byte for byte
+       and in order. The model's entries that were not written count as drops. At the end
+       ``STAT_MATCH_ENTRIES`` equals the entries written, ``STAT_MATCH_FOUND`` those with
+       ``FOUND``, ``STAT_MATCH_NOT_STORED`` the model's count, and the three drop counters
+       together the model's entries not written. Drops to a full ring or by the window are
+       errors unless the test provokes them. At a reset the entries written so far are
+       compared, and the queries the reset lost are not counted.
+   * - Match ring reader
+     - Reads ``MATCH_PROD``, takes the entries from memory up to it, checks them against
+       the entries written there and writes ``MATCH_CONS`` with the match ring epoch. The
+       block keeps no final index of a match ring that moved, so the reader takes the old
+       ring up to the entries the testbench saw acknowledged in it. Reading can be stopped
+       per stream.
+   * - ``MATCH_DONE`` handler
+     - Polls ``IRQ_STATUS`` (``MATCH_DONE`` is left out of ``IRQ_ENABLE``), and when the bit
+       is set clears it, reads ``MATCH_PROD`` and takes a statistics snapshot. After the
+       snapshot that first counts a frame of matching settings done, some ``MATCH_DONE``
+       cleared after the snapshot before it must be followed by a ``MATCH_PROD`` and drop
+       count that cover every entry of the model up to the last record of that frame. A
+       frame without records needs its own ``MATCH_DONE`` the same way.
+   * - Accounting
+     - At every statistics read the entries written, dropped and not stored never exceed
+       the records committed, and the drain at the end of a test waits until they equal
+       them.
+
+The matching tests below run with ``+tlm``, so every record is also checked against the
+transaction-level model as usual. The four target tests run without it, as their rows
+without matching do. Frames of a moving camera are the frame generator's
+scene turned by a degree or two more in every frame, with noise, so that most keypoints
+have a true match within the radius.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Feature
+     - Test
+     - Pass condition
+   * - Every stream matching a moving scene, with bucket sizes 32, 64 and 128, radii up
+       to 48 and the sign rule on three streams
+     - ``top_match_streams``
+     - Entries bit-exact against the model, ``NO_PREV`` on frame 0, matches found on
+       every stream
+   * - A frame without keypoints between two textured frames
+     - ``top_match_prev_empty``
+     - The flat frame has no entry and gets its ``MATCH_DONE``, the frame after it has
+       ``NO_PREV`` on every entry, the frame after that finds matches
+   * - Frames with more records than ``MATCH_PTS`` (256 in the layout build), at
+       threshold 0x8000 on 320 x 96 texture
+     - ``top_match_over_pts``
+     - ``PARAM2`` reads 256, each frame has entries for its first 256 records only,
+       ``STAT_MATCH_NOT_STORED`` counts the rest, the next frame's entries carry
+       ``PREV_CUT``
+   * - A match ring of 4 that software stops reading for two frames, then reads again
+     - ``top_match_ring_full``
+     - ``MATCH_STATUS`` shows the ring full at 4, entries are dropped and counted as full,
+       no record is dropped, and entries flow again once the ring is read
+   * - Dense frames back to back on one engine, all keypoints in one bucket of 128
+       pixels
+     - ``top_match_interleave``
+     - Records of consecutive frames interleave in ring order at least once, entries
+       bit-exact
+   * - Two dense frames whose queries walk a full bucket, then two sparse frames right
+       behind them
+     - ``top_match_early_commit``
+     - A frame commits a record at least 64 cycles before the last entry of the frame two
+       before it is written, entries bit-exact
+   * - About 200 keypoints of the previous frame in one bucket with ``VISIT_MAX`` 128
+     - ``top_match_capped``
+     - Every walk after a frame of more than 128 keypoints is ``CAPPED``, entries
+       bit-exact. Where queries of one frame waited and ran back to back (their records
+       committed before the entry ahead was written, with the memory always ready), the
+       mean interval of their entries over the longest such run of at least 8 is at most
+       144 cycles.
+   * - Equal distances: a periodic tile repeated in three frames, ``RATIO`` 255
+     - ``top_match_ties``
+     - Entries with equal best and second distances exist, none has ``RATIO``, entries
+       bit-exact (the model decides which candidate is best)
+   * - Keypoints within the radius (32) of every edge on a 98 x 67 frame
+     - ``top_match_border``
+     - Records near an edge are matched, entries bit-exact
+   * - A width change, then a radius change alone, each for two frames
+     - ``top_match_width_change``
+     - The first frame of each settings has ``NO_PREV`` on every entry, the second finds
+       matches
+   * - ``HALT`` with queries waiting, ``IDLE``, a reset of the block alone, then a second
+       run from random RAM contents (``+verilator+rand+reset+2``) whose frame 0 has keypoints in the left half and
+       frames 1 and 2 in the right half
+     - ``top_match_halt_reset``
+     - ``IDLE`` rises with queries still waiting, no burst outstanding at the reset, and
+       the second run's walks of frame 1 far from frame 0's keypoints find no candidate
+       (no head of run 1 survives), entries bit-exact
+   * - A camera that stops in row 50 of its third frame, then sends one more frame
+     - ``top_match_camera_stop``
+     - Every record of the stopped frame gets its entry, the next frame ends the cut one
+       and is matched against it
+   * - A window that ends after five entries of stream 0's match ring, an error response
+       to the seventh entry of stream 1, then a re-arm of stream 1
+     - ``top_match_window_bus``
+     - Stream 0 writes five entries, drops the rest by the window with the window error,
+       and drops no record. Stream 1 shows the halt in ``RING_STATUS`` and the bus error
+       interrupt, counts entry drops by the bus error, and writes entries again after the
+       re-arm.
+   * - ``STAT_CLEAR`` of stream 0 in the middle of its second frame
+     - ``top_match_stat_clear``
+     - The totals kept across the clear match the entries and the model
+   * - Random runs: stream settings, match settings (``SIGN``, k, R, ``VISIT_MAX``,
+       ``RATIO``), match rings of 2 to 256 entries read at random intervals, AXI
+       backpressure, re-arms at frame boundaries, a reset in mid-frame
+     - ``top_match_random_1``, ``_2``, ``_reset``, ``_layout``
+     - Entries bit-exact, statistics and ``MATCH_DONE`` as above, record checks as in
+       ``top_random``
+   * - Record targets with matching on for every stream at ``VISIT_MAX`` 128
+     - ``top_perf_engine_match``, ``top_perf_pool_match``, ``top_share_high_match``,
+       ``top_share_low_match``
+     - The thresholds of the same tests without matching (640 and 214 cycles per record,
+       no loss within the shares and 90% utilization), and entries bit-exact
+
+The rows of the matching review map to these tests: M1 to ``top_match_over_pts``, M2 to
+``top_match_capped``, M3 to ``top_match_halt_reset``, M4 to ``top_match_interleave`` and
+``top_match_early_commit``, and M5 to ``top_match_interleave``. At the top level we cannot
+place the last record of frame n - 1 one cycle before its frame done, so M5 is covered as
+far as the ports allow, by queries of frame n that wait on the same bucket while the last
+records of frame n - 1 are inserted. A region reused across the frame-number wrap (M3)
+takes 65,536 frames and is left to the unit testbench.
+
 Cover points
 ------------
 
