@@ -88,8 +88,8 @@ static function automatic void expect_found(bs_tb_env env, int stream);
 endfunction
 
 // Query cost from entry timing: where a query's record was committed before the entry
-// ahead of it was written, the query waited and the two ran back to back, so the gap
-// between their entries is the cost of the second. The mean over the longest run of such
+// ahead of it, of the same frame, was written, the query waited and the two ran back to
+// back, so the gap between their entries is the cost of the second. The mean over the longest run of such
 // queries must stay within VISIT_MAX + 16 cycles.
 static function automatic void measure_query_cost(bs_tb_env env, int stream, int visit_max,
                                                   int min_run);
@@ -108,6 +108,7 @@ static function automatic void measure_query_cost(bs_tb_env env, int stream, int
     if (i < entries.size()) begin
       string key = $sformatf("%0d/%0d", entries[i].frame_num(), entries[i].record_index());
       queued = commit_of.exists(key) && commit_of[key] + 64 < entries[i-1].w_cycle &&
+          entries[i].frame_num() == entries[i-1].frame_num() &&
           !entries[i].flag(MATCH_FLAG_NO_PREV);
     end
     if (queued) begin
