@@ -16,6 +16,8 @@ class bs_tb_match_entry;
   bit acked;
   bit failed;
   bit popped;
+  // Entries the model's walk visited, for the entries of the model
+  int visits = -1;
 
   function int unsigned field(int offset, int size);
     int unsigned value = 0;
@@ -415,6 +417,7 @@ class bs_tb_match_scoreboard;
         logic [127:0] value = 128'(model.out[i].entry);
         entry.stream = stream;
         for (int b = 0; b < MATCH_BYTES; b++) entry.bytes[b] = value[8*b+:8];
+        entry.visits = model.out[i].visits;
         entries.push_back(entry);
       end
       not_stored = model.not_stored;

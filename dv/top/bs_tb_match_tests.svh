@@ -89,52 +89,69 @@ endfunction
 
 // Query cost from entry timing: where a query's record was committed before the entry
 // ahead of it, of the same frame, was written, the query waited and the two ran back to
-// back, so the gap between their entries is the cost of the second. The mean over the longest run of such
-// queries must stay within VISIT_MAX + 16 cycles.
-static function automatic void measure_query_cost(bs_tb_env env, int stream, int visit_max,
-                                                  int min_run);
+// back, so the gap between their entries is the cost of the second. Over the longest run
+// of such queries the entries may take at most the visits of the model's walks plus 16
+// cycles each, and 16 cycles more for one record burst that can delay the last entry.
+static function automatic void measure_query_cost(bs_tb_env env, int stream, int min_run);
   bs_tb_match_entry entries[$] = env.match.written[stream];
+  bs_tb_match_entry model_entries[$];
   longint unsigned commit_of[string];
+  int visits_of[string];
+  int not_stored;
   int best_run = 0;
-  real best_mean = 0.0;
+  longint best_time = 0;
+  longint best_bound = 0;
   int run = 0;
+  longint run_bound = 0;
   longint unsigned run_start = 0;
+  if (!env.match.predict(stream, model_entries, not_stored)) return;
+  foreach (model_entries[i])
+    visits_of[$sformatf("%0d/%0d", model_entries[i].frame_num(), model_entries[i].record_index())] =
+        model_entries[i].visits;
   foreach (env.match.committed[stream][i]) begin
     bs_tb_match_record item = env.match.committed[stream][i];
     commit_of[$sformatf("%0d/%0d", item.record.frame_num(), item.ring_index)] = item.cycle;
   end
   for (int i = 1; i <= entries.size(); i++) begin
     bit queued = 1'b0;
+    string key;
     if (i < entries.size()) begin
-      string key = $sformatf("%0d/%0d", entries[i].frame_num(), entries[i].record_index());
-      queued = commit_of.exists(key) && commit_of[key] + 64 < entries[i-1].w_cycle &&
+      key = $sformatf("%0d/%0d", entries[i].frame_num(), entries[i].record_index());
+      queued = commit_of.exists(key) && visits_of.exists(key) &&
+          commit_of[key] + 64 < entries[i-1].w_cycle &&
           entries[i].frame_num() == entries[i-1].frame_num() &&
           !entries[i].flag(MATCH_FLAG_NO_PREV);
     end
     if (queued) begin
-      if (run == 0) run_start = entries[i-1].w_cycle;
+      if (run == 0) begin
+        run_start = entries[i-1].w_cycle;
+        run_bound = 16;
+      end
       run++;
+      run_bound += visits_of[key] + 16;
     end else if (run > 0) begin
-      real mean = real'(entries[i-1].w_cycle - run_start) / real'(run);
       if (run > best_run) begin
-        best_run  = run;
-        best_mean = mean;
+        best_run = run;
+        best_time = longint'(entries[i-1].w_cycle - run_start);
+        best_bound = run_bound;
       end
       run = 0;
     end
   end
   bs_tb_log::info($sformatf(
-                  "MATCH cost stream %0d: longest run of waiting queries %0d, %0.1f cycles per entry, bound %0d",
+                  "MATCH cost stream %0d: longest run of waiting queries %0d, their entries took %0d cycles (%0.1f each), bound %0d",
                   stream,
                   best_run,
-                  best_mean,
-                  visit_max + 16
+                  best_time,
+                  best_run > 0 ? real'(best_time) / real'(best_run) : 0.0,
+                  best_bound
                   ));
   if (best_run < min_run)
     bs_tb_log::error($sformatf("query cost not measured: the longest run of waiting queries is %0d, %0d needed",
                                best_run, min_run));
-  else if (best_mean > real'(visit_max + 16))
-    bs_tb_log::error($sformatf("queries took %0.1f cycles each, bound %0d", best_mean, visit_max + 16));
+  else if (best_time > best_bound)
+    bs_tb_log::error($sformatf("%0d queries took %0d cycles, bound %0d", best_run, best_time,
+                               best_bound));
 endfunction
 
 // Every stream matches a moving scene, with its own bucket size, radius and sign rule
@@ -382,7 +399,7 @@ static task automatic test_match_capped(bs_tb_env env);
                                  f, count[f], capped, entries_of_frame(env, 0, f + 1), f + 1));
   end
   if (count_flag(env, 0, MATCH_FLAG_CAPPED) == 0) bs_tb_log::error("no walk was capped");
-  measure_query_cost(env, 0, cfg.match_visit, 8);
+  measure_query_cost(env, 0, 8);
   env.end_test();
 endtask
 
