@@ -691,6 +691,7 @@ class bs_tb_match_scoreboard;
     int started = resets;
     bs_tb_match_done done = null;
     int written_before;
+    if (!regs.match_regs) return;
     regs.sread(stream, SREG_IRQ_STATUS, status);
     if (resets != started || sys.rst_n !== 1'b1) return;
     if (status[IRQ_MATCH_DONE]) begin

@@ -37,6 +37,19 @@ static function automatic bs_tb_frame half_frame(bs_tb_env env, int width, int h
   return frame;
 endfunction
 
+// A moving scene with a lattice of bright dots stamped on it, for many keypoints per frame
+// whose descriptors still differ
+static function automatic bs_tb_frame dotted_frame(bs_tb_env env, int width, int height, int seed,
+                                                   real angle, int spacing);
+  bs_tb_frame frame = bs_tb_frame::generate_frame(env.build_dir, "texture", width, height, seed,
+                                                  angle, 1.0, 1.0);
+  for (int y = spacing / 2; y < height; y += spacing) begin
+    for (int x = spacing / 2; x < width; x += spacing) frame.pix[y*width+x] = 8'd230;
+  end
+  frame.path = "";
+  return frame;
+endfunction
+
 // Frame numbers of consecutive committed records that go back: records of frame n after
 // a record of frame n + 1
 static function automatic int interleavings(bs_tb_env env, int stream);
@@ -207,7 +220,7 @@ static task automatic test_match_over_pts(bs_tb_env env);
   expect_reg(env, REG_PARAM2, 32'(env.build.match_pts), "PARAM2");
   foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
   cfg = match_cfg(env, 0, env.build.max_width < 320 ? env.build.max_width : 320, 96, 1);
-  cfg.line_period = 2600;
+  cfg.line_period = 4000;
   cfg.max_pts = env.build.match_pts + 150;
   cfg.th_init = 32'h8000;
   cfg.th_min = cfg.th_init;
@@ -219,7 +232,8 @@ static task automatic test_match_over_pts(bs_tb_env env);
   cfg.fit_window();
   bs_tb_match_scoreboard::place(cfg);
   env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3200, 3, 1.0);
+  for (int f = 0; f < 3; f++)
+    env.send_frame(0, dotted_frame(env, cfg.width, 96, 3200, 1.0 * real'(f), 5), frame_gap(cfg));
   env.finish_checks();
 
   records_per_frame(env, 0, count);
@@ -361,8 +375,11 @@ static task automatic test_match_early_commit(bs_tb_env env);
   env.end_test();
 endtask
 
-// 200 keypoints of the previous frame in one bucket with VISIT_MAX 128: every walk is
-// capped, and the queries that waited show their cost in the entry timing
+// About 200 keypoints of the previous frame in one bucket with VISIT_MAX 128: every walk
+// is capped. Three frames of a moving dotted scene are sent. Twice per frame the memory stops
+// taking addresses for 8,000 cycles, so that the finished records of the engines commit
+// together when it takes them again and their queries run back to back, which shows
+// their cost in the entry timing.
 static task automatic test_match_capped(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   int count[int];
@@ -372,9 +389,9 @@ static task automatic test_match_capped(bs_tb_env env);
   env.mem.w_ready_pct = 100;
   env.mem.b_lat_max = 4;
   cfg = match_cfg(env, 0, 128, 96, 1);
-  cfg.line_period = 900;
-  cfg.max_pts = 260;
-  cfg.th_init = 32'h8000;
+  cfg.line_period = 1400;
+  cfg.max_pts = 240;
+  cfg.th_init = 32'h1000;
   cfg.th_min = cfg.th_init;
   cfg.th_max = cfg.th_init;
   cfg.match_shift = 7;
@@ -385,7 +402,15 @@ static task automatic test_match_capped(bs_tb_env env);
   cfg.fit_window();
   bs_tb_match_scoreboard::place(cfg);
   env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3600, 3, 0.5, 0, 2 * cfg.line_period);
+  for (int f = 0; f < 3; f++)
+    env.send_frame(0, dotted_frame(env, 128, 96, 3600, 0.5 * real'(f), 4), 2 * cfg.line_period);
+  while (env.cameras[0].frames_started < 2) env.wait_cycles(500);
+  while (env.cameras[0].pending > 0) begin
+    env.wait_cycles(40 * cfg.line_period);
+    env.mem.aw_ready_pct = 0;
+    env.wait_cycles(8000);
+    env.mem.aw_ready_pct = 100;
+  end
   env.finish_checks();
 
   records_per_frame(env, 0, count);
