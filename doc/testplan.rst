@@ -759,8 +759,8 @@ have a true match within the radius.
      - ``top_match_prev_empty``
      - The flat frame has no entry and gets its ``MATCH_DONE``, the frame after it has
        ``NO_PREV`` on every entry, the frame after that finds matches
-   * - Frames with more records than ``MATCH_PTS`` (256 in the layout build), at
-       threshold 0x8000 on 320 x 96 texture
+   * - Frames with more records than ``MATCH_PTS`` (256 in the layout build): 320 x 192
+       texture with a lattice of bright dots every 5 pixels, up to 406 records a frame
      - ``top_match_over_pts``
      - ``PARAM2`` reads 256, each frame has entries for its first 256 records only,
        ``STAT_MATCH_NOT_STORED`` counts the rest, the next frame's entries carry
@@ -774,18 +774,16 @@ have a true match within the radius.
      - ``top_match_interleave``
      - Records of consecutive frames interleave in ring order at least once, entries
        bit-exact
-   * - Two dense frames whose queries walk a full bucket, then two sparse frames right
-       behind them
-     - ``top_match_early_commit``
-     - A frame commits a record at least 64 cycles before the last entry of the frame two
-       before it is written, entries bit-exact
-   * - About 200 keypoints of the previous frame in one bucket with ``VISIT_MAX`` 128
+   * - 240 keypoints of the previous frame in one bucket of 128 pixels (128 x 128 frames
+       of dotted texture) with ``VISIT_MAX`` 128. Twice a frame the memory takes no
+       address for 8,000 cycles, so that the finished records commit together and their
+       queries wait and run back to back.
      - ``top_match_capped``
      - Every walk after a frame of more than 128 keypoints is ``CAPPED``, entries
-       bit-exact. Where queries of one frame waited and ran back to back (their records
-       committed before the entry ahead was written, with the memory always ready), the
-       mean interval of their entries over the longest such run of at least 8 is at most
-       144 cycles.
+       bit-exact. Over the longest run of at least 8 queries of one frame that waited
+       (each record committed 64 cycles or more before the entry ahead of it was
+       written), the entries take at most the model's visits plus 16 cycles per query,
+       plus 16 cycles for a record burst that can delay the last one.
    * - Equal distances: a periodic tile repeated in three frames, ``RATIO`` 255
      - ``top_match_ties``
      - Entries with equal best and second distances exist, none has ``RATIO``, entries
@@ -831,12 +829,21 @@ have a true match within the radius.
        no loss within the shares and 90% utilization), and entries bit-exact
 
 The rows of the matching review map to these tests: M1 to ``top_match_over_pts``, M2 to
-``top_match_capped``, M3 to ``top_match_halt_reset``, M4 to ``top_match_interleave`` and
-``top_match_early_commit``, and M5 to ``top_match_interleave``. At the top level we cannot
-place the last record of frame n - 1 one cycle before its frame done, so M5 is covered as
-far as the ports allow, by queries of frame n that wait on the same bucket while the last
-records of frame n - 1 are inserted. A region reused across the frame-number wrap (M3)
-takes 65,536 frames and is left to the unit testbench.
+``top_match_capped``, M3 to ``top_match_halt_reset``, M4 and M5 to
+``top_match_interleave``. Three cases of those rows are not reached at the top level and
+are left to the matcher's unit testbench:
+
+- Frame n + 1 committing before the queries of frame n - 1 are answered (M4). The stale
+  rule has every record of frame n - 1 issued before the first record of frame n + 1, the
+  queries of frame n - 1 are ready at the latest when frame n starts, and the compare
+  engine answers a query in at most 144 cycles while the pool completes a record in 160
+  cycles or more (four engines). ``HALT`` stops dispatch together with the queries. So no
+  traffic at the ports keeps those queries waiting until frame n + 1 commits.
+- The last record of frame n - 1 committing one cycle before its frame done (M5). The
+  ports do not show the frame done to the cycle, so we run dense frames back to back in
+  one bucket, where queries of frame n wait on the bucket that the last records of frame
+  n - 1 are inserted into.
+- A region reused across the frame-number wrap (M3), which takes 65,536 frames.
 
 Cover points
 ------------

@@ -219,8 +219,8 @@ static task automatic test_match_over_pts(bs_tb_env env);
                                env.build.match_pts));
   expect_reg(env, REG_PARAM2, 32'(env.build.match_pts), "PARAM2");
   foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
-  cfg = match_cfg(env, 0, env.build.max_width < 320 ? env.build.max_width : 320, 96, 1);
-  cfg.line_period = 4000;
+  cfg = match_cfg(env, 0, env.build.max_width < 320 ? env.build.max_width : 320, 192, 1);
+  cfg.line_period = 1500;
   cfg.max_pts = env.build.match_pts + 150;
   cfg.th_init = 32'h8000;
   cfg.th_min = cfg.th_init;
@@ -233,7 +233,7 @@ static task automatic test_match_over_pts(bs_tb_env env);
   bs_tb_match_scoreboard::place(cfg);
   env.configure(0, cfg);
   for (int f = 0; f < 3; f++)
-    env.send_frame(0, dotted_frame(env, cfg.width, 96, 3200, 1.0 * real'(f), 5), frame_gap(cfg));
+    env.send_frame(0, dotted_frame(env, cfg.width, 192, 3200, 1.0 * real'(f), 5), frame_gap(cfg));
   env.finish_checks();
 
   records_per_frame(env, 0, count);
@@ -320,61 +320,6 @@ static task automatic test_match_interleave(bs_tb_env env);
   env.end_test();
 endtask
 
-// Frame n + 1 commits while the queries of frame n - 1 are still waiting: two dense frames
-// whose queries walk a full bucket, then two sparse frames right behind them
-static task automatic test_match_early_commit(bs_tb_env env);
-  bs_tb_stream_cfg cfg;
-  bs_tb_match_entry entries[$];
-  int count[int];
-  int reached = 0;
-  env.reset_dut();
-  foreach (env.allow_drop[k]) begin
-    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
-    env.allow_drop[k][DROP_STALE] = 1'b1;
-  end
-  env.mem.aw_ready_pct = 100;
-  env.mem.w_ready_pct = 100;
-  env.mem.b_lat_max = 4;
-  cfg = match_cfg(env, 0, 96, 48, 1);
-  cfg.max_pts = 250;
-  cfg.th_init = 32'h8000;
-  cfg.th_min = cfg.th_init;
-  cfg.th_max = cfg.th_init;
-  cfg.match_shift = 7;
-  cfg.match_radius = 128;
-  cfg.ring_size = 512;
-  cfg.match_size = 512;
-  cfg.fit_window();
-  bs_tb_match_scoreboard::place(cfg);
-  env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3500, 3, 0.5, 0, 2 * cfg.line_period);
-  for (int f = 0; f < 2; f++) env.send_frame(0, bs_tb_frame::blobs(96, 48, 3), 2 * cfg.line_period);
-  send_moving(env, 0, "texture", 3500, 1, 0.5, 3, 2 * cfg.line_period);
-  env.finish_checks();
-
-  // The first commit of each frame against the last entry written for the frame two back
-  entries = env.match.written[0];
-  records_per_frame(env, 0, count);
-  foreach (count[f]) begin
-    longint unsigned first_commit = 0;
-    longint unsigned last_entry = 0;
-    if (f < 2) continue;
-    foreach (env.match.committed[0][i]) begin
-      if (env.match.committed[0][i].record.frame_num() == f) begin
-        first_commit = env.match.committed[0][i].cycle;
-        break;
-      end
-    end
-    foreach (entries[i]) if (entries[i].frame_num() == f - 2) last_entry = entries[i].w_cycle;
-    bs_tb_log::info($sformatf("frame %0d first committed at %0d, last entry of frame %0d at %0d",
-                              f, first_commit, f - 2, last_entry));
-    if (last_entry > first_commit + 64) reached++;
-  end
-  if (reached == 0)
-    bs_tb_log::error("no frame committed a record before the queries two frames back were answered");
-  env.end_test();
-endtask
-
 // About 200 keypoints of the previous frame in one bucket with VISIT_MAX 128: every walk
 // is capped. Three frames of a moving dotted scene are sent. Twice per frame the memory stops
 // taking addresses for 8,000 cycles, so that the finished records of the engines commit
@@ -388,8 +333,8 @@ static task automatic test_match_capped(bs_tb_env env);
   env.mem.aw_ready_pct = 100;
   env.mem.w_ready_pct = 100;
   env.mem.b_lat_max = 4;
-  cfg = match_cfg(env, 0, 128, 96, 1);
-  cfg.line_period = 1400;
+  cfg = match_cfg(env, 0, 128, 128, 1);
+  cfg.line_period = 1200;
   cfg.max_pts = 240;
   cfg.th_init = 32'h1000;
   cfg.th_min = cfg.th_init;
@@ -403,7 +348,7 @@ static task automatic test_match_capped(bs_tb_env env);
   bs_tb_match_scoreboard::place(cfg);
   env.configure(0, cfg);
   for (int f = 0; f < 3; f++)
-    env.send_frame(0, dotted_frame(env, 128, 96, 3600, 0.5 * real'(f), 4), 2 * cfg.line_period);
+    env.send_frame(0, dotted_frame(env, 128, 128, 3600, 0.5 * real'(f), 4), 2 * cfg.line_period);
   while (env.cameras[0].frames_started < 2) env.wait_cycles(500);
   while (env.cameras[0].pending > 0) begin
     env.wait_cycles(40 * cfg.line_period);

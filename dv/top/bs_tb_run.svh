@@ -58,7 +58,6 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_over_pts": test_match_over_pts(env);
     "top_match_ring_full": test_match_ring_full(env);
     "top_match_interleave": test_match_interleave(env);
-    "top_match_early_commit": test_match_early_commit(env);
     "top_match_capped": test_match_capped(env);
     "top_match_ties": test_match_ties(env);
     "top_match_border": test_match_border(env);
