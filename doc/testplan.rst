@@ -836,9 +836,10 @@ are left to the matcher's unit testbench:
 - Frame n + 1 committing before the queries of frame n - 1 are answered (M4). The stale
   rule has every record of frame n - 1 issued before the first record of frame n + 1, the
   queries of frame n - 1 are ready at the latest when frame n starts, and the compare
-  engine answers a query in at most 144 cycles while the pool completes a record in 160
-  cycles or more (four engines). ``HALT`` stops dispatch together with the queries. So no
-  traffic at the ports keeps those queries waiting until frame n + 1 commits.
+  engine answers a query in at most 144 cycles, while an engine spends 576 cycles on the
+  reads of each descriptor, so even four engines do not complete records faster than the
+  queries are answered. ``HALT`` stops dispatch together with the queries. No traffic at
+  the ports therefore keeps those queries waiting until frame n + 1 commits.
 - The last record of frame n - 1 committing one cycle before its frame done (M5). The
   ports do not show the frame done to the cycle, so we run dense frames back to back in
   one bucket, where queries of frame n wait on the bucket that the last records of frame
