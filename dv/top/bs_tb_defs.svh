@@ -24,7 +24,7 @@ localparam int REG_PARAM2 = 'h01C;
 localparam int REG_ENG_BUSY = 'h020;
 
 localparam logic [31:0] ID_VALUE = 32'h4253_5246;
-localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
 // Stream registers, offset from 0x100 * (k + 1)
 localparam int SREG_CFG = 'h00;

@@ -223,14 +223,14 @@ static task automatic test_reg_reset(bs_tb_env env);
   end
 
   // Unmapped addresses
-  expect_unmapped(env, 'h01C);
+  expect_reg(env, REG_PARAM2, 32'(env.build.match_pts), "PARAM2");
   expect_unmapped(env, 'h030);
   expect_unmapped(env, 'h0FC);
   for (int e = env.build.num_engines; e < 4; e++) expect_unmapped(env, REG_ENG_BUSY + 4 * e);
   for (int k = 0; k < env.build.num_streams; k++) begin
     expect_unmapped(env, stream_reg(k, 'h70));
     expect_unmapped(env, stream_reg(k, 'h78));
-    expect_unmapped(env, stream_reg(k, 'hC4));
+    expect_unmapped(env, stream_reg(k, 'hE0));
     expect_unmapped(env, stream_reg(k, 'hFC));
   end
   for (int k = env.build.num_streams; k < 15; k++) begin
