@@ -5,6 +5,8 @@ dv/top/bs_tb_axi_if.sv
 dv/top/bs_tb_axis_if.sv
 +define+BS_TB_TLM
 dv/tlm/bs_tlm_pkg.sv
++incdir+dv/tlm
+dv/tlm/bs_tlm_match_pkg.sv
 dv/top/bs_tb_pkg.sv
 dv/top/bs_tb_hold_probe.sv
 dv/top/bs_tb_probes.sv
