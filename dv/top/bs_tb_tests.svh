@@ -201,7 +201,7 @@ static task automatic test_reg_reset(bs_tb_env env);
     expect_rw(env, stream_reg(k, SREG_RING_THRESH), 0, 32'hFFFF, "RING_THRESH");
     expect_rw(env, stream_reg(k, SREG_WIN_BASE_HI), 0, 32'hFF, "WIN_BASE_HI");
     expect_rw(env, stream_reg(k, SREG_WIN_LIMIT_HI), 0, 32'hFF, "WIN_LIMIT_HI");
-    expect_rw(env, stream_reg(k, SREG_IRQ_ENABLE), 0, 32'h7, "IRQ_ENABLE");
+    expect_rw(env, stream_reg(k, SREG_IRQ_ENABLE), 0, 32'hF, "IRQ_ENABLE");
 
     // Window low words hold at least bits 31:4
     env.regs.swrite(k, SREG_WIN_BASE_LO, 32'h1234_5670);

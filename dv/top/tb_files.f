@@ -4,6 +4,7 @@ dv/top/bs_tb_apb_if.sv
 dv/top/bs_tb_axi_if.sv
 dv/top/bs_tb_axis_if.sv
 +define+BS_TB_TLM
++define+BS_TB_MATCH_TLM
 dv/tlm/bs_tlm_pkg.sv
 +incdir+dv/tlm
 dv/tlm/bs_tlm_match_pkg.sv
