@@ -65,7 +65,8 @@ module tb_top #(
       .DET_LANES  (DET_LANES),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .AXI_ADDR_W (AXI_ADDR_W),
-      .AXI_ID_W   (AXI_ID_W)
+      .AXI_ID_W   (AXI_ID_W),
+      .MATCH_PTS  (MATCH_PTS)
   ) u_dut (
 `endif
       .clk          (clk),

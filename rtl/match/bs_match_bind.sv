@@ -12,6 +12,7 @@ bind bs_match bs_match_sva #(
     .beat_stream       (u_capture.beat_stream),
     .beat              (u_capture.beat_num),
     .commit            (u_capture.commit_in),
+    .commit_idx        (u_capture.commit_idx_in),
     .discard           (u_capture.discard_in),
     .ended             (u_capture.ended_in),
     .entry_valid       (entry.valid),

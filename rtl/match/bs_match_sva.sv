@@ -25,6 +25,7 @@ module bs_match_sva
     input logic            [   STREAM_W-1:0] beat_stream,
     input logic            [     BEAT_W-1:0] beat,
     input logic            [NUM_STREAMS-1:0] commit,
+    input logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] commit_idx,
     input logic            [NUM_STREAMS-1:0] discard,
     input logic            [NUM_STREAMS-1:0] ended,
     input logic                              entry_valid,
@@ -147,32 +148,40 @@ module bs_match_sva
   end
 
   // Entries of a stream in ring order while its records are held
-  logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] last_idx;
-  logic [NUM_STREAMS-1:0]                 last_valid;
-  logic                                   entry_hs;
+  // Entries in ring order. Each entry names a committed record of its stream that comes
+  // after the record of the stream's previous entry. Ring indices wrap at 2N and restart at
+  // a ring switch, so the order is kept as the list of commits instead of by value.
+  logic          entry_hs;
+  int unsigned   commit_list[NUM_STREAMS][$];
+  logic          entry_in_order;
 
   assign entry_hs = entry_valid && entry_ready;
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
-      last_valid <= '0;
+      for (int k = 0; k < NUM_STREAMS; k++) commit_list[k].delete();
+      entry_in_order <= 1'b1;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (entry_hs && (32'(entry_stream) == k)) begin
-          last_valid[k] <= 1'b1;
-          last_idx[k]   <= entry.ring_idx;
-        end else if (held[k] == '0) begin
-          last_valid[k] <= 1'b0;
+        if (commit[k]) commit_list[k].push_back(int'(commit_idx[k]));
+      end
+      entry_in_order <= 1'b1;
+      if (entry_hs) begin
+        int k;
+        logic found;
+        k = int'(entry_stream);
+        found = 1'b0;
+        while (!found && commit_list[k].size() > 0) begin
+          found = (commit_list[k][0] == int'(entry.ring_idx));
+          void'(commit_list[k].pop_front());
         end
+        entry_in_order <= found;
       end
     end
   end
 
   a_entry_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      entry_hs && last_valid[int'(entry_stream)] |-> !frame_older(
-      entry.ring_idx, last_idx[entry_stream]
-  ) && entry.ring_idx != last_idx[entry_stream]);
+  assert property (@(posedge clk) disable iff (!rst_n) entry_in_order);
 
   a_entry_stable :
   assert property (@(posedge clk) disable iff (!rst_n) entry_valid && !entry_ready |=> entry_valid
