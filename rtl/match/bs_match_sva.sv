@@ -152,7 +152,7 @@ module bs_match_sva
   // after the record of the stream's previous entry. Ring indices wrap at 2N and restart at
   // a ring switch, so the order is kept as the list of commits instead of by value.
   logic          entry_hs;
-  int unsigned   commit_list[NUM_STREAMS][$];
+  int unsigned   commit_list[MAX_STREAMS][$];
   logic          entry_in_order;
 
   assign entry_hs = entry_valid && entry_ready;
@@ -167,13 +167,11 @@ module bs_match_sva
       end
       entry_in_order <= 1'b1;
       if (entry_hs) begin
-        int k;
         logic found;
-        k = int'(entry_stream);
         found = 1'b0;
-        while (!found && commit_list[k].size() > 0) begin
-          found = (commit_list[k][0] == int'(entry.ring_idx));
-          void'(commit_list[k].pop_front());
+        while (!found && commit_list[entry_stream].size() > 0) begin
+          found = (commit_list[entry_stream][0] == int'(entry.ring_idx));
+          void'(commit_list[entry_stream].pop_front());
         end
         entry_in_order <= found;
       end
