@@ -120,7 +120,8 @@ module tb_match_gate;
   localparam int TRACKS = 20;
   localparam int MAX_RECORDS = 40;
   localparam int MAX_IN_FLIGHT = 8;
-  localparam int FIRST_FRAME_WAIT = 380;
+  localparam int RUN1_FIRST_FRAME = 60;
+  localparam int RUN2_FIRST_FRAME = 380;
   localparam int REGION_WAIT_MAX = 1500;
   localparam int POS_MAX_X = 320 * 16 - 1;
   localparam int POS_MAX_Y = 800 * 16 - 1;
@@ -216,7 +217,6 @@ module tb_match_gate;
   int flag_count[8];
   int not_stored_count = 0;
   int match_done_count = 0;
-  int halt_cycles = 0;
 
   function automatic int pick(input int low, input int high);
     return low + int'(random64() % 64'(high - low + 1));
@@ -377,7 +377,7 @@ module tb_match_gate;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       frame_num[k] = 0;
       frame_open[k] = 1'b0;
-      frame_start_ok[k] = cycle + (run == 0 ? 60 : FIRST_FRAME_WAIT) + 30 * k;
+      frame_start_ok[k] = cycle + (run == 0 ? RUN1_FIRST_FRAME : RUN2_FIRST_FRAME) + 30 * k;
       frame_wait[k] = 0;
       last_epoch[k] = 0;
       regions_taken[k] = 0;
@@ -572,7 +572,6 @@ module tb_match_gate;
 
     // Halt for 250 cycles in the first run, while queries wait
     halt = run == 0 && cycle >= 1900 && cycle < 2150;
-    if (halt) halt_cycles++;
 
     // Reset in mid-traffic, in the middle of frame 6 of stream 0
     if (run == 0 && frame_open[0] && frame_num[0] == RESET_FRAME && rec_next[0] == rec_count[0] / 2
