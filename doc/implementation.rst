@@ -606,7 +606,7 @@ unit's specification:
    ``tb_sched_pool_gate`` | ``bs_sched`` on three engines (run ``bs_sched_e3``, ``NUM_STREAMS 2 NUM_ENGINES 3``), 60 points a stream and frame in bursts, both streams started in the same cycle, frame 2 of each stream on the other configuration bank with other weights and line periods, every cycle's dispatch, pops, drops and ``out_epoch`` predicted from the one reading of the dispatch specification, the claim table compared in every cycle
    ``tb_sri_gate`` | Engine 0 holding six of eight stores, two lanes requesting in 4 cycles of 5 for 600 cycles. Every store request is compared when due and every response ``SRI_LAT`` (11) cycles after its request
 
-The sub-units and the evaluators are compared with the RTL instead. On the RTL
+The sub-units, the evaluators and ``bs_match`` are compared with the RTL instead. On the RTL
 (``make gate-rtl``) the testbench drives repeatable random traffic with the directed
 phases of its unit and writes one line per cycle to ``build/gate-rtl/<run>.vec``: every
 output, a mask of the bits that must match and the inputs it applies next. On the netlist
@@ -665,6 +665,8 @@ writes the vectors where they were out of date.
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Finished layout | ``88734f7`` | 636 | 30 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live. The synthesis netlist of ``915ae9f`` (43,336 cells) passes too
    ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
+   ``bs_match`` | Synthesis of the whole unit, 75,624 cells of which 143 are macros | ``474dfab`` | 5,800 | 693 s | Pass with the testbench of ``77a7cd7``: two streams, eight frames and two more after a reset in mid-traffic, 293 records of which 32 discarded, 238 entries (104 found, 10 capped walks, 104 without a previous frame), 5 records not stored, 18 ``match_done`` pulses
+   ``bs_match_dist`` | Synthesis of the layout run, 33,339 cells | ``474dfab`` | 4,000 | 708 s | Pass with the testbench of ``6d1f4b1``: 3,368 visits, 1,290 candidates, with a reset in mid-traffic at cycle 2,000
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
 parameters of its row in Sub-units for layout, or by ``make pnr`` of that run, into a
@@ -672,7 +674,8 @@ folder outside the checkout (``BS_WORK``, then ``GATE_PNR_DIR``). A whole unit w
 synthesized in the checkout with the layout-build parameters that ``syn/unit.sh`` gives
 it (Running the flow). ``syn/unit.sh bs_sri synth`` took 2:33 min and 0.4 GB, and
 ``syn/unit.sh bs_nms synth`` 7:41 min and 0.6 GB. In Icarus the ``bs_nms`` netlist
-needed 1.3 GB. Every netlist that
+needed 1.3 GB. ``syn/unit.sh bs_match synth`` took 3:52 min and 0.5 GB, and its netlist needed
+0.9 GB in Icarus. Every netlist that
 passed left reset with every control output known. ``make gate-rtl`` has passed for
 every line of ``dv/gate/runs.txt``, each last run at ``791221d`` or later on the current
 RTL of its module. ``bs_desc_acc`` and the glue run of ``bs_msr``
