@@ -5,8 +5,10 @@ camera streams 8-bit pixels on its own AXI4-Stream port and is never throttled. 
 block builds integral images, detects Hessian maxima at six scales in two octaves,
 admits points per stream under grid and frame caps, and dispatches them by weight to a
 pool of orientation and descriptor engines. Every keypoint leaves as a 144-byte record
-written by a 128-bit AXI4 manager into a ring owned by its stream. Software drives it
-over APB4 and gets one interrupt per stream.
+written by a 128-bit AXI4 manager into a ring owned by its stream. Where software turns
+it on, every record is also matched against the keypoints of its stream's previous frame
+near its position, and a 16-byte match entry goes into a second ring of the stream.
+Software drives it over APB4 and gets one interrupt per stream.
 
 ```
  s_axis[0..3]                                                     APB4      irq[0..3]
@@ -28,9 +30,16 @@ over APB4 and gets one interrupt per stream.
  | bs_sri  |---------->| bs_ori |-->| bs_desc |-->| bs_norm |-->| bs_wr |--> m_axi (AW, W, B)
  | crossbar|---------->| x3     |   | x3      |   | x3      |   |       |
  +---------+           +--------+   +---------+   +---------+   +-------+
+                                                  records, commits |  ^ match entries
+                                                                   v  |
+                                                           +---------------------+
+                                                           | bs_match: frame     |
+                                                           | regions, buckets,   |
+                                                           | compare engine      |
+                                                           +---------------------+
 ```
 
-This is release 1.0 of the block, and its `VERSION` register reads `0x00010000`. Where
+This is release 1.1 of the block, and its `VERSION` register reads `0x00010001`. Where
 the block falls short of the requirements is listed in Known issues.
 
 ## Features
@@ -56,8 +65,14 @@ the block falls short of the requirements is listed in Known issues.
   int16; upright mode per stream.
 - 128-bit AXI4 writer into per-stream rings with address windows, 4 KB splitting, up to 8
   bursts outstanding, ring switch at reconfiguration without losing records.
+- Previous-frame matching per stream: the first `MATCH_PTS` records of each frame are
+  kept in three frame regions with a bucket index, and each record of the next frame is
+  compared in int8 with the keypoints within a radius, one candidate per clock, at most
+  `VISIT_MAX` of them. Entries give the best and second-best distance, the ratio test and
+  the best match's ring index, in ring order, into a match ring with its own window
+  check, full rule and statistics.
 - APB4 registers with shadow sets armed at a start of frame, statistics per stream and
-  per engine, three interrupt causes per stream, and `sw/bs_regs.h`.
+  per engine, four interrupt causes per stream, and `sw/bs_regs.h`.
 
 ## Builds
 
@@ -66,7 +81,7 @@ the block falls short of the requirements is listed in Known issues.
 | default | `rtl/bs_default.f` | 4 streams, 3 engines, 1280 x 800, two detector lanes |
 | upright only | `rtl/bs_upright.f` | `ORIENT_EN=0` |
 | one octave | `rtl/bs_octave1.f` | `OCTAVE2_EN=0` |
-| layout | `rtl/bs_layout.f` | 2 streams, 1 engine, 320-pixel rows, one detector lane |
+| layout | `rtl/bs_layout.f` | 2 streams, 1 engine, 320-pixel rows, one detector lane, `MATCH_PTS` 256 |
 
 The layout build is far over 40,000 cells, so `make pnr` lays it out unit by unit from
 one configuration (`syn/config.mk`) and one set of constraints (`syn/bs.sdc`). The units
