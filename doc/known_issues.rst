@@ -119,6 +119,27 @@ Tests:
   matches there, and one wrong match among the engine's first ten moves the largest
   recall at that precision from 75 matches to 10.
 
+Matching:
+
+- Epochs are compared modulo 4. If a stream is armed four times between two enabled
+  frames (on frames of a disabled stream), the second frame is matched against the first
+  as if the settings had not changed.
+- A capped walk visits the newest ``VISIT_MAX`` keypoints of the walked buckets, not the
+  nearest. With ``VISIT_MAX`` 32 on 320-pixel frames (``tlm_match_capped``), 1,202 of
+  1,344 walks were capped, and the recall of ratio-passing matches against the
+  homography was 0.537 where an uncapped float matcher reached 0.901. That test judges
+  only the agreement of the int8 and int16 best matches.
+- Storage depends on timing in two cases outside the load contract: a pending queue
+  that fills while a frame waits for its region, and a record of a frame older than the
+  newest stored frame that holds no region. Both are counted in
+  ``STAT_MATCH_NOT_STORED``, and only ``match_table_overload`` runs them.
+- A frame done is taken once every committed record of its frame tag has been inserted,
+  so records of frame n + 4 in the pending queue delay the done of frame n. Frame dones
+  are also taken in frame order. Within the load contract neither case arises.
+- After reset a record waits until its region's heads are cleared, 2,048 cycles at full
+  size for region 0 of a stream. A frame cannot deliver its first record that early
+  within the ingress contract.
+
 Layout:
 
 - The thinnest margins of the finished layouts are 1.4 ps of hold at BC on
