@@ -1,0 +1,360 @@
+// Test sequences
+
+
+  task automatic read_knobs();
+    void'($value$plusargs("recs_min=%d", recs_min));
+    void'($value$plusargs("recs_max=%d", recs_max));
+    void'($value$plusargs("empty=%d", empty_pct));
+    void'($value$plusargs("interleave=%d", interleave_pct));
+    void'($value$plusargs("discard=%d", discard_pct));
+    void'($value$plusargs("dup=%d", dup_pct));
+    void'($value$plusargs("border=%d", border_pct));
+    void'($value$plusargs("cluster=%d", cluster_pct));
+    void'($value$plusargs("disabled=%d", disabled_pct));
+    void'($value$plusargs("visit_small=%d", visit_small_pct));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("ended_max=%d", ended_max));
+    void'($value$plusargs("beat_gap=%d", beat_gap_pct));
+    void'($value$plusargs("start=%d", start_pct));
+    void'($value$plusargs("end_delay=%d", end_delay_max));
+    void'($value$plusargs("done_delay=%d", done_delay_max));
+  endtask
+
+  function automatic int total_entries();
+    int n = 0;
+    for (int k = 0; k < NUM_STREAMS; k++) n += entries_seen[k];
+    return n;
+  endfunction
+
+  function automatic int total_not_stored();
+    int n = 0;
+    for (int k = 0; k < NUM_STREAMS; k++) n += not_stored_seen[k];
+    return n;
+  endfunction
+
+  // Active streams: a random choice of count streams
+  function automatic void choose_streams(input int count);
+    int all[$];
+    active.delete();
+    for (int k = 0; k < NUM_STREAMS; k++) all.push_back(k);
+    all.shuffle();
+    for (int i = 0; i < count && i < NUM_STREAMS; i++) active.push_back(all[i]);
+    active.sort();
+  endfunction
+
+  task automatic wait_reset_done();
+    while (reset_request > 0 || reset_left > 0 || !rst_n) @(negedge clk);
+  endtask
+
+  task automatic run_all();
+    while (!drained()) @(negedge clk);
+    final_checks();
+  endtask
+
+  // Settings with every field fixed
+  function automatic bs_tlm_match_set_t fixed_set(input int shift, input int radius,
+                                                  input int visit_max, input bit sign = 1'b0,
+                                                  input int ratio = 164);
+    bs_tlm_match_set_t s;
+    s.enable = 1'b1;
+    s.sign = sign;
+    s.shift = shift;
+    s.radius = radius;
+    s.visit_max = visit_max;
+    s.ratio = ratio;
+    return s;
+  endfunction
+
+  function automatic void random_desc(output shortint desc[DESC_DIM]);
+    for (int j = 0; j < DESC_DIM; j++) desc[j] = random_component();
+  endfunction
+
+  // Random streams over several epochs, optionally with halts
+  task automatic test_random();
+    int streams = NUM_STREAMS;
+    int epochs = 3;
+    int frames_min = 3;
+    int frames_max = 8;
+    int halts = 0;
+    void'($value$plusargs("streams=%d", streams));
+    void'($value$plusargs("epochs=%d", epochs));
+    void'($value$plusargs("frames_min=%d", frames_min));
+    void'($value$plusargs("frames_max=%d", frames_max));
+    void'($value$plusargs("halts=%d", halts));
+    choose_streams(streams);
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      random_epochs(k, epochs, frames_min, frames_max);
+    end
+    if (halts > 0) begin
+      fork
+        halt_sequence(halts);
+      join_none
+    end
+    run_all();
+    if (halts > 0 && halts_with_waiting == 0) fail("no halt found queries waiting");
+  endtask
+
+  // Halts while queries wait: no entry after the running queries, idle once they are out
+  task automatic halt_sequence(input int halts);
+    for (int h = 0; h < halts; h++) begin
+      int waiting_entries = 0;
+      repeat (urand(1000, 4000)) @(negedge clk);
+      while (1) begin
+        waiting_entries = 0;
+        foreach (active[i]) waiting_entries += model[active[i]].out.size() + model[active[i]].waiting();
+        if (waiting_entries >= 2 || drained()) break;
+        @(negedge clk);
+      end
+      if (drained()) break;
+      force_ready = 1'b1;
+      halt_request = 1'b1;
+      repeat (HALT_DRAIN + 8) @(negedge clk);
+      if (!idle) fail("idle low while halted after the running query finished");
+      repeat (urand(500, 2500)) @(negedge clk);
+      if (!idle) fail("idle low while halted");
+      waiting_entries = 0;
+      foreach (active[i]) waiting_entries += model[active[i]].out.size();
+      if (waiting_entries > 0) halts_with_waiting++;
+      $display("halt %0d: %0d entries held", h, waiting_entries);
+      halt_request = 1'b0;
+      force_ready = 1'b0;
+      progress = cycle;
+    end
+  endtask
+
+  // Frame n - 1 with count keypoints in one bucket and frame n with queries in it. The
+  // done of frame n - 1 waits at the barrier, so that every query is in the order when it
+  // comes. With ready always high every entry leaves in the cycle it is offered, and the
+  // gap between two entries is the engine's time for the later query.
+  task automatic one_bucket_frames(input int k, input int bx, input int by, input int count,
+                                   input int queries);
+    longint f0 = gen_frame[k];
+    for (int i = 0; i < count + queries; i++) begin
+      shortint desc[DESC_DIM];
+      random_desc(desc);
+      void'(add_record(k, (i < count) ? f0 : f0 + 1, bx * 1024 + urand(0, 1023),
+                       by * 1024 + urand(0, 1023), 1'(urand(0, 1)), desc));
+    end
+    add_done(k, f0, -1);
+    add_done(k, f0 + 1, 0);
+    gen_frame[k] = f0 + 2;
+  endtask
+
+  // Open the barrier once every active stream waits at it
+  task automatic open_barrier();
+    forever begin
+      bit all = 1'b1;
+      foreach (active[i]) begin
+        int k = active[i];
+        if (end_ptr[k] >= plan[k].size() || plan[k][end_ptr[k]].gap >= 0 ||
+            plan[k][end_ptr[k]].kind != EVENT_DONE) all = 1'b0;
+      end
+      if (all) break;
+      @(negedge clk);
+    end
+    repeat (300) @(negedge clk);
+    barrier_open = 1'b1;
+    @(negedge clk);
+    foreach (active[i]) begin
+      int k = active[i];
+      if (end_ptr[k] < plan[k].size() && plan[k][end_ptr[k]].gap < 0) fail("barrier missed");
+    end
+    barrier_open = 1'b0;
+  endtask
+
+  function automatic void measure_gaps(input string label, input bit per_gap);
+    longint first = -1;
+    longint last = -1;
+    longint bound = 0;
+    longint worst = 0;
+    int count = 0;
+    int worst_visits = 0;
+    foreach (handover_cycle[i]) begin
+      if (!handover_capped[i]) continue;
+      if (first >= 0) begin
+        longint gap = handover_cycle[i] - last;
+        bound += handover_visits[i] + 16;
+        if (per_gap && gap > handover_visits[i] + 16) begin
+          fail($sformatf("%s: %0d cycles between entries for a query of %0d visits", label, gap,
+                         handover_visits[i]));
+        end
+        if (gap > worst) begin
+          worst = gap;
+          worst_visits = handover_visits[i];
+        end
+      end else begin
+        first = handover_cycle[i];
+      end
+      last = handover_cycle[i];
+      count++;
+    end
+    if (count < 2) fail($sformatf("%s: only %0d entries measured", label, count));
+    $display("%s: %0d entries in %0d cycles, %.1f per entry, bound %0d", label, count,
+             last - first, real'(last - first) / (count - 1), bound);
+    $display("  largest gap %0d at %0d visits, first entry %0d cycles after the frame done",
+             worst, worst_visits, first - barrier_cycle);
+    if (last - first > bound) fail($sformatf("%s: over visits + 16 cycles per query", label));
+  endfunction
+
+  function automatic void clear_log();
+    handover_cycle.delete();
+    handover_visits.delete();
+    handover_capped.delete();
+  endfunction
+
+  task automatic test_one_bucket();
+    choose_streams(NUM_STREAMS);
+    wait_reset_done();
+    force_ready = 1'b1;
+    measure = 1'b1;
+    start_pct = 60;
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      start_stream(k, fixed_set(6, 64, (k == 1) ? 16 : MATCH_VISIT_MAX, 1'b0));
+      gen_width[k] = MAX_WIDTH;
+      gen_height[k] = MAX_HEIGHT;
+      load_banks(k);
+    end
+
+    // One stream at a time, then all together
+    for (int k = 0; k < NUM_STREAMS && k < 2; k++) begin
+      clear_log();
+      active.delete();
+      active.push_back(k);
+      one_bucket_frames(k, 3, 2, 200, 40);
+      fork
+        open_barrier();
+      join_none
+      run_all();
+      measure_gaps($sformatf("stream %0d, VISIT_MAX %0d", k, gen_set[k].visit_max), 1'b1);
+    end
+    clear_log();
+    choose_streams(NUM_STREAMS);
+    foreach (active[i]) one_bucket_frames(active[i], 5 + 2 * i, 4, 200, 40);
+    fork
+      open_barrier();
+    join_none
+    run_all();
+    measure_gaps($sformatf("%0d streams", NUM_STREAMS), 1'b0);
+  endtask
+
+  // The last record of frame n - 1 commits one cycle before its frame done, in the bucket
+  // of queries of frame n that wait for that done. It is their exact match and the newest
+  // keypoint of the bucket, so a walk that starts before its insert lands misses it.
+  task automatic test_done_race();
+    int frames = 12;
+    void'($value$plusargs("frames=%d", frames));
+    choose_streams(NUM_STREAMS);
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, fixed_set(5, 32, MATCH_VISIT_MAX, 1'b0));
+      load_banks(k);
+      for (int f = 0; f < frames; f++) begin
+        int bx = urand(0, gen_width[k] / 32 - 1);
+        int by = urand(0, gen_height[k] / 32 - 1);
+        int body = urand(3, 12);
+        int early = urand(1, 3);
+        int qx, qy;
+        shortint first_desc[DESC_DIM];
+        for (int j = 0; j < body; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc);
+          if (urand(0, 2) == 0) begin
+            x = bx * 512 + urand(0, 511);
+            y = by * 512 + urand(0, 511);
+          end
+          void'(add_record(k, f, x, y, lap, desc));
+        end
+        if (f == frames - 1) begin
+          add_done(k, f, 0);
+          break;
+        end
+        qx = bx * 512 + urand(100, 411);
+        qy = by * 512 + urand(100, 411);
+        for (int j = 0; j < early; j++) begin
+          shortint desc[DESC_DIM];
+          random_desc(desc);
+          if (j == 0) first_desc = desc;
+          void'(add_record(k, f + 1, (j == 0) ? qx : bx * 512 + urand(0, 511),
+                           (j == 0) ? qy : by * 512 + urand(0, 511), 1'(urand(0, 1)), desc));
+        end
+        void'(add_record(k, f, qx + urand(-100, 100), qy + urand(-100, 100), 1'b0, first_desc,
+                         1'b0, 1'b1));
+        add_done(k, f, 1);
+      end
+      gen_frame[k] = frames;
+    end
+    run_all();
+  endtask
+
+  // Reset in mid-traffic, then a second run whose keypoints lie only in the buckets between
+  // those of the first, so that every walk of the second run reads buckets the first wrote
+  task automatic test_reset();
+    int streams = NUM_STREAMS;
+    int waiting_entries;
+    void'($value$plusargs("streams=%d", streams));
+    choose_streams(streams);
+    wait_reset_done();
+    restrict_parity = 0;
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, fixed_set(6, 64, urand(16, MATCH_VISIT_MAX), 1'(urand(0, 1))));
+      gen_width[k] = 2 * urand(128, MAX_WIDTH / 2);
+      new_scene(k, recs_max);
+      ring_span[k] = 2 * urand(16, 15000);
+      gen_ring[k] = 0;
+      load_banks(k);
+      random_frames(k, 8);
+    end
+
+    // Reset once entries have come, with queries waiting and a record in flight
+    while (1) begin
+      waiting_entries = 0;
+      foreach (active[i]) waiting_entries += model[active[i]].out.size() + model[active[i]].waiting();
+      if (total_entries() >= 20 && waiting_entries > 0 && in_flight > 0) break;
+      if (drained()) fail("first run ended before the reset");
+      @(negedge clk);
+    end
+    $display("reset with %0d entries expected and %0d records in flight", waiting_entries,
+             in_flight);
+    reset_request = urand(1, 8);
+    @(negedge clk);
+    restrict_parity = 1;
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, fixed_set(6, 64, urand(16, MATCH_VISIT_MAX), 1'(urand(0, 1))));
+      gen_width[k] = 2 * urand(128, MAX_WIDTH / 2);
+      new_scene(k, recs_max);
+      ring_span[k] = 65536;
+      gen_ring[k] = 30000;
+      load_banks(k);
+      random_frames(k, 8);
+    end
+    stale_index_base = 30000;
+    wait_reset_done();
+    run_all();
+  endtask
+
+  // Frames with records, 65,530 empty frames, then frames with records across the wrap of
+  // the frame number, whose numbers had records in the first frames
+  task automatic test_wrap();
+    active.delete();
+    active.push_back(urand(0, NUM_STREAMS - 1));
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      random_frames(k, 4);
+      for (int f = 4; f < 65533; f++) add_done(k, f, urand(4, 12));
+      gen_frame[k] = 65533;
+      random_frames(k, 10);
+    end
+    run_all();
+  endtask
