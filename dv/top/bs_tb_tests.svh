@@ -201,7 +201,7 @@ static task automatic test_reg_reset(bs_tb_env env);
     expect_rw(env, stream_reg(k, SREG_RING_THRESH), 0, 32'hFFFF, "RING_THRESH");
     expect_rw(env, stream_reg(k, SREG_WIN_BASE_HI), 0, 32'hFF, "WIN_BASE_HI");
     expect_rw(env, stream_reg(k, SREG_WIN_LIMIT_HI), 0, 32'hFF, "WIN_LIMIT_HI");
-    expect_rw(env, stream_reg(k, SREG_IRQ_ENABLE), 0, 32'h7, "IRQ_ENABLE");
+    expect_rw(env, stream_reg(k, SREG_IRQ_ENABLE), 0, 32'hF, "IRQ_ENABLE");
 
     // Window low words hold at least bits 31:4
     env.regs.swrite(k, SREG_WIN_BASE_LO, 32'h1234_5670);
@@ -223,14 +223,14 @@ static task automatic test_reg_reset(bs_tb_env env);
   end
 
   // Unmapped addresses
-  expect_unmapped(env, 'h01C);
+  expect_reg(env, REG_PARAM2, 32'(env.build.match_pts), "PARAM2");
   expect_unmapped(env, 'h030);
   expect_unmapped(env, 'h0FC);
   for (int e = env.build.num_engines; e < 4; e++) expect_unmapped(env, REG_ENG_BUSY + 4 * e);
   for (int k = 0; k < env.build.num_streams; k++) begin
     expect_unmapped(env, stream_reg(k, 'h70));
     expect_unmapped(env, stream_reg(k, 'h78));
-    expect_unmapped(env, stream_reg(k, 'hC4));
+    expect_unmapped(env, stream_reg(k, 'hE0));
     expect_unmapped(env, stream_reg(k, 'hFC));
   end
   for (int k = env.build.num_streams; k < 15; k++) begin
