@@ -769,8 +769,10 @@ have a true match within the radius.
      - ``top_match_ring_full``
      - ``MATCH_STATUS`` shows the ring full at 4, entries are dropped and counted as full,
        no record is dropped, and entries flow again once the ring is read
-   * - Dense frames back to back on one engine, all keypoints in one bucket of 128
-       pixels
+   * - Frames of mixed blobs with a lattice of dots every 6 pixels, back to back on one
+       engine, all keypoints in one bucket of 128 pixels. The engine falls behind, so that
+       the first points of a frame meet their deadlines before the last large-scale
+       points of the frame before it.
      - ``top_match_interleave``
      - Records of consecutive frames interleave in ring order at least once, entries
        bit-exact

@@ -40,9 +40,10 @@ endfunction
 // A moving scene with a lattice of bright dots stamped on it, for many keypoints per frame
 // whose descriptors still differ
 static function automatic bs_tb_frame dotted_frame(bs_tb_env env, int width, int height, int seed,
-                                                   real angle, int spacing);
-  bs_tb_frame frame = bs_tb_frame::generate_frame(env.build_dir, "texture", width, height, seed,
-                                                  angle, 1.0, 1.0);
+                                                   real angle, int spacing,
+                                                   string kind = "texture");
+  bs_tb_frame frame = bs_tb_frame::generate_frame(env.build_dir, kind, width, height, seed, angle,
+                                                  1.0, 1.0);
   for (int y = spacing / 2; y < height; y += spacing) begin
     for (int x = spacing / 2; x < width; x += spacing) frame.pix[y*width+x] = 8'd230;
   end
@@ -291,17 +292,21 @@ static task automatic test_match_ring_full(bs_tb_env env);
   env.finish();
 endtask
 
-// Dense frames back to back on one engine, all keypoints in one bucket: the records of
-// frame n + 1 and n interleave in ring order, and queries of frame n + 1 wait on the same
-// bucket for the last inserts of frame n
+// Dense frames back to back on one engine, all keypoints in one bucket: the engine falls
+// behind, so that the first points of frame n + 1 meet their deadlines before the last
+// large-scale points of frame n, the records of the two frames interleave in ring order,
+// and queries of frame n + 1 wait on the same bucket for the last inserts of frame n
 static task automatic test_match_interleave(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   int total = 0;
   env.reset_dut();
-  foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+  foreach (env.allow_drop[k]) begin
+    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+    env.allow_drop[k][DROP_STALE] = 1'b1;
+  end
   cfg = match_cfg(env, 0, 128, 64, 1);
-  cfg.max_pts = 200;
-  cfg.th_init = 32'h1_0000;
+  cfg.max_pts = 250;
+  cfg.th_init = 32'h4000;
   cfg.th_min = cfg.th_init;
   cfg.th_max = cfg.th_init;
   cfg.match_shift = 7;
@@ -311,7 +316,9 @@ static task automatic test_match_interleave(bs_tb_env env);
   cfg.fit_window();
   bs_tb_match_scoreboard::place(cfg);
   env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3400, 5, 1.0, 0, 2 * cfg.line_period);
+  for (int f = 0; f < 5; f++)
+    env.send_frame(0, dotted_frame(env, 128, 64, 3400, 1.0 * real'(f), 6, "mixed"),
+                   2 * cfg.line_period);
   env.finish_checks();
   total = interleavings(env, 0);
   bs_tb_log::info($sformatf("MATCH interleave: %0d places where ring order goes back a frame", total));
