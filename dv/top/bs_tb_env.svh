@@ -246,9 +246,12 @@ class bs_tb_env;
   endfunction
 
   task send(int stream, bs_tb_camera_job job);
-    int number = cameras[stream].frames_started + cameras[stream].pending - model.refused[stream];
-    scoreboard.note_frame(stream, number, job.frame);
+    scoreboard.note_frame(stream, cameras[stream].frames_started + cameras[stream].pending -
+                          model.refused[stream], job.frame);
     if (cfg[stream].enable) begin
+      // A frame in progress counts in frames_started and is still pending
+      int number = cameras[stream].frames_started + cameras[stream].pending -
+          model.refused[stream] - ((cameras[stream].busy && cameras[stream].sof_sent) ? 1 : 0);
       match.note_frame(stream, number, cfg[stream]);
       if (job.early_tuser_row >= 0) match.note_frame(stream, number + 1, cfg[stream]);
     end

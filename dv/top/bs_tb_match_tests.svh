@@ -557,6 +557,11 @@ static task automatic test_match_camera_stop(bs_tb_env env);
   cfg = match_cfg(env, 0, 128, 64, 1);
   env.configure(0, cfg);
   send_moving(env, 0, "texture", 3900, 2);
+
+  // The model does not follow a cut frame, so records are compared with it up to here
+  wait_frames_done(env, 0, 2, 2_000_000);
+  env.wait_cycles(2000);
+  env.scoreboard.tlm_checks = 1'b0;
   job = env.make_job(0, bs_tb_frame::generate_frame(env.build_dir, "texture", 128, 64, 3900,
                                                     4.0, 1.0, 1.0));
   job.last_row = 50;
@@ -678,7 +683,7 @@ static task automatic test_match_random(bs_tb_env env);
   for (int f = 0; f < frames; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
       int change = (f == 0) ? 0 : $urandom_range(5);
-      bs_tb_stream_cfg cfg;
+      bs_tb_stream_cfg cfg = null;
       if (change <= 1) begin
         cfg = new(k);
         cfg.max_width = env.build.max_width < 192 ? env.build.max_width : 192;
