@@ -144,9 +144,11 @@ Load contract
 
 Within the ingress contract, the stale rule keeps at most two frames of a stream live,
 and every record of frame n - 1 is issued before the first record of frame n + 1, so a
-frame's first record always finds its region released. The pending queue then holds only
+frame's first record always finds its region released. The pending queue then holds the
 records in flight, at most eight, because the writer has at most eight bursts
-outstanding.
+outstanding, and the few committed ones that the insert stage has not reached yet. The
+insert stage takes one record every nine cycles, the rate at which records leave on W, so
+that backlog does not grow.
 
 Timing and throughput
 ---------------------
@@ -157,6 +159,36 @@ when one is ready. At ``VISIT_MAX`` = 128 that is one query per 144 cycles or be
 faster than the pool's one record per 214 cycles. From a query's start to its entry on
 ``bs_mentry_if`` takes at most V + 32 cycles, and the entry then waits only for the
 writer.
+
+The engine stays within both bounds. The figures below count from the cycle in which
+``q_valid`` and ``q_ready`` are both high, with the writer always ready. The next query
+can start in the cycle given, and the entry is valid on ``bs_mentry_if`` in the cycle
+given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Query
+     - Next start
+     - Entry valid
+   * - No previous frame
+     - 5
+     - 17
+   * - Nine walked buckets, all empty (V = 0)
+     - 15
+     - 27
+   * - V > 0 visits, all in the last of nine walked buckets
+     - V + 14
+     - V + 26
+   * - 200 entries in one bucket, ``VISIT_MAX`` = 128
+     - 142
+     - 154
+
+The last two rows are the worst cases, because a bucket's visits cannot start before its
+head has arrived. The engine's testbench measured them, and 16 back-to-back queries on
+the full bucket took 139.9 cycles each on average, half of them with the full bucket in
+the middle of the nine.
 
 The output settings of a stream switch (``out_epoch`` of the scheduler's ledger) only
 when the matcher holds no record of the stream that it took and that has not yet ended
@@ -234,27 +266,39 @@ Head clearing
 
 RAM contents survive reset. After reset every region of every stream is cleared, the
 three regions of a stream one after the other, one head per cycle, and a region takes no
-insert before its clear has finished. A released region is cleared at once. The clear
-writes share the head RAM's write port with the inserts, which go first.
+insert before its clear has finished. A released region is cleared as soon as the
+stream's earlier clears have finished. The clear writes share the head RAM's write port
+with the inserts, which go first.
 
 Insert pipeline
 ^^^^^^^^^^^^^^^
 
 The insert stage takes the oldest committed keypoint of the streams in round robin, reads
 its nine words from the pending queue, finds or takes its frame's region, reads the
-bucket head, and writes the entry and the head. It starts the next insert only after the
-head write, so two inserts into one bucket never overlap. A frame done is taken by the
-frames module once every committed record of that frame tag has passed the insert stage,
-and it pushes a done marker into the stream's query order behind the frame's queries.
+bucket head, and writes the entry and the head in one cycle. The next insert starts
+reading its words with the last word read of the one before, once that one's head read
+has gone out. Its own head read then comes at least two cycles after the earlier head
+write, so two inserts into one bucket never overlap, and the stage starts an insert every
+nine cycles when the compare engine leaves the head port free.
+
+A frame done is taken by the frames module once every committed record of that frame tag
+has passed the insert stage, and it pushes a done marker into the stream's query order
+behind the frame's queries. The dones of a stream are taken in frame order. The ledger
+can report frame n + 1 before frame n when their tags differ (a record of frame n held
+long in the writer), and the done of frame n + 1 then waits for that of frame n.
 
 Query order
 ^^^^^^^^^^^
 
 One RAM holds a FIFO per stream of ``MATCH_QDEPTH`` = ``2 * MATCH_PTS`` elements, each a
-query (the region of the record, whose slot is the region's next query slot) or a done
-marker (the frame number). An insert whose stream's FIFO is full waits. A query at the
-head is ready when its previous frame is complete for matching. A done marker of frame n
-leaves the head once it gets there and the walker holds no query, releases every region
+query (the region and slot of the record) or a done marker (the frame number). An insert
+waits while its stream's FIFO has fewer than six free places, and a done marker waits
+while the free places would not cover the inserts under way, so the last four places
+are left to markers and no push ever finds the FIFO full. A query at the head is ready
+when its previous frame is complete for matching. Ready heads are judged a cycle ahead,
+and a query reaches the compare engine's input two cycles after it became ready at the
+head. A done marker of frame n leaves the head once it gets there and the compare engine
+holds no query, neither walking nor waiting at its input, releases every region
 of the stream whose frame is n - 1 or older, and arms ``MATCH_DONE`` of the stream
 (below). ``HALT`` holds queries, not markers.
 
@@ -264,14 +308,34 @@ order, every entry of a query that started before it has ended in the writer.
 Compare engine
 ^^^^^^^^^^^^^^
 
-The walker reads the query's own entry (position, sign, ring index and components), then
-the heads of the walked buckets one per cycle, then visits entries one per clock. Each
-visited entry goes through the radius and sign test and the distance pipeline (squared
-differences, then a 64-input adder tree with one add per stage). The best stage keeps
-best and second best, the candidate count and the capped flag, and builds the entry in
-the cycle after the query's last visit leaves the pipeline. Entries wait in a four-place
-FIFO for ``bs_mentry_if.ready``. The walker does not start a query while that FIFO has
-no free place counting the queries in the pipeline.
+The walker takes a query in cycle 0 and reads the query's own entry (position, sign, ring
+index and components) in cycle 1. The row arrives in cycle 3, when the walker works out
+the query's bucket and which of its nine neighbours are walked, with the settings of the
+query's stream and epoch as they were in cycle 0. From cycle 4 it reads the heads of the
+walked buckets in walk order, one per cycle, and no other heads. A bucket's first visit
+can come in the cycle its head arrives, so cycle 6 at the earliest, and visits then
+follow one per clock. Heads that arrive while a bucket is still being visited wait in an
+eight-place buffer, so the next bucket starts in the cycle after the last visit of the
+one before, and an empty bucket costs no visit cycle. The walk ends in the cycle of its
+last read, its last visit or the arrival of its last head, whichever comes later, and
+``q_ready`` can rise in the next cycle. ``walking`` is high from the cycle after the
+start to the end of the walk. A query without a previous frame reads only its own entry
+and ends in cycle 4.
+
+Each visited entry goes through the radius and sign test and the distance pipeline,
+eight stages in all, which never stall. The descriptor side takes the 64 differences,
+their squares, then a 64-input adder tree with one add per stage. The radius side drops
+an entry whose ``|dx|`` or ``|dy|`` is above 16R, squares the 12-bit magnitudes, adds
+them and compares the sum with (16R)\ :sup:`2`. The best stage keeps best and second
+best, the candidate count and the capped flag. In the cycle after the query's last visit
+leaves the pipeline it multiplies ``RATIO`` by the second distance, and in the next it
+builds the entry and writes it into a four-place FIFO, 13 cycles after the end of the
+walk. The entry waits there for ``bs_mentry_if.ready``. A place in that FIFO is reserved
+when a query starts and freed when its entry leaves, and ``q_ready`` is low while all
+four are reserved, so nothing before the FIFO ever waits.
+
+The candidate count cannot reach its saturation at 255 within the settings, because
+``VISIT_MAX`` is at most 128.
 
 Reset
 -----
@@ -345,4 +409,7 @@ order, not always in consecutive cycles, and records of different streams never
 interleave. Every record whose beats arrived gets exactly one commit or one discard on its
 stream, in the order of the records, after its beat 8. ``commit_idx[k]`` is the record's
 ring index. A frame done follows the commit of the frame's last record by at least one
-cycle.
+cycle. The records of one stream that are in flight, from their beat 0 to their commit or
+discard, all belong to one epoch, because the output settings switch only when none of
+the stream's records is in the writer. Records of an epoch whose settings bank has
+``MATCH_EN`` clear are not captured, and their commits and discards are passed over.
