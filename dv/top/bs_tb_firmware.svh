@@ -396,9 +396,10 @@ endtask
 // Stream 0 runs a frame into a window of three records, so that FRAME_DONE, ERROR and the
 // window error bit are set and the counters hold values. With the stream quiet, action
 // writes whose byte 0 strobe is low must act as writes of zero, and writes to read-only
-// registers must change nothing.
+// registers must change nothing. The matcher takes every frame done, so MATCH_DONE is set
+// too although the stream does not match.
 static task automatic test_apb_actions(bs_tb_env env);
-  localparam logic [2:0] IrqBoth = 3'b101;
+  localparam logic [3:0] IrqSet = 4'b1101;
   bs_tb_stream_cfg cfg;
   bs_tb_stats first;
   bs_tb_stats second;
@@ -415,23 +416,27 @@ static task automatic test_apb_actions(bs_tb_env env);
   env.regs.swrite(0, SREG_IRQ_ENABLE, 32'h0);
   send_generated(env, 0, "texture", 1400);
   wait_stream_quiet(env, 0, 1, 400_000);
-  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqBoth), "after a frame with window drops");
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqSet), "after a frame with window drops");
   expect_sreg(env, 0, SREG_ERR_STATUS, 32'(1 << ERR_WINDOW), "after a frame with window drops");
 
   // W1C: a byte whose strobe is low clears nothing
   expect_write(env, 0, SREG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110, 1'b0);
   expect_write(env, 0, SREG_ERR_STATUS, 32'hFFFF_FFFF, 4'b1110, 1'b0);
-  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqBoth), "after W1C with byte 0 not strobed");
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqSet), "after W1C with byte 0 not strobed");
   expect_sreg(env, 0, SREG_ERR_STATUS, 32'(1 << ERR_WINDOW), "after W1C with byte 0 not strobed");
 
   // W1C of one bit leaves the others
   expect_write(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_FRAME_DONE), 4'b0001, 1'b0);
-  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_ERROR), "after W1C of FRAME_DONE");
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqSet & ~(1 << IRQ_FRAME_DONE)),
+              "after W1C of FRAME_DONE");
   expect_write(env, 0, SREG_ERR_STATUS, 32'(1 << ERR_WINDOW), 4'b0001, 1'b0);
   expect_sreg(env, 0, SREG_ERR_STATUS, 32'h0, "after W1C of the window bit");
-  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_ERROR), "after W1C of ERR_STATUS");
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(IrqSet & ~(1 << IRQ_FRAME_DONE)),
+              "after W1C of ERR_STATUS");
   expect_write(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_ERROR), 4'b0001, 1'b0);
-  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'h0, "after W1C of ERROR");
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_MATCH_DONE), "after W1C of ERROR");
+  expect_write(env, 0, SREG_IRQ_STATUS, 32'(1 << IRQ_MATCH_DONE), 4'b0001, 1'b0);
+  expect_sreg(env, 0, SREG_IRQ_STATUS, 32'h0, "after W1C of MATCH_DONE");
   if (env.sys.irq[0] !== 1'b0) bs_tb_log::error("irq[0] high with IRQ_ENABLE 0");
 
   // STAT_CLEAR without byte 0, and writes to read-only registers, change nothing

@@ -261,6 +261,7 @@ class bs_tb_match_scoreboard;
     int stream = record.stream;
     int slot;
     if (ring == null || !used[stream]) return;
+    if (frames[stream].exists(record.frame_num())) ring = frames[stream][record.frame_num()].cfg;
     void'(ring_key_changed(record_ring[stream], $sformatf("%h/%0d", ring.ring_base, ring.ring_size)));
     slot = int'((record.addr - 64'(ring.ring_base)) / REC_BYTES);
     if (slot != record_ring[stream].acked % int'(ring.ring_size))
@@ -297,11 +298,16 @@ class bs_tb_match_scoreboard;
     return burst.id < build.num_streams && match_ring_of(burst.id, burst.addr) != null;
   endfunction
 
+  // The match ring of an entry is that of its record's settings, because a ring that keeps
+  // its base under new settings may still take entries of the old ones
   function void on_burst(bs_tb_axi_burst burst);
     int stream = burst.id;
     bs_tb_stream_cfg ring = match_ring_of(stream, burst.addr);
     bs_tb_match_entry entry = new();
     longint unsigned place_addr;
+    int number = int'(burst.data[0][31:16]);
+    if (frames[stream].exists(number) && frames[stream][number].cfg.match_en)
+      ring = frames[stream][number].cfg;
     if (ring_key_changed(match_ring[stream], $sformatf("%h/%0d", ring.match_base, ring.match_size)))
       bs_tb_log::debug($sformatf("stream %0d entries go to match ring %h", stream, ring.match_base));
     if (burst.len != 0)
@@ -661,11 +667,16 @@ class bs_tb_match_scoreboard;
       else begin
         missed++;
         bs_tb_log::error($sformatf(
-                         "stream %0d frame %0d: no MATCH_DONE after its frame done with its %0d entries resolved",
+                         "stream %0d frame %0d: no MATCH_DONE after its frame done with its %0d entries resolved (done counted by the snapshot of cycle %0d, the one before at %0d)",
                          stream,
                          frame.frame_num,
-                         need
+                         need,
+                         frame.done_seen,
+                         frame.before_done
                          ));
+        foreach (dones[stream][d])
+          bs_tb_log::info($sformatf("  MATCH_DONE cleared at cycle %0d, %0d entries resolved",
+                                    dones[stream][d].cleared, dones[stream][d].resolved));
       end
     end
     bs_tb_log::info($sformatf("stream %0d MATCH_DONE: %0d frames covered, %0d seen by the handler",

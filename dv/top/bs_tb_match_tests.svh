@@ -499,8 +499,19 @@ static task automatic test_match_halt_reset(bs_tb_env env);
   cfg.match_shift = 5;
   cfg.match_radius = 16;
   env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3800, 2, 1.0, 0, 2 * cfg.line_period);
-  env.wait_cycles(cfg.line_period * (64 + 50));
+  for (int f = 0; f < 2; f++)
+    env.send_frame(0, dotted_frame(env, width, 64, 3800, 1.0 * real'(f), 6), 2 * cfg.line_period);
+
+  // HALT right behind a commit of frame 1, while more of its points are in the engines
+  deadline = env.sys.cycle + 2_000_000;
+  forever begin
+    int seen = env.match.committed[0].size();
+    env.wait_cycles(1);
+    if (env.match.committed[0].size() > seen &&
+        env.match.committed[0][seen].record.frame_num() == 1 && seen > 40)
+      break;
+    if (env.sys.cycle > deadline) bs_tb_log::fatal("frame 1 committed no record");
+  end
   env.regs.set_halt(1'b1);
   deadline = env.sys.cycle + 200000;
   do begin
