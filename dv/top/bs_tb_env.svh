@@ -228,7 +228,7 @@ class bs_tb_env;
     if (arm + 1 < arm_start[stream].size() && arm_start[stream][arm+1] == start) return;
     ring_monitor.epoch_cfg[stream][epoch] = armed;
     scoreboard.halted[stream] = 1'b0;
-    match.arm_taken(stream);
+    match.arm_taken(stream, epoch, armed);
     ring_monitor.enabled[stream] = armed.enable;
     bs_tb_log::debug($sformatf("stream %0d arm taken, epoch %0d", stream, epoch));
   endtask

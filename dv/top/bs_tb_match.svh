@@ -126,8 +126,15 @@ class bs_tb_match_scoreboard;
   int matching_commits[4];
   bs_tb_match_ring_count record_ring[4];
 
-  // Match rings as configured, the entry in each slot, entries acknowledged in order
+  // Match rings and record rings as configured, the newest last, the entry in each slot,
+  // entries acknowledged in order
   bs_tb_stream_cfg match_rings[4][$];
+  bs_tb_stream_cfg record_rings[4][$];
+  int match_order[4][$];
+  int record_order[4][$];
+  int configured;
+  // Settings of each ring epoch, learnt when an arm is taken
+  bs_tb_stream_cfg epoch_cfg[4][4];
   bs_tb_match_ring_count match_ring[4];
   bs_tb_match_entry slots[longint unsigned];
   bs_tb_match_entry burst_entry[bs_tb_axi_burst];
@@ -207,17 +214,25 @@ class bs_tb_match_scoreboard;
   endfunction
 
   // Settings about to be written: +match turns matching on with the match ring right
-  // behind the record ring, and the window grows to hold it when it fitted the ring
+  // behind the record ring, and the window grows to hold it when it fitted the ring.
+  // +match_shift, +match_radius and +match_visit change the default walk.
   function void prepare(int stream, bs_tb_stream_cfg setting, bit arm);
     if (force_on && !setting.match_en) begin
       setting.match_en = 1'b1;
+      void'($value$plusargs("match_shift=%d", setting.match_shift));
+      void'($value$plusargs("match_radius=%d", setting.match_radius));
+      void'($value$plusargs("match_visit=%d", setting.match_visit));
       place(setting);
     end
+    configured++;
     if (setting.match_en) begin
       used[stream] = 1'b1;
       regs.match_regs = 1'b1;
       match_rings[stream].push_back(setting.copy());
+      match_order[stream].push_back(configured);
     end
+    record_rings[stream].push_back(setting.copy());
+    record_order[stream].push_back(configured);
     if (arm) generation[stream]++;
   endfunction
 
@@ -231,7 +246,8 @@ class bs_tb_match_scoreboard;
 
   // An arm taken lifts a bus error halt, and the producer index goes on from the entries
   // that were acknowledged
-  function void arm_taken(int stream);
+  function void arm_taken(int stream, int epoch, bs_tb_stream_cfg armed);
+    epoch_cfg[stream][epoch] = armed;
     if (!halted_seen[stream]) return;
     halted_seen[stream] = 1'b0;
     if (match_ring[stream] != null) match_ring[stream].issued = match_ring[stream].acked;
@@ -293,9 +309,23 @@ class bs_tb_match_scoreboard;
     return null;
   endfunction
 
-  // Bursts into a match ring are entries, every other burst is left to the record scoreboard
+  // Bursts into a match ring are entries, every other burst is left to the record scoreboard.
+  // Rings of older settings can overlap, so the newest ring that holds the address decides.
   function bit claims(bs_tb_axi_burst burst);
-    return burst.id < build.num_streams && match_ring_of(burst.id, burst.addr) != null;
+    int stream = burst.id;
+    int match_newest = -1;
+    int record_newest = -1;
+    if (stream >= build.num_streams) return 1'b0;
+    foreach (match_rings[stream][i]) begin
+      bs_tb_stream_cfg ring = match_rings[stream][i];
+      if (burst.addr >= 64'(ring.match_base) &&
+          burst.addr < 64'(ring.match_base) + 64'(ring.match_size) * MATCH_BYTES)
+        match_newest = match_order[stream][i];
+    end
+    foreach (record_rings[stream][i]) begin
+      if (record_rings[stream][i].in_ring(burst.addr)) record_newest = record_order[stream][i];
+    end
+    return match_newest > record_newest;
   endfunction
 
   // The match ring of an entry is that of its record's settings, because a ring that keeps
@@ -725,9 +755,14 @@ class bs_tb_match_scoreboard;
     int modulus;
     regs.sread(stream, SREG_MATCH_PROD, prod);
     count = written[stream].size();
-    ring = current_ring(stream);
-    if (match_ring[stream] == null || ring == null) return;
-    in_ring = match_ring[stream].acked;
+    ring = epoch_cfg[stream][prod[17:16]];
+    if (ring == null) return;
+
+    // A ring that took no entry yet holds none of those acknowledged
+    if (match_ring[stream] != null &&
+        match_ring[stream].key == $sformatf("%h/%0d", ring.match_base, ring.match_size))
+      in_ring = match_ring[stream].acked;
+    else in_ring = 0;
     modulus = 2 * int'(ring.match_size);
     lag = (in_ring - int'(prod[15:0]) + 2 * modulus) % modulus;
     if (lag > 4) begin
@@ -807,7 +842,8 @@ class bs_tb_match_scoreboard;
       consumer[stream] = int'(value[15:0]);
       consumed_ring[stream] = null;
     end
-    cfg = current_ring(stream);
+    cfg = epoch_cfg[stream][epoch];
+    if (cfg == null) cfg = current_ring(stream);
     if (cfg == null || index == consumer[stream]) return;
     take(stream, cfg, consumer[stream], index);
     consumer[stream] = index;
