@@ -584,7 +584,8 @@ reach the block whole.
        change of ``CYCLES``.
    * - Action registers and read-only registers with live values. One stream runs a frame
        into a window of three records, so that ``FRAME_DONE``, ``ERROR`` and the window
-       error bit are set and its counters hold values, and is then quiet.
+       error bit are set and its counters hold values, and is then quiet. The matcher takes
+       every frame done, so ``MATCH_DONE`` is set too, although the stream does not match.
      - ``top_apb_actions``
      - W1C writes and ``STAT_CLEAR`` with the strobe of byte 0 low clear nothing, a W1C
        of one bit leaves the others, writes to ``EPOCH``, the ring and ``THRESHOLD``
@@ -697,12 +698,13 @@ events go to the model right behind the last record of their frame.
        snapshot read ``0xE4`` to ``0xF8``. With ``+match`` every stream gets ``MATCH_EN``,
        ``SIGN``, k = 5, R = 16, ``VISIT_MAX`` = 128 and ``RATIO`` = 164, and a ring of 64
        entries right behind its record ring. A window that fitted the record ring grows to
-       hold it.
+       hold it. ``+match_shift``, ``+match_radius`` and ``+match_visit`` change the walk.
    * - Entry scoreboard
-     - A burst into a match ring of its stream is an entry. It must be one beat, inside
-       the window, and at ``MATCH_BASE + 16 * (i mod M)`` with i the entries acknowledged
-       and in flight in that ring, and it may not overwrite an entry that software has not
-       read. An entry is written when its response is OKAY. An error response halts the
+     - A burst into a match ring of its stream is an entry, unless the ring of a newer
+       setting holds records there. It must be one beat, inside the window, and at
+       ``MATCH_BASE + 16 * (i mod M)`` in the match ring of its record's settings, with i
+       the entries acknowledged and in flight in that ring since it took effect, and it
+       may not overwrite an entry that software has not read. An entry is written when its response is OKAY. An error response halts the
        stream for the record scoreboard too, as a record's does.
    * - Entry rules
      - Without the model: every written entry names a committed record of matching
@@ -727,7 +729,8 @@ events go to the model right behind the last record of their frame.
        per stream.
    * - ``MATCH_DONE`` handler
      - Polls ``IRQ_STATUS`` (``MATCH_DONE`` is left out of ``IRQ_ENABLE``), and when the bit
-       is set clears it, reads ``MATCH_PROD`` and takes a statistics snapshot. After the
+       is set clears it, reads ``MATCH_PROD`` (which must lag the entries acknowledged in
+       the ring of its epoch by at most 4) and takes a statistics snapshot. After the
        snapshot that first counts a frame of matching settings done, some ``MATCH_DONE``
        cleared after the snapshot before it must be followed by a ``MATCH_PROD`` and drop
        count that cover every entry of the model up to the last record of that frame. A
@@ -824,7 +827,9 @@ have a true match within the radius.
      - ``top_match_random_1``, ``_2``, ``_reset``, ``_layout``
      - Entries bit-exact, statistics and ``MATCH_DONE`` as above, record checks as in
        ``top_random``
-   * - Record targets with matching on for every stream at ``VISIT_MAX`` 128
+   * - Record targets with matching on for every stream at ``VISIT_MAX`` 128, with
+       buckets of 128 pixels and a radius of 128, so that a walk takes in the whole
+       previous frame and most walks are capped
      - ``top_perf_engine_match``, ``top_perf_pool_match``, ``top_share_high_match``,
        ``top_share_low_match``
      - The thresholds of the same tests without matching (640 and 214 cycles per record,
