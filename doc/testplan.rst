@@ -700,8 +700,9 @@ events go to the model right behind the last record of their frame.
        entries right behind its record ring. A window that fitted the record ring grows to
        hold it. ``+match_shift``, ``+match_radius`` and ``+match_visit`` change the walk.
    * - Entry scoreboard
-     - A burst into a match ring of its stream is an entry, unless the ring of a newer
-       setting holds records there. It must be one beat, inside the window, and at
+     - A single-beat burst into the match ring of the settings of the frame it names is
+       an entry, because the rings of settings that follow each other can overlap while
+       the old ones drain. It must be one beat, inside the window, and at
        ``MATCH_BASE + 16 * (i mod M)`` in the match ring of its record's settings, with i
        the entries acknowledged and in flight in that ring since it took effect, and it
        may not overwrite an entry that software has not read. An entry is written when its response is OKAY. An error response halts the
@@ -829,7 +830,7 @@ have a true match within the radius.
        ``top_random``
    * - Record targets with matching on for every stream at ``VISIT_MAX`` 128, with
        buckets of 128 pixels and a radius of 128, so that a walk takes in the whole
-       previous frame and most walks are capped
+       previous frame up to ``VISIT_MAX``
      - ``top_perf_engine_match``, ``top_perf_pool_match``, ``top_share_high_match``,
        ``top_share_low_match``
      - The thresholds of the same tests without matching (640 and 214 cycles per record,

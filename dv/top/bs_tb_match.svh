@@ -310,12 +310,20 @@ class bs_tb_match_scoreboard;
   endfunction
 
   // Bursts into a match ring are entries, every other burst is left to the record scoreboard.
-  // Rings of older settings can overlap, so the newest ring that holds the address decides.
+  // Rings of settings that follow each other can overlap while the old ones drain, so an
+  // entry is a single beat inside the match ring of the settings of the frame it names.
+  // Without such a frame, the newest ring that holds the address decides.
   function bit claims(bs_tb_axi_burst burst);
     int stream = burst.id;
+    int number = int'(burst.data[0][31:16]);
     int match_newest = -1;
     int record_newest = -1;
-    if (stream >= build.num_streams) return 1'b0;
+    if (stream >= build.num_streams || burst.len != 0) return 1'b0;
+    if (frames[stream].exists(number)) begin
+      bs_tb_stream_cfg ring = frames[stream][number].cfg;
+      return ring.match_en && burst.addr >= 64'(ring.match_base) &&
+          burst.addr < 64'(ring.match_base) + 64'(ring.match_size) * MATCH_BYTES;
+    end
     foreach (match_rings[stream][i]) begin
       bs_tb_stream_cfg ring = match_rings[stream][i];
       if (burst.addr >= 64'(ring.match_base) &&

@@ -718,6 +718,7 @@ static task automatic test_match_random(bs_tb_env env);
         cfg.match_visit = $urandom_range(3) == 0 ? 128 : $urandom_range(128, 1);
         cfg.match_ratio = $urandom_range(255);
         cfg.match_size = $urandom_range(3) == 0 ? $urandom_range(8, 2) : $urandom_range(256, 16);
+        cfg.fit_window();
         bs_tb_match_scoreboard::place(cfg);
         bs_tb_log::info($sformatf("frame %0d stream %0d: %s, match sign %0d k %0d R %0d visits %0d ratio %0d ring %0d",
                                   f, k, cfg.sprint(), cfg.match_sign, cfg.match_shift,
