@@ -228,7 +228,7 @@ class bs_tb_env;
     if (arm + 1 < arm_start[stream].size() && arm_start[stream][arm+1] == start) return;
     ring_monitor.epoch_cfg[stream][epoch] = armed;
     scoreboard.halted[stream] = 1'b0;
-    match.arm_taken(stream);
+    match.arm_taken(stream, epoch, armed);
     ring_monitor.enabled[stream] = armed.enable;
     bs_tb_log::debug($sformatf("stream %0d arm taken, epoch %0d", stream, epoch));
   endtask
@@ -246,9 +246,12 @@ class bs_tb_env;
   endfunction
 
   task send(int stream, bs_tb_camera_job job);
-    int number = cameras[stream].frames_started + cameras[stream].pending - model.refused[stream];
-    scoreboard.note_frame(stream, number, job.frame);
+    scoreboard.note_frame(stream, cameras[stream].frames_started + cameras[stream].pending -
+                          model.refused[stream], job.frame);
     if (cfg[stream].enable) begin
+      // A frame in progress counts in frames_started and is still pending
+      int number = cameras[stream].frames_started + cameras[stream].pending -
+          model.refused[stream] - ((cameras[stream].busy && cameras[stream].sof_sent) ? 1 : 0);
       match.note_frame(stream, number, cfg[stream]);
       if (job.early_tuser_row >= 0) match.note_frame(stream, number + 1, cfg[stream]);
     end

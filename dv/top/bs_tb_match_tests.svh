@@ -40,9 +40,10 @@ endfunction
 // A moving scene with a lattice of bright dots stamped on it, for many keypoints per frame
 // whose descriptors still differ
 static function automatic bs_tb_frame dotted_frame(bs_tb_env env, int width, int height, int seed,
-                                                   real angle, int spacing);
-  bs_tb_frame frame = bs_tb_frame::generate_frame(env.build_dir, "texture", width, height, seed,
-                                                  angle, 1.0, 1.0);
+                                                   real angle, int spacing,
+                                                   string kind = "texture");
+  bs_tb_frame frame = bs_tb_frame::generate_frame(env.build_dir, kind, width, height, seed, angle,
+                                                  1.0, 1.0);
   for (int y = spacing / 2; y < height; y += spacing) begin
     for (int x = spacing / 2; x < width; x += spacing) frame.pix[y*width+x] = 8'd230;
   end
@@ -291,17 +292,21 @@ static task automatic test_match_ring_full(bs_tb_env env);
   env.finish();
 endtask
 
-// Dense frames back to back on one engine, all keypoints in one bucket: the records of
-// frame n + 1 and n interleave in ring order, and queries of frame n + 1 wait on the same
-// bucket for the last inserts of frame n
+// Dense frames back to back on one engine, all keypoints in one bucket: the engine falls
+// behind, so that the first points of frame n + 1 meet their deadlines before the last
+// large-scale points of frame n, the records of the two frames interleave in ring order,
+// and queries of frame n + 1 wait on the same bucket for the last inserts of frame n
 static task automatic test_match_interleave(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   int total = 0;
   env.reset_dut();
-  foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+  foreach (env.allow_drop[k]) begin
+    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+    env.allow_drop[k][DROP_STALE] = 1'b1;
+  end
   cfg = match_cfg(env, 0, 128, 64, 1);
-  cfg.max_pts = 200;
-  cfg.th_init = 32'h1_0000;
+  cfg.max_pts = 250;
+  cfg.th_init = 32'h4000;
   cfg.th_min = cfg.th_init;
   cfg.th_max = cfg.th_init;
   cfg.match_shift = 7;
@@ -311,7 +316,9 @@ static task automatic test_match_interleave(bs_tb_env env);
   cfg.fit_window();
   bs_tb_match_scoreboard::place(cfg);
   env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3400, 5, 1.0, 0, 2 * cfg.line_period);
+  for (int f = 0; f < 5; f++)
+    env.send_frame(0, dotted_frame(env, 128, 64, 3400, 1.0 * real'(f), 6, "mixed"),
+                   2 * cfg.line_period);
   env.finish_checks();
   total = interleavings(env, 0);
   bs_tb_log::info($sformatf("MATCH interleave: %0d places where ring order goes back a frame", total));
@@ -492,8 +499,19 @@ static task automatic test_match_halt_reset(bs_tb_env env);
   cfg.match_shift = 5;
   cfg.match_radius = 16;
   env.configure(0, cfg);
-  send_moving(env, 0, "texture", 3800, 2, 1.0, 0, 2 * cfg.line_period);
-  env.wait_cycles(cfg.line_period * (64 + 50));
+  for (int f = 0; f < 2; f++)
+    env.send_frame(0, dotted_frame(env, width, 64, 3800, 1.0 * real'(f), 6), 2 * cfg.line_period);
+
+  // HALT right behind a commit of frame 1, while more of its points are in the engines
+  deadline = env.sys.cycle + 2_000_000;
+  forever begin
+    int seen = env.match.committed[0].size();
+    env.wait_cycles(1);
+    if (env.match.committed[0].size() > seen &&
+        env.match.committed[0][seen].record.frame_num() == 1 && seen > 40)
+      break;
+    if (env.sys.cycle > deadline) bs_tb_log::fatal("frame 1 committed no record");
+  end
   env.regs.set_halt(1'b1);
   deadline = env.sys.cycle + 200000;
   do begin
@@ -550,6 +568,11 @@ static task automatic test_match_camera_stop(bs_tb_env env);
   cfg = match_cfg(env, 0, 128, 64, 1);
   env.configure(0, cfg);
   send_moving(env, 0, "texture", 3900, 2);
+
+  // The model does not follow a cut frame, so records are compared with it up to here
+  wait_frames_done(env, 0, 2, 2_000_000);
+  env.wait_cycles(2000);
+  env.scoreboard.tlm_checks = 1'b0;
   job = env.make_job(0, bs_tb_frame::generate_frame(env.build_dir, "texture", 128, 64, 3900,
                                                     4.0, 1.0, 1.0));
   job.last_row = 50;
@@ -671,7 +694,7 @@ static task automatic test_match_random(bs_tb_env env);
   for (int f = 0; f < frames; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
       int change = (f == 0) ? 0 : $urandom_range(5);
-      bs_tb_stream_cfg cfg;
+      bs_tb_stream_cfg cfg = null;
       if (change <= 1) begin
         cfg = new(k);
         cfg.max_width = env.build.max_width < 192 ? env.build.max_width : 192;
@@ -695,6 +718,7 @@ static task automatic test_match_random(bs_tb_env env);
         cfg.match_visit = $urandom_range(3) == 0 ? 128 : $urandom_range(128, 1);
         cfg.match_ratio = $urandom_range(255);
         cfg.match_size = $urandom_range(3) == 0 ? $urandom_range(8, 2) : $urandom_range(256, 16);
+        cfg.fit_window();
         bs_tb_match_scoreboard::place(cfg);
         bs_tb_log::info($sformatf("frame %0d stream %0d: %s, match sign %0d k %0d R %0d visits %0d ratio %0d ring %0d",
                                   f, k, cfg.sprint(), cfg.match_sign, cfg.match_shift,
