@@ -33,7 +33,7 @@ BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "mutants")).resolve()
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 TABLE_SIZE = 30
 MIN_UNIT_ROWS = 4
-REQUIRED_UNITS = ["iig", "det", "nms", "msr", "adm", "sched", "sri", "ori", "desc", "norm", "wr", "regs"]
+REQUIRED_UNITS = ["iig", "det", "nms", "msr", "adm", "sched", "sri", "ori", "desc", "norm", "wr", "regs", "match"]
 MAX_WAIVED = 2
 UNIT_TESTS = {
     "iig": "dv/unit/fe/tests.txt", "det": "dv/unit/fe/tests.txt", "nms": "dv/unit/fe/tests.txt",
@@ -41,6 +41,7 @@ UNIT_TESTS = {
     "sri": "dv/unit/ori/tests.txt", "ori": "dv/unit/ori/tests.txt", "desc": "dv/unit/desc/tests.txt",
     "norm": "dv/unit/desc/tests.txt", "engine": "dv/unit/desc/tests.txt", "wr": "dv/unit/wr/tests.txt",
     "regs": "dv/unit/regs/tests.txt",
+    "match": "dv/unit/match/tests_engine.txt dv/unit/match/tests_table.txt",
 }
 # Folders a test build reads
 TREE = ["rtl", "dv", "syn/models"]
@@ -67,15 +68,29 @@ DECLARATION = re.compile(r"^\s*[a-z_][\w:]*\s*(\[[^\]]*\]\s*)+[a-z_]\w*\s*(\[[^\
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|localparam|logic|typedef|assert|assume|cover|bind|\`|function|endfunction|always|end|begin|genvar|for|else\s*begin)")
 
 
-def candidate_lines(units, exclude=()):
+def changed_lines(path, since):
+    """Numbers of the lines of the file that were added or changed after the given commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
+
+
+def candidate_lines(units, exclude=(), since=None):
     lines = []
     for unit in units:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            if path.name.endswith("_sva.sv") or "_pkg" in path.name:
+            # Checkers and their bindings are no logic of the unit
+            if path.name.endswith(("_sva.sv", "_bind.sv")) or "_pkg" in path.name:
                 continue
             if str(path.relative_to(ROOT)) in exclude:
                 continue
+            changed = changed_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if changed is not None and number not in changed:
+                    continue
                 # Generate conditions are elaborated once and are no one-line fault of the logic
                 if SKIP.match(text) or GENERATE.search(text) or DECLARATION.match(text) or not text.strip():
                     continue
@@ -143,7 +158,7 @@ def draw(args):
         wants = [(args.units, {"control": args.count - data, "data": data})]
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     for units, want in wants:
-        pool = [c for c in candidate_lines(units, args.exclude) if (c[1], c[4].strip()) not in taken]
+        pool = [c for c in candidate_lines(units, args.exclude, args.since) if (c[1], c[4].strip()) not in taken]
         picked = {"control": [], "data": []}
         for unit, file, number, kind, text in shuffled(pool, args.seed):
             new = mutate(text)
@@ -314,7 +329,7 @@ def unit_tests(unit, tests, earlier):
     """A unit's tests, cheapest first: the unit's own tests, then by the times of an earlier
     test run where given, else the tests of the list's first build first, shortest cycle
     count first."""
-    names = [line.split()[0] for line in (ROOT / UNIT_TESTS[unit]).read_text().splitlines()
+    names = [line.split()[0] for path in UNIT_TESTS[unit].split() for line in (ROOT / path).read_text().splitlines()
              if line.strip() and not line.startswith("#")]
     builds = []
     for name in names:
@@ -504,6 +519,8 @@ def main():
                         help="draw for each unit until it holds this many drawn rows (instead of --count)")
     p_draw.add_argument("--exclude", action="append", default=[], metavar="FILE",
                         help="leave out a file, for example one under change")
+    p_draw.add_argument("--since", metavar="COMMIT",
+                        help="draw only from lines added or changed after this commit")
     p_draw.add_argument("--seed", default="balasore")
     p_draw.add_argument("units", nargs="+")
     p_run = sub.add_parser("run", help="run every row against its test")
