@@ -305,7 +305,8 @@ def run_test(work, test, binary, timeout):
     """Run one test as the test runner would. Returns (passed, timed out, output)."""
     if test["flist"] == "cmd":
         command = ["bash", "-c", " ".join([test["top"]] + test["args"])]
-        env = dict(os.environ, BS_BUILD=str(work / "build"))
+        # An equivalence proof reads the unchanged RTL from the tree itself
+        env = dict(os.environ, BS_BUILD=str(work / "build"), BS_GOLD=str(ROOT))
     else:
         command = [str(binary)] + test["args"]
         env = None
@@ -453,14 +454,19 @@ def run(args):
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = dict(zip([r["id"] for r in order], pool.map(one, order)))
 
-    counts = dict.fromkeys(["killed", "survived", "waived", "gone", "unbuilt", "timeout", "untrusted"], 0)
+    counts = dict.fromkeys(["killed", "survived", "equivalent", "unproved", "waived", "gone", "unbuilt", "timeout",
+                            "untrusted"], 0)
     survivors = []
     live_units = {}
     for row in rows:
         outcome, test, found, spent, seconds = outcomes[row["id"]]
         waived = row.get("note", "").startswith("waived")
         where = f"{row['file']}:{found or row['line']}"
-        if outcome == "killed" and test in known:
+        # A row noted as equivalent names a proof as its test, which passes when the proof holds
+        if row.get("note", "").startswith("equivalent") and outcome in ("killed", "survived"):
+            outcome = "equivalent" if outcome == "survived" else "unproved"
+            detail = f"{test} {'proves' if outcome == 'equivalent' else 'does not prove'} the fault equivalent"
+        elif outcome == "killed" and test in known:
             outcome = "untrusted"
             detail = f"{test} is listed as failing without the fault, so its failure proves nothing"
         elif outcome == "killed":
@@ -505,8 +511,8 @@ def run(args):
           f"{usage.ru_utime + usage.ru_stime:.0f} processor seconds (Verilator {total['verilate']:.0f} s, "
           f"compile {total['compile']:.0f} s, tests {total['run']:.0f} s, summed over rows), "
           + ", ".join(f"{value} {key}" for key, value in counts.items()))
-    failed = sum(counts[k] for k in ("survived", "gone", "unbuilt", "timeout", "untrusted")) + len(problems)
-    print(f"{counts['killed']} passed, {failed} failed")
+    failed = sum(counts[k] for k in ("survived", "unproved", "gone", "unbuilt", "timeout", "untrusted")) + len(problems)
+    print(f"{counts['killed'] + counts['equivalent']} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
