@@ -1523,7 +1523,7 @@ Bitwuzla.
 Mutation table
 --------------
 
-``dv/mutants/table.tsv`` holds 54 one-line faults in the RTL. These are deliberate test
+``dv/mutants/table.tsv`` holds 68 one-line faults in the RTL, 34 of them in control logic. These are deliberate test
 bugs: each is applied to a copy of the tree and run against the test named in its row,
 and the shipped RTL never contains them. A fault is caught when that test fails on a
 check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no
@@ -1547,6 +1547,13 @@ place. A mutant run now counts such a fault as one that does not build. Rows 14 
 left the table when the suppression row buffer (``bs_nms_rows``) was rewritten, and
 rows 59 and 60 were drawn in their place with ``draw --count 2``, from the suppression
 files that were not under change.
+
+Rows 61 to 74 came with previous-frame matching. Eight were drawn from the matcher with
+``draw --per-unit 8 match``, and three each from the lines of ``bs_wr`` and ``bs_regs``
+added or changed since release 1.0, with ``draw --count 3 --since ac3708f``. The script
+keeps the whole table half in control logic, so the writer and the registers got one
+control row each. Checker bindings (``*_bind.sv``) are no longer drawn, because a fault
+there changes a checker and not the logic.
 
 Rows 53 to 55 are picked by hand, one for each property that carries correctness. Their
 note starts with ``property``.
@@ -1598,6 +1605,19 @@ token, because that wait always outlasted the queue's fixed gap of 12 cycles aft
 token, which the row shortened. The gap counter was then removed as redundant, and the
 row left the table with its line. No row was drawn in its place, because the
 suppression unit keeps seven.
+
+Row 63 survived every matcher unit test. It turns the round-robin pointer of the query
+order (``bs_match_order``) only on cycles without a take, which changes which stream is
+served next but loses no query. We added ``match_table_round_robin``, which binds a
+checker into the order module and requires every take after the first to go to the
+first candidate past the stream taken last. It runs the four-stream table test, in which
+328 of 394 takes have more than one candidate, and fails under row 63 when stream 3 is
+taken after stream 0 with stream 1 waiting. Row 70 sets a signal that only gathers
+unused inputs for lint and that nothing reads. It is proved equivalent rather than
+waived. Its test, ``wr_unbuilt_cons_eqy`` in ``dv/mutants/tests.txt``, runs eqy on
+``bs_wr`` at the default sizes, the RTL of the tree against the mutated copy, with the
+unchanged submodules as black boxes. A row whose note starts with ``equivalent`` passes
+when its proof holds and fails when it does not.
 
 ``make mutants`` builds each row's file list exactly as ``make test`` builds it, with
 coverage and ``-O1``, so that the objects of the test build can be reused. The test runner
