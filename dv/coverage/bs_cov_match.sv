@@ -32,6 +32,12 @@ module bs_cov_match
     input logic [   STREAM_W-1:0]               ns_stream,
     input logic [FRAME_NUM_W-1:0]               ns_frame,
 
+    // Record beats as the capture registers them
+    input logic                   beat_valid,
+    input logic [   STREAM_W-1:0] beat_stream,
+    input logic [     BEAT_W-1:0] beat_num,
+    input logic [FRAME_NUM_W-1:0] beat_frame,
+
     // Query order
     input logic                   push_valid,
     input logic                   started,
@@ -78,27 +84,29 @@ module bs_cov_match
     else queued <= queued + int'(push_valid) - int'(started);
   end
 
-  // Done markers of frames that stored no keypoint, until their MATCH_DONE
-  logic                   release_empty;
-  logic [NUM_STREAMS-1:0] empty_armed;
+  // Done markers of frames that sent no record, until their MATCH_DONE. At most two
+  // frames of a stream are live, so the frame tag tells them apart.
+  logic [NUM_STREAMS-1:0][(1<<FTAG_W)-1:0] sent;
+  logic                                    release_empty;
+  logic [NUM_STREAMS-1:0]                  empty_armed;
 
-  always_comb begin
-    release_empty = release_valid;
-    for (int r = 0; r < MATCH_REGIONS; r++) begin
-      if ((regions[release_stream][r].state == REGION_HELD)
-          && (regions[release_stream][r].frame_num == release_frame)) begin
-        release_empty = 1'b0;
-      end
-    end
-  end
+  assign release_empty = release_valid && !sent[release_stream][release_frame[FTAG_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sent <= '0;
       empty_armed <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (release_valid && (32'(release_stream) == k)) empty_armed[k] <= release_empty;
-        else if (match_done[k]) empty_armed[k] <= 1'b0;
+        if (release_valid && (32'(release_stream) == k)) begin
+          sent[k][release_frame[FTAG_W-1:0]] <= 1'b0;
+          empty_armed[k] <= release_empty;
+        end else if (match_done[k]) begin
+          empty_armed[k] <= 1'b0;
+        end
+        if (beat_valid && (beat_num == '0) && (32'(beat_stream) == k)) begin
+          sent[k][beat_frame[FTAG_W-1:0]] <= 1'b1;
+        end
       end
     end
   end
@@ -157,6 +165,10 @@ bind bs_match bs_cov_match #(
     .ns_valid      (ns_valid),
     .ns_stream     (ns_stream),
     .ns_frame      (ns_frame),
+    .beat_valid    (u_capture.beat_valid),
+    .beat_stream   (u_capture.beat_stream),
+    .beat_num      (u_capture.beat_num),
+    .beat_frame    (u_capture.rec_hdr.frame_num),
     .push_valid    (push_valid),
     .started       (q_valid && q_ready),
     .query_ready   (u_order.ready & ~u_order.ready_marker),
