@@ -185,7 +185,20 @@ def plan_points(user, merged_tests):
                         ("ring wrap", "cp_ring_wrap"), ("ring full", "cp_ring_full"),
                         ("consumer write of a stale epoch", "cp_stale_epoch"),
                         ("ring moved by a re-arm", "cp_ring_moved"),
-                        ("ring kept by a re-arm", "cp_ring_kept")]:
+                        ("ring kept by a re-arm", "cp_ring_kept"),
+                        ("match walk capped at VISIT_MAX", "cp_match_capped"),
+                        ("match candidate at the best distance", "cp_match_tie"),
+                        ("match record over MATCH_PTS not stored", "cp_match_over_pts"),
+                        ("match keypoints waiting for a held region", "cp_match_wait_held"),
+                        ("match keypoints waiting for a region clear", "cp_match_wait_clear"),
+                        ("match keypoint removed from a full pending queue", "cp_match_pend_full"),
+                        ("match entry dropped by a full match ring", "cp_match_ring_full"),
+                        ("match entry dropped by the window", "cp_match_window"),
+                        ("error response to a match entry", "cp_match_bus_error"),
+                        ("MATCH_DONE of a frame without records", "cp_match_done_empty"),
+                        ("HALT holding a ready query", "cp_match_halt_query"),
+                        ("IDLE under HALT with queries waiting", "cp_match_halt_idle"),
+                        ("reset with queries waiting", "cp_match_reset_waiting")]:
         if name in bound:
             rows.append((point, bound[name] > 0, f"{name} {bound[name]} times"))
         else:
