@@ -858,6 +858,14 @@ drop counters read nonzero over APB (``cp_scale_0`` to ``cp_scale_3``, ``cp_octa
 ``cp_octant_7``, ``cp_outstanding_8``, ``cp_drop_deadline``, ``cp_drop_ring_full``,
 ``cp_drop_stale``, ``cp_drop_window``, ``cp_drop_bus_error``).
 
+The matcher's corner cases are cover properties as well. ``bs_cov_match`` is bound into
+``bs_match``, and ``bs_cov_match_walk`` and ``bs_cov_match_best`` into the compare
+engine's walker and best stage. They are not bound into ``bs_match_engine``, because the
+table testbench replaces that module with a test double. The drops of match entries and
+the error response to an entry are counted in ``bs_cov_wr``. Most of these points are
+reached by the matcher's and the writer's unit testbenches, because the top-level tests
+cannot time them (see Previous-frame matching).
+
 .. list-table::
    :header-rows: 1
 
@@ -878,6 +886,29 @@ drop counters read nonzero over APB (``cp_scale_0`` to ``cp_scale_3``, ``cp_octa
      - ``top_nms_hold``, counted by ``bs_tb_hold_probe``
    * - Ring moved by a re-arm, ring kept by a re-arm
      - ``top_reconfig``
+   * - Walk capped at ``VISIT_MAX`` (``cp_match_capped``), a candidate at the distance of
+       the best so far (``cp_match_tie``)
+     - ``match_engine_one_bucket``, ``match_engine_ties``, ``top_match_capped``,
+       ``top_match_ties``
+   * - Record of a frame past ``MATCH_PTS``, not stored (``cp_match_over_pts``)
+     - ``match_table_cut``. ``top_match_over_pts`` runs the layout build, which has no
+       coverage.
+   * - Committed keypoints held in the pending queue while their frame waits for a region
+       that an older frame holds (``cp_match_wait_held``) or that is being cleared
+       (``cp_match_wait_clear``), and one removed by a full pending queue
+       (``cp_match_pend_full``)
+     - ``match_table_streams``, ``match_table_early``, ``match_table_overload``
+   * - Match entry dropped by a full match ring (``cp_match_ring_full``) or by the window
+       (``cp_match_window``), error response to an entry (``cp_match_bus_error``)
+     - ``top_match_ring_full``, ``top_match_window_bus``, ``wr_entry_full``,
+       ``wr_entry_error``
+   * - ``MATCH_DONE`` of a frame that sent no record (``cp_match_done_empty``)
+     - ``top_match_prev_empty``, ``match_table_empty``
+   * - ``HALT`` holding a ready query (``cp_match_halt_query``), ``IDLE`` under ``HALT``
+       with queries waiting (``cp_match_halt_idle``)
+     - ``match_table_halt``
+   * - Reset with queries waiting (``cp_match_reset_waiting``)
+     - ``match_table_reset``
 
 Assumptions
 -----------
