@@ -336,7 +336,7 @@ rows marked M are that review's findings, and each changed the plan.
      - Three frame regions of ``MATCH_PTS`` (2560) per stream, taken in turn. A frame
        stores its first ``MATCH_PTS`` committed records, and the rest get no entry, are
        counted, and flag the next frame's entries ``PREV_CUT``.
-     - ``match_over_pts``, ``top_match_over_pts``
+     - ``match_cut``, ``match_cut_interleave``, ``top_match_over_pts``
    * - M2
      - ``GRID`` 1x1, k = 6, 200 keypoints of frame n - 1 in one bucket. With registered
        RAM outputs a link is usable two cycles after its read, so 128 visits on one list
@@ -346,8 +346,8 @@ rows marked M are that review's findings, and each changed the plan.
        holds the two newest entries and the count, so the walk alternates the chains at
        one visit per clock and moves to the next bucket without a gap. ``VISIT_MAX`` is 1
        to 128.
-     - ``match_one_bucket``, ``top_match_one_bucket``, ``top_perf_engine_match``,
-       ``top_perf_pool_match``
+     - ``match_engine_one_bucket``, ``match_one_bucket``, ``top_match_capped``,
+       ``top_perf_engine_match``, ``top_perf_pool_match``
    * - M3
      - Run 1 leaves the head of (region 0, bucket b) at entry 37. After reset, frame 0 of
        run 2 has nothing in b, and a query of frame 1 walks entry 37, now a record of
@@ -356,7 +356,8 @@ rows marked M are that review's findings, and each changed the plan.
      - Serious
      - Every region's heads are cleared after reset, and a region's heads are cleared
        again when it is released, before it takes an insert.
-     - ``match_reset_rerun``, ``top_match_reset_rerun``
+     - ``match_table_reset``, ``match_reset``, ``match_reset_small``,
+       ``match_table_wrap``, ``top_match_halt_reset``
    * - M4
      - With a circular table nearly full, record X of frame n + 1 is stored or not
        depending on whether frame n - 1 was released before X committed, which depends
@@ -366,7 +367,8 @@ rows marked M are that review's findings, and each changed the plan.
      - A frame takes the next region in turn and stores by ring order alone. A frame
        whose region is still held waits in the pending queue. Only an overflow of that
        queue, outside the load contract, depends on timing, and it is counted.
-     - ``match_interleave``, ``top_match_interleave``
+     - ``match_table_interleave``, ``match_interleave``, ``match_table_overload``,
+       ``top_match_interleave``
    * - M5
      - Frames n - 1 and n interleave. The last record of n - 1, in bucket b, commits at t
        and frame done follows at t + 1. A waiting query of n reads b's head at t + 2, but
@@ -376,19 +378,19 @@ rows marked M are that review's findings, and each changed the plan.
      - A frame done is taken only after every record of the frame committed before it
        has passed the insert pipeline, head write included, so a frame is complete for
        matching only after its last insert has landed.
-     - ``match_last_insert``, ``top_match_last_insert``
+     - ``match_table_interleave``, ``match_done_race``, ``top_match_interleave``
    * - M6
      - ``MATCH_DONE`` defined by a frame's last entry never comes for a frame without
        records.
      - Minor
      - ``MATCH_DONE`` follows the frame done once the entries of every record committed
        before it have been written or dropped, also with none.
-     - ``match_empty_frame``
+     - ``match_table_empty``, ``top_match_prev_empty``
    * - M7
      - If queries stopped by ``HALT`` held ``IDLE`` low, the reset procedure would hang.
      - Minor
      - Held and waiting queries do not hold ``IDLE`` low, and reset loses them.
-     - ``match_halt``, ``top_match_halt_reset``
+     - ``match_table_halt``, ``match_halt``, ``top_match_halt_reset``
    * - M8
      - The plan said records never wait, but new output settings wait for the old
        settings' entries.
@@ -396,4 +398,4 @@ rows marked M are that review's findings, and each changed the plan.
      - Stated in the interface specification, with the bound: ``VISIT_MAX`` + 16 cycles
        for each query waiting when the old settings' last record commits, plus the
        write of the last entry.
-     - ``top_match_rearm``
+     - ``top_match_width_change``, ``match_epochs``

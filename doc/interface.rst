@@ -680,7 +680,8 @@ size, as for the record ring, and ``MATCH_CONS`` writes carry the match ring epo
 
 ``MATCH_DONE`` is set when the newest frame done that the matcher has taken for the
 stream has every entry of a record committed before it written or dropped. This holds for
-a frame without records too. A handler that reads ``MATCH_PROD`` after ``MATCH_DONE``
+a frame without records too, and for every frame of a stream whose matching is off,
+which has no entries, so that there ``MATCH_DONE`` follows ``FRAME_DONE``. A handler that reads ``MATCH_PROD`` after ``MATCH_DONE``
 finds every entry of the frames done so far.
 
 The switch to new output settings waits for the matcher: it happens only once every
