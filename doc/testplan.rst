@@ -1631,6 +1631,10 @@ row. The test tree and the mutant copy keep their build folders at the same dept
 because Verilator's makefile names the source folders relative to the build folder. Run
 alone, without the objects of a test run, ``make mutants`` compiles each file list once
 and shares it between its rows in the same way.
+At ``8f5a284``, on two jobs and with the objects of a test run of the rows' tests, the 54
+earlier rows took 668 processor seconds and all 68 rows took 771, of which the eqy proof
+of row 70 took about 20. The wall-clock times (931 s and 548 s) depended more on the
+load of the shared machine than on the rows.
 
 Continuous integration
 ----------------------

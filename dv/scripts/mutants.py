@@ -7,7 +7,8 @@ applies. Rows are only ever added. run: finds each row's old text in its file (t
 occurrence nearest the recorded line), applies the fault to a copy of the tree, builds the
 test's file list as the test run does and runs the row's test there. The fault is killed
 when that test fails on a check, an assertion or the testbench's cycle watchdog; a build
-error or a wall-clock time-out is no kill."""
+error or a wall-clock time-out is no kill. A row whose note starts with "equivalent" names
+an equivalence proof as its test instead, and passes when the proof holds."""
 import argparse
 import csv
 import hashlib
@@ -178,6 +179,13 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}, "
           f"{sum(r['kind'] == 'control' for r in rows)} in control logic")
     return 0
+
+
+def proof_outcome(row, outcome):
+    """A row noted as equivalent names a proof as its test, which passes when the proof holds."""
+    if row.get("note", "").startswith("equivalent") and outcome in ("killed", "survived"):
+        return "equivalent" if outcome == "survived" else "unproved"
+    return outcome
 
 
 def locate(row, lines):
@@ -447,7 +455,7 @@ def run(args):
             if args.discover and outcome == "killed" and not row["test"]:
                 row["test"] = test
                 write_table(table)
-            print(f"finished {row['id']:>3} {outcome:9} {test:22} {seconds:5.0f} s (verilate "
+            print(f"finished {row['id']:>3} {proof_outcome(row, outcome):9} {test:22} {seconds:5.0f} s (verilate "
                   f"{spent['verilate']:.0f}, compile {spent['compile']:.0f}, run {spent['run']:.0f})", flush=True)
         return result
 
@@ -462,9 +470,8 @@ def run(args):
         outcome, test, found, spent, seconds = outcomes[row["id"]]
         waived = row.get("note", "").startswith("waived")
         where = f"{row['file']}:{found or row['line']}"
-        # A row noted as equivalent names a proof as its test, which passes when the proof holds
-        if row.get("note", "").startswith("equivalent") and outcome in ("killed", "survived"):
-            outcome = "equivalent" if outcome == "survived" else "unproved"
+        if proof_outcome(row, outcome) != outcome:
+            outcome = proof_outcome(row, outcome)
             detail = f"{test} {'proves' if outcome == 'equivalent' else 'does not prove'} the fault equivalent"
         elif outcome == "killed" and test in known:
             outcome = "untrusted"
