@@ -1633,8 +1633,8 @@ alone, without the objects of a test run, ``make mutants`` compiles each file li
 and shares it between its rows in the same way.
 At ``8f5a284``, on two jobs and with the objects of a test run of the rows' tests, the 54
 earlier rows took 668 processor seconds and all 68 rows took 771, of which the eqy proof
-of row 70 took about 20. The wall-clock times (931 s and 548 s) depended more on the
-load of the shared machine than on the rows.
+of row 70 took about 20. The wall-clock times (931 s and 548 s) depended more on other
+runs on the machine than on the rows.
 
 Continuous integration
 ----------------------
