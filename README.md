@@ -138,10 +138,9 @@ in Implementation.
 
 ## Measured results
 
-Targets are the requirements'. Each figure names the make target and test that measured
-it and the commit at which it was recorded. Every test named here passed with its
-threshold in the CI run at `915ae9f` (Test plan, Continuous integration), except
-`tlm_float_texture`, which fails on recall alone.
+Targets are the requirements' and, for matching, those of its specification. Each figure
+names the make target and test that measured it and the commit at which it was
+recorded. Figures of release 1.0 that the matcher does not touch keep their commit.
 
 | Figure | Target | Measured | Make target and test | Commit |
 |---|---|---|---|---|
@@ -149,17 +148,25 @@ threshold in the CI run at `915ae9f` (Test plan, Continuous integration), except
 | The same at the top level, B latency 300 | at most 640 | 580.6 | `make test`, `top_perf_engine` | `31371f6` |
 | Cycles per record across the pool, four streams saturated | at most 214 | 193.5 | `make test`, `top_perf_pool` | `cb65544` |
 | Pool utilization with one stream overloaded, weights 3, 1, 2, 2 | at least 0.90, no drop within the shares | 0.998 (overloaded at weight 3), 0.982 (at weight 1), no drop within the shares | `make test`, `top_share_high`, `top_share_low` | `a6a5848` |
-| Matched points within 0.1 pixel of the float model, model | 0.99 | 0.999 to 1.000 | `make test`, `tlm_float_*`, `tlm_recall_*` | `3840a48` |
-| Descriptor components within 2 LSB of the float model, model | 0.99 | 0.994 to 1.000 | `make test`, `tlm_float_*`, `tlm_recall_*` | `3840a48` |
-| Matching recall against the float model at equal precision | within 0.03 | 0.004 to 0.015 on 241 to 727 correspondences per set | `make test`, `tlm_recall_*` | `3840a48` |
+| Matched points within 0.1 pixel of the float model, model | 0.99 | 0.9992 to 1.0000 on 1,144 to 6,142 points per set | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
+| Descriptor components within 2 LSB of the float model, model | 0.99 | 0.9916 to 1.0000 | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
+| Matching recall against the float model at equal precision | within 0.03 | 0.000 to 0.014 on 549 to 799 correspondences per set | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
 | Points within 0.1 pixel and components within 2 LSB, block | 0.99 | 1.000 and 0.999 | `make test`, `top_accuracy` | `a6a5848` |
-| Records bit-exact against the transaction-level model | all | all compared | `make test`, top-level tests with `+tlm` | `915ae9f` |
-| RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached | `make coverage` | `915ae9f` |
-| Faults of the mutation table caught | 30, at most 2 waived | 54 rows: 52 caught, 2 waived as equivalent | `make mutants` | `915ae9f` |
-| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all | `make synth` | `f14b57a` |
-| Layout runs through every sign-off check at the current RTL | every unit | 39 runs: every unit and sub-unit of the layout build, glue included | `make pnr` | per run, Implementation, Layout runs |
-| Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros: 20 and 7 records on the two streams, all matched, with AXI backpressure | `make gate-top`, Verilator step | `8dbe521` |
-| Synthesized layout build, reset from X with every control output known | every control output known | passes | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
+| Records bit-exact against the transaction-level model | all | all compared | `make test`, top-level tests with `+tlm` | `37cf4cd` |
+| Match entries bit-exact against the matcher model | all | all compared, in 21 top-level tests with matching on | `make test`, `top_match_*` | `37cf4cd` |
+| Compare engine cycles per query, one bucket of 200 keypoints, `VISIT_MAX` 128 | at most visits + 16 (144) | 142 at most, 139.9 on average over 16 queries | `make test`, `match_engine_one_bucket` | `b09c087` |
+| The same at the top level, 240 keypoints in one bucket | at most visits + 16 | 134 per query over 15 back-to-back queries | `make test`, `top_match_capped` | `37cf4cd` |
+| Record targets with matching on every stream, `VISIT_MAX` 128 | 640, 214, 0.90 | 580.6, 193.4, 0.998 and 0.985 | `make test`, `top_perf_engine_match`, `top_perf_pool_match`, `top_share_high_match`, `top_share_low_match` | `37cf4cd` |
+| int8 best match equal to the exact int16 best match, ratio-passing queries, model | 0.99 | 1.000 on 426 to 994 queries per set | `make test`, `tlm_match_*` | `2be1dce` |
+| Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
+| RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
+| Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
+| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all (release 1.0 units) | `make synth` | `f14b57a` |
+| Layout runs through every sign-off check | every unit | 39 runs of release 1.0, every unit and sub-unit of its layout build. The matcher and the changed `bs_wr`, `bs_regs` and `bs_sched` glue are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
+| Matcher netlist against the RTL, reset from X | every cycle equal, control outputs known | passes on the synthesis of the layout build (75,624 cells, 143 macros), and on `bs_match_dist` | `make gate`, `tb_match_gate`, `tb_match_dist_gate` | `474dfab` |
+| Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros (release 1.0, without the matcher) | `make gate-top`, Verilator step | `8dbe521` |
+| Synthesized layout build, reset from X with every control output known | every control output known | passes (release 1.0, without the matcher) | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
 
-`tlm_float_texture` meets the position and component targets and misses recall by one
-match on 25 correspondences, and is listed in Known issues.
+The match accuracy figures are measured on the transaction-level model, which the
+block matches bit for bit in the top-level tests. Known issues lists what release 1.1
+has not yet measured on the block itself.
