@@ -20,6 +20,17 @@ Missed targets and missing features
 
    * - Item
      - Reason
+   * - Match accuracy at the top level
+     - The third matching target (int8 against int16 best match, precision and recall
+       against the homography) is measured on the transaction-level model
+       (``tlm_match_*``), whose entries the block matches bit for bit in the
+       ``top_match_*`` tests. A top-level run of a generated homography sequence through
+       ``dv/model/match_float.py`` has not been made.
+   * - Layout and gate level of release 1.1
+     - The layout of ``bs_match`` (as sub-units) and the new layouts of ``bs_wr``,
+       ``bs_regs`` and the ``bs_sched`` glue run are not all finished (Implementation,
+       Layout runs, gives the state of each). ``make synth`` of the full-size matcher
+       and ``make gate-top`` of the layout build with the matcher have not been run.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
