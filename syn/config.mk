@@ -66,12 +66,14 @@ export MACRO_PLACEMENT_TCL = $(BS_ROOT)/syn/macro_columns.tcl
 export MACRO_COLUMN_HEIGHT = 6
 export MACRO_CHANNEL       = 13.824
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
-else ifneq ($(filter bs_msr_scale bs_nms_rows,$(BS_TOP)),)
+else ifneq ($(filter bs_msr_scale bs_nms_rows bs_ram_1r1w_macro,$(BS_TOP)),)
 # The macro clock tree of a store scale reaches its 63 macros between 441 and 729 ps at
 # WC, against 495 to 610 ps at the registers (bs_msr_scale2), so clock tree synthesis
 # adds 3,000 to 4,000 hold buffers in front of the macro pins. At 35 % six of them found
 # no legal site, and at 30 % global routing was left with 24 overflowing edges next to
 # the macros' read data pins. Units with many macros get more room and a wider halo.
+# The RAM runs of bs_match are macro arrays whose few cells are the read multiplexer at
+# those pins, so they get the same room.
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 4 4
 # A port path of bs_nms_rows lost 20 ps of hold in detailed routing (syn/post_cts.tcl)
