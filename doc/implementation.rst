@@ -43,7 +43,7 @@ Configuration
    ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS`` | nine fakeram and fakeregfile macros | The macros that the RAM wrappers instantiate
    ``CORNERS`` | ``WC BC`` | Setup and hold are signed off at both corners, each with the macros' Liberty
    ``CORE_UTILIZATION`` | 35 | Default for units without many macros
-   ``CORE_UTILIZATION``, ``MACRO_PLACE_HALO`` for ``bs_msr_scale`` and ``bs_nms_rows`` | 25, 4 um | The macro clock tree of a store scale reaches its macros later than the registers, so clock tree synthesis adds 3,000 to 4,000 hold buffers in front of the macro pins. They need room to be placed, and the read data pins need room to leave
+   ``CORE_UTILIZATION``, ``MACRO_PLACE_HALO`` for ``bs_msr_scale``, ``bs_nms_rows`` and ``bs_ram_1r1w_macro`` | 25, 4 um | The macro clock tree of a store scale reaches its macros later than the registers, so clock tree synthesis adds 3,000 to 4,000 hold buffers in front of the macro pins. They need room to be placed, and the read data pins need room to leave. The RAM runs of ``bs_match`` are macro arrays whose few cells are the read multiplexer at those pins
    ``DIE_AREA``, ``CORE_AREA``, ``MACRO_PLACEMENT_TCL`` for ``bs_iig`` | 239.76 x 241.38 um, ``syn/macro_columns.tcl`` | The 79 register file macros of ``bs_iig`` are placed in columns (Macro columns)
    ``MACRO_PLACE_HALO`` | 2 um | Default halo
    ``PLACE_DENSITY`` | 0.55 |
@@ -190,12 +190,13 @@ Each unit gets the layout-build values of the parameters it declares:
    :widths: 30 70
    :delim: |
 
-   ``bs_regs`` | ``NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 QUEUE_DEPTH 64``
+   ``bs_regs`` | ``NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 QUEUE_DEPTH 64 MATCH_PTS 256``
    ``bs_det``, ``bs_nms`` | ``NUM_STREAMS 2 MAX_WIDTH 320 DET_LANES 1``
    ``bs_iig``, ``bs_msr`` | ``MAX_WIDTH 320``
    ``bs_adm`` | ``MAX_WIDTH 320 QUEUE_DEPTH 64``
    ``bs_sched``, ``bs_sri``, ``bs_wr`` | ``NUM_STREAMS 2 NUM_ENGINES 1``
    ``bs_engine`` | none
+   ``bs_match`` | ``NUM_STREAMS 2 MAX_WIDTH 320 MATCH_PTS 256``
 
 Every run starts from a clean worktree of a named commit, so that its figures belong to
 that commit, for example::
@@ -221,7 +222,7 @@ Sub-units for layout
 
 A layout run of about 25,000 cells routes in an hour here, and one of 60,000 cells takes
 18 GB of the machine's 24 GB. The units over about 50,000 cells (``bs_msr``, ``bs_det``,
-``bs_nms`` and ``bs_engine``) are therefore laid out as sub-units, and so is
+``bs_nms``, ``bs_engine`` and ``bs_match``) are therefore laid out as sub-units, and so is
 ``bs_sched``, which has 40,693 cells after synthesis (``syn/unit.sh bs_sched synth`` at
 ``02b41bd``) but reached 50,741 cells after global routing and held 14.2 GB in detailed
 routing. A sub-unit is a module of the RTL as it stands, with the parameter values it has
@@ -243,6 +244,16 @@ evaluators of ``bs_sched`` for one scale are one module with the same parameters
 run per scale stands for both streams (``k`` below). An evaluator has 1,786 port bits,
 more than the edge of a die at 35 % holds, so its runs get a die of 51.84 um square
 (core from 2.16 to 49.68 um) on the command line.
+
+``bs_match`` has 75,624 cells and 143 ``fakeregfile_128x64`` macros after synthesis
+(``syn/unit.sh bs_match synth`` at ``474dfab``). Its distance pipeline
+(``bs_match_dist``, 33,444 cells) is one sub-unit. Runs with many macros need far more
+memory per cell (Run time and memory), so the macro array of each of its six RAMs
+(``bs_ram_1r1w_macro``, the macros and their read multiplexer) is a sub-unit as well.
+The entry RAM (768 x 573 bits, 54 macros) and the head RAM (1,536 x 37 bits, 12 macros)
+of the two streams have the same parameters, so one run of each stands for both
+streams. The output register of each RAM stays in the glue. The four RAM runs are small,
+but none of them can share a run with another without the logic between them.
 
 Each sub-unit was synthesized and taken through the first floorplan step by the
 commands below, with the run, module and parameters of its row::
@@ -339,9 +350,25 @@ after the repeated inputs are dropped). Taken through floorplan with the die of 
 ``bs_msr`` glue run it has +219.2 ps, on a path from one evaluator's ``stale`` to
 another's ``pop``, where both port budgets of 706 ps apply.
 
+The glue run of ``bs_match`` has ``PNR_GLUE="bs_match_dist bs_ram_1r1w_macro"`` and keeps
+the capture and pending queue, the frame regions, the insert stage, the query order, the
+walker, the best stage and the output registers of the RAMs (28,740 cells after
+synthesis, 6,020 port bits, no macro)::
+
+   make pnr PNR_TOP=bs_match PNR_PARAMS="NUM_STREAMS 2 MAX_WIDTH 320 MATCH_PTS 256" \
+       PNR_NAME=bs_match_glue PNR_GLUE="bs_match_dist bs_ram_1r1w_macro" \
+       DIE_AREA="0 0 167.4 167.4" CORE_AREA="2.16 2.16 165.24 165.24"
+
+Taken through floorplan it has +172.9 ps, on a path from the configuration port
+(``cfg[1374]``) to the write address of the pending RAM, where both port budgets of
+706 ps apply.
+
 The whole units were synthesized again by the same commands, and the glue of each is
 sized as the whole less its sub-units, both counted in the same run. ``bs_ori`` and
-``bs_desc`` stand for ``bs_engine``, which adds only the OR of the three busy outputs.
+``bs_desc`` stand for ``bs_engine``, which adds only the OR of the three busy outputs. The
+whole ``bs_match`` was synthesized only (``syn/unit.sh bs_match synth``), not taken to
+floorplan, so it has no slack here. Its glue run has 28,740 cells after its own
+synthesis, because the flattened glue is optimized across the former module bounds.
 
 .. csv-table::
    :header: "Module", "Std cells", "Macros", "WNS (ps)", "Glue", "Glue cells", "Commit"
@@ -353,6 +380,7 @@ sized as the whole less its sub-units, both counted in the same run. ``bs_ori`` 
    ``bs_det`` | 112,419 | 0 | +695.2 | Beat descriptors beside the filters, border marks and the response register | 3,261 | ``9a88fe9``
    ``bs_ori`` | 82,784 | 0 | +765.7 | Held point, sample position products, lattice requests, answer tracking, the weight delay line and the rounded output | 6,265 | ``9a88fe9``
    ``bs_desc`` | 66,040 | 0 | +507.0 | Point contexts, response counters, abort and the transfer of the sums to ``bs_norm`` | 2,434 | ``9a88fe9``
+   ``bs_match`` | 75,624 | 143 | not timed | Capture and pending queue, frame regions, insert stage, query order, walker, best stage and the output registers of the RAMs | 30,397 | ``474dfab``
 
 Layout runs
 -----------
