@@ -413,6 +413,163 @@ stream before its first frame. One assumption remains:
        The parameter table of the interface description leaves the second octave out.
      - None are emitted
 
+Matcher model
+-------------
+
+``bs_tlm_match`` (``dv/tlm/bs_tlm_match.svh``, in package ``bs_tlm_match_pkg``) predicts
+every match entry of one stream from the records in the order they were committed to the
+ring and from the stream's frame done events. It follows the matching rules of the matcher
+specification and none of the unit's structure. Instead of three regions with bucket lists
+it keeps the stored keypoints of each live frame per bucket, oldest first, and walks them
+newest first. A query is answered as soon as the done of its previous frame has been
+taken, so the entries come out in ring order whatever the timing of the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Use
+   * - ``new(match_pts)``
+     - Model after reset, with the build's ``MATCH_PTS``
+   * - ``commit(rec)``
+     - A committed record, in ring order. ``rec`` (``bs_tlm_match_rec``) carries the ring
+       index, frame number, x, y, Laplacian sign, 64 int16 components, the record's epoch
+       and the match settings of that epoch's bank. Returns ``MATCH_STORED``,
+       ``MATCH_NOT_STORED`` or ``MATCH_IGNORED`` (matching off in that epoch).
+   * - ``frame_done(frame_num)``
+     - Frame done of the ledger. Frames are done in number order, frame 0 first after
+       reset.
+   * - ``out``
+     - Expected entries in order, each a ``bs_match_entry_t`` with the number of entries
+       its walk visited and the number its walked buckets held
+   * - ``not_stored``
+     - Records counted as not stored since ``new``
+   * - ``reset()``
+     - Reset of the unit: frames, waiting queries and expected entries are dropped
+   * - ``errors``
+     - Stimulus outside the rules, for example a record of a frame already done or a
+       frame done out of order
+   * - ``waiting()``, ``region_count()``
+     - Queries waiting for their previous frame, and regions taken since reset
+
+A testbench calls ``commit`` at each commit and ``frame_done`` at each frame done, in the
+order they reach the matcher, and compares every entry that the block hands over with
+``out.pop_front().entry``. Discarded records never reach the model. Frame numbers are
+unwrapped by counting the done events, so a frame number that returns after 65,536 frames
+is a new frame.
+
+Where the specification leaves a case open, the model takes these readings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Question
+     - Reading
+   * - Matcher, Stored keypoints and regions
+     - Whether a frame that follows a cut frame under new settings (``NO_PREV``) also has
+       ``PREV_CUT``
+     - It has both, because the rule names the next frame without a condition
+   * - Matcher, Query order
+     - Whether a record that is not stored because its frame is older than the newest
+       stored frame marks its frame cut
+     - It does not, because that frame holds no region
+   * - Matcher, Walk
+     - The candidate count saturates at 255, which ``VISIT_MAX`` of at most 128 never
+       reaches
+     - Modelled, and checked only in the model's own examples with a limit of 300
+
+``tb_match_model`` (test ``match_model_examples``) checks the model against entries worked
+out by hand: the int8 reduction examples of the specification, radius and sign, best and
+second, a capped walk, ties, the walk order at the frame corner, a distance of exactly
+16 R and a square that ends on a bucket's first column, ``MATCH_PTS`` with ``PREV_CUT``,
+new epochs (compared modulo 4) and empty frames, matching off, a frame whose first record
+comes after the next frame's, the frame number wrap and candidate saturation.
+
+Matcher unit testbench
+^^^^^^^^^^^^^^^^^^^^^^
+
+``tb_match`` drives ``bs_match`` on its tap as the writer would and plays the writer on the
+entry port, and compares every entry bit for bit with one model per stream. Each stream
+runs a plan of records, frame done events and epoch switches in ring order. Records go out
+one at a time in 128-bit beats with random gaps, and each is committed or discarded after
+its beat 8 with a random delay. Ready has random backpressure, and each entry ends after a
+random delay of up to ``+ended_max`` cycles. Every run starts from random RAM contents.
+
+The plan keeps to the load rules of the specification, so that storage never depends on
+timing: at most eight records in flight, a record of frame f only after the done of frame
+f - 2, at most ``2 * MATCH_PTS - 4`` unanswered queries per stream, and an epoch's bank
+written only after the stream's older records have ended and ``match_busy`` is low. A
+record also waits while ten of its stream's records may still sit in the pending queue. For
+that estimate a record goes in once its region is free and the records ahead of it are in,
+at 24 cycles per insert and active stream, a discarded record keeps its place until it
+reaches the head, and each region clear is taken to wait behind up to two others.
+
+Besides the entries it checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Check
+   * - ``not_stored``
+     - One pulse per record that the model did not store, and no other
+   * - ``match_busy``
+     - High from 4 cycles after a taken record's first beat until its end (entry ended,
+       not-stored pulse or discard), and low once no taken record has had its first beat or
+       end in the last 4 cycles
+   * - ``match_done``
+     - The n-th pulse needs n frame done events whose frame and every earlier frame have
+       all their entries ended. The last done of a frame with matching on must be followed
+       by such a pulse.
+   * - ``idle``
+     - Low in reset, never high with an entry waiting, high when halted once the running
+       queries are out and at the end
+   * - Entry port
+     - Valid and data held until ready, nothing in reset, no entry more than 4 x
+       (``VISIT_MAX`` + 32) cycles after ``halt`` rose
+
+``match_one_bucket`` measures the compare engine. Frame n - 1 holds 200 keypoints in one
+bucket, the queries of frame n are all committed before the done of frame n - 1, and ready
+is always high, so every entry leaves in the cycle it is offered and the gap between two
+entries is the engine's time for the later query. The test fails when a gap exceeds that
+query's visits + 16 cycles, or with four streams at once when the span from the first to
+the last entry exceeds the sum of visits + 16 over the entries after the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``match_random_1s`` to ``_4s``
+     - Random streams on 1 to 4 streams over three epochs, with varied backpressure and
+       delays
+   * - ``match_one_bucket``
+     - The compare engine's time per query, above, at ``VISIT_MAX`` 128 and 16
+   * - ``match_interleave``
+     - Frames n and n + 1 interleaved in ring order, done of n after records of n + 1
+   * - ``match_done_race``
+     - The last record of frame n - 1 committed one cycle before its done, its exact match
+       a query of frame n waiting in the same bucket (design review M5)
+   * - ``match_cut``, ``match_cut_interleave``
+     - ``MATCH_PTS`` of 16, frames of up to 40 records (M1)
+   * - ``match_cut_epoch``
+     - A cut frame followed by new settings, and one followed by a frame of its settings
+   * - ``match_sparse``
+     - Frames with records between empty frames
+   * - ``match_capped``, ``match_ties``, ``match_border``
+     - Dense buckets with small ``VISIT_MAX``, repeated keypoints, keypoints at the frame
+       edges
+   * - ``match_epochs``, ``match_discard``
+     - Many epochs, some with matching off, and empty frames; 30 % discards
+   * - ``match_halt``
+     - Four halts with queries waiting
+   * - ``match_reset``, ``match_reset_small``
+     - Reset with queries waiting and a record in flight, then a run whose keypoints lie
+       only in the buckets between those of the first run (M3)
+   * - ``match_wrap``
+     - Frames with records, 65,529 empty frames, then frames across the frame number wrap
+
 Match accuracy
 --------------
 

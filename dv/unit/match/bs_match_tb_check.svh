@@ -8,9 +8,8 @@
   match_record ended_q[NUM_STREAMS][$];
   longint ended_due[NUM_STREAMS][$];
 
-  // Running maximum of the answer and end cycles over each stream's taken records in order
+  // Running maximum of the answer cycles over each stream's taken records in order
   longint answer_max[NUM_STREAMS][$];
-  longint finish_max[NUM_STREAMS][$];
 
   // Frame done events whose entries have all ended, match_done pulses, and the events the
   // last pulse covers
@@ -95,9 +94,28 @@
     progress = cycle;
   endtask
 
+  // Records of a stream still in the matcher, for a failure report
+  function automatic void dump_stream(input int k);
+    $display("stream %0d at cycle %0d (reset end %0d): pending %0d, open queries %0d, regions %0d", k, cycle, reset_end,
+             pending_estimate(k), open_queries[k], model[k].region_count());
+    foreach (dones[k][i]) begin
+      done_info d = dones[k][i];
+      $display("  done of frame %0d at %0d after %0d records, released %0d", d.frame, d.arrival,
+               d.prefix, release_time[k].exists(d.frame) ? release_time[k][d.frame] : -1);
+    end
+    foreach (taken_list[k][i]) begin
+      match_record r = taken_list[k][i];
+      if (r.finished >= 0 && r.first_beat < reset_end + 4000) continue;
+      $display("  ring %0d frame %0d beats %0d to %0d end %0d answered %0d free %0d discard %0d",
+               r.ring_idx, r.frame, r.first_beat, r.last_beat, r.end_input, r.answered,
+               free_time(k, r.frame), r.discard);
+    end
+  endfunction
+
   task automatic take_not_stored(input int k, input longint c);
     match_record r;
     if (not_stored_q[k].size() == 0) begin
+      dump_stream(k);
       fail($sformatf("stream %0d not_stored pulse that the model does not expect", k));
     end
     r = not_stored_q[k].pop_front();
@@ -108,19 +126,13 @@
     progress = cycle;
   endtask
 
-  // Prefix maxima of the answer and end cycles, as far as every record has them
+  // Prefix maxima of the answer cycles, as far as every record has one
   task automatic update_prefix(input int k);
     while (answer_max[k].size() < taken_list[k].size() &&
            taken_list[k][answer_max[k].size()].answered >= 0) begin
       longint t = taken_list[k][answer_max[k].size()].answered;
       if (answer_max[k].size() > 0 && answer_max[k][$] > t) t = answer_max[k][$];
       answer_max[k].push_back(t);
-    end
-    while (finish_max[k].size() < taken_list[k].size() &&
-           taken_list[k][finish_max[k].size()].finished >= 0) begin
-      longint t = taken_list[k][finish_max[k].size()].finished;
-      if (finish_max[k].size() > 0 && finish_max[k][$] > t) t = finish_max[k][$];
-      finish_max[k].push_back(t);
     end
 
     // A frame's region is free once its done and every query before that done are through
@@ -141,11 +153,17 @@
       bit may_high = 1'b0;
       update_prefix(k);
 
-      // match_done: never ahead of a done whose entries have all ended
+      // match_done: never ahead of a done whose frame and every frame before it have all
+      // their entries ended. Records of the next frame committed before the done may or
+      // may not be waited for.
       while (done_ready[k] < dones[k].size()) begin
         done_info d = dones[k][done_ready[k]];
-        if (d.arrival > c || d.prefix > finish_max[k].size()) break;
-        if (d.prefix > 0 && finish_max[k][d.prefix-1] > c) break;
+        bit open = 1'b0;
+        if (d.arrival > c) break;
+        foreach (live[k][i]) begin
+          if (live[k][i].frame <= d.frame && (live[k][i].finished < 0 || live[k][i].finished > c)) open = 1'b1;
+        end
+        if (open) break;
         done_ready[k]++;
       end
       if (match_done[k]) begin

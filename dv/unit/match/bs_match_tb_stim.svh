@@ -382,6 +382,8 @@
   match_record taken_list[NUM_STREAMS][$];
   match_record stored_q[NUM_STREAMS][$];
   match_record not_stored_q[NUM_STREAMS][$];
+  match_record pend_q[NUM_STREAMS][$];
+  int dones_issued[NUM_STREAMS];
   int taken_ends[NUM_STREAMS];
   int open_queries[NUM_STREAMS];
   done_info dones[NUM_STREAMS][$];
@@ -397,6 +399,7 @@
 
   localparam int PEND_LIMIT = 10;
   localparam int INSERT_SLACK = 64;
+  localparam int INSERT_CYCLES = 24;
   localparam int CLEAR_EST = CLEAR_CYCLES * 5 / 4 + 16;
 
   function automatic void write_bank(input int k, input int bank, input bs_tlm_match_set_t s);
@@ -422,33 +425,57 @@
     cur_epoch[k] = gen_epoch[k];
   endfunction
 
-  // Earliest cycle at which the region of a frame is free for inserts, -1 when unknown
+  // Earliest cycle at which the region of a frame is free for inserts, -1 when unknown. The
+  // specification does not order the clears after reset against the clear of a released
+  // region, so each clear is taken to wait behind up to two others.
   function automatic longint free_time(input int k, input longint frame);
     longint t;
     int turn;
     if (!frame_turn[k].exists(frame)) return -1;
     turn = frame_turn[k][frame];
-    t = reset_end + longint'((turn < 2 ? turn : 2) + 1) * CLEAR_EST;
+    t = reset_end + longint'(2 * (turn < 2 ? turn : 2) + 1) * CLEAR_EST;
     if (frame >= 2) begin
       if (!release_time[k].exists(frame - 2)) return -1;
-      if (release_time[k][frame-2] + CLEAR_EST > t) t = release_time[k][frame-2] + CLEAR_EST;
+      if (release_time[k][frame-2] + 3 * CLEAR_EST > t) t = release_time[k][frame-2] + 3 * CLEAR_EST;
     end
     return t + INSERT_SLACK;
   endfunction
 
-  // Records of the stream that may sit in its pending queue
+  // Records of the stream that may sit in its pending queue, which is a FIFO. A waiting
+  // record goes in once its region is free and the records ahead of it are in, taking up
+  // to INSERT_CYCLES per active stream because the insert stage is shared. A discarded
+  // record is taken to keep its place until it reaches the head.
   function automatic int pending_estimate(input int k);
     int n = 0;
-    foreach (live[k][i]) begin
-      match_record r = live[k][i];
+    longint inserted = 0;
+    while (pend_q[k].size() > 0) begin
+      match_record r = pend_q[k][0];
+      if (r.discard ? (r.end_input < 0 || r.end_input > cycle) : (r.answered < 0)) break;
+      void'(pend_q[k].pop_front());
+    end
+    foreach (pend_q[k][i]) begin
+      match_record r = pend_q[k][i];
       longint t;
-      if (r.answered >= 0 || r.discard) continue;
+      if (r.answered >= 0 && !r.discard) continue;
       if (r.end_input < 0) begin
         n++;
         continue;
       end
+      if (r.discard) begin
+        if (r.end_input > inserted) inserted = r.end_input;
+        if (cycle < inserted) n++;
+        continue;
+      end
       t = free_time(k, r.frame);
-      if (t < 0 || cycle < t || cycle < r.end_input + INSERT_SLACK) n++;
+      if (t < 0) begin
+        n++;
+        inserted = longint'(1) << 60;
+        continue;
+      end
+      if (r.end_input > t) t = r.end_input;
+      if (inserted > t) t = inserted;
+      inserted = t + INSERT_CYCLES * active.size();
+      if (cycle < inserted) n++;
     end
     return n;
   endfunction
@@ -456,6 +483,7 @@
   function automatic bit may_start(input match_record r);
     int k = r.stream;
     if (in_flight >= 8) return 1'b0;
+    if (r.frame > dones_issued[k] + 1) return 1'b0;
     if (!r.taken) return 1'b1;
     if (pending_estimate(k) >= PEND_LIMIT) return 1'b0;
     if (open_queries[k] >= 2 * MATCH_PTS - 4) return 1'b0;
@@ -480,6 +508,7 @@
     if (!r.taken) return;
     taken_list[k].push_back(r);
     live[k].push_back(r);
+    pend_q[k].push_back(r);
     if (!r.discard) begin
       open_queries[k]++;
       if (!frame_turn[k].exists(r.frame)) frame_turn[k][r.frame] = frame_turns[k]++;
@@ -557,6 +586,7 @@
     d.prefix = taken_ends[k];
     d.required = bank_set[k][cur_epoch[k]%2].enable;
     dones[k].push_back(d);
+    dones_issued[k]++;
     if (e.gap < 0) barrier_cycle = cycle;
     tap.done[k] <= 1'b1;
     tap.done_tag[k] <= FTAG_W'(e.frame % 4);

@@ -293,11 +293,105 @@
     run_all();
   endtask
 
+  // Frames with records between frames without, so that regions are taken every second
+  // frame number
+  task automatic test_sparse();
+    int frames = 12;
+    void'($value$plusargs("frames=%d", frames));
+    choose_streams(1);
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      for (int f = 0; f < frames; f++) begin
+        int count = (f % 2 == 1) ? urand(5, 20) : 0;
+        for (int j = 0; j < count; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, f, x, y, lap, desc));
+        end
+        add_done(k, f, 0);
+      end
+      gen_frame[k] = frames;
+    end
+    run_all();
+  endtask
+
+  // Right after reset, the first record of frame 2 commits ahead of the last record of
+  // frame 1, while the third region may still be clearing. With +rereset the reset comes
+  // a second time while the heads are being cleared after the first.
+  task automatic test_third_region();
+    int streams = NUM_STREAMS;
+    int rereset = 0;
+    void'($value$plusargs("streams=%d", streams));
+    void'($value$plusargs("rereset=%d", rereset));
+    choose_streams(streams);
+    start_pct = 100;
+    wait_reset_done();
+    if (rereset) begin
+      repeat (urand(CLEAR_CYCLES, 2 * CLEAR_CYCLES)) @(negedge clk);
+      reset_request = urand(1, 8);
+      $display("second reset of %0d cycles at cycle %0d", reset_request, cycle);
+      @(negedge clk);
+      wait_reset_done();
+    end
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      for (int f = 0; f < 6; f++) begin
+        int count = urand(3, 6);
+
+        // Frame 1 ends with two records of frame 2 and its own last record
+        for (int j = 0; j < count + ((f == 1) ? 3 : 0); j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, (f == 1 && j >= count && j < count + 2) ? 2 : f, x, y, lap, desc));
+        end
+        add_done(k, f, 0);
+      end
+      gen_frame[k] = 6;
+    end
+    run_all();
+  endtask
+
+  // Frames cut at MATCH_PTS, the first before new settings and the second before a frame of
+  // the same settings
+  task automatic test_cut_epoch();
+    choose_streams(NUM_STREAMS);
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      int sizes[3] = '{MATCH_PTS + 4, MATCH_PTS + 2, 5};
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      for (int f = 0; f < 3; f++) begin
+        if (f == 1) add_epoch(k, random_set(1'b1));
+        for (int j = 0; j < sizes[f]; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, f, x, y, lap, desc));
+        end
+        add_done(k, f, 0);
+      end
+      gen_frame[k] = 3;
+    end
+    run_all();
+  endtask
+
   // Reset in mid-traffic, then a second run whose keypoints lie only in the buckets between
   // those of the first, so that every walk of the second run reads buckets the first wrote
   task automatic test_reset();
     int streams = NUM_STREAMS;
-    int waiting_entries;
+    int waiting_entries = 0;
+    int clearing = 0;
     void'($value$plusargs("streams=%d", streams));
     choose_streams(streams);
     wait_reset_done();
@@ -313,17 +407,28 @@
       random_frames(k, 8);
     end
 
-    // Reset once entries have come, with queries waiting and a record in flight
-    while (1) begin
+    // Reset once entries have come, with queries waiting and a record in flight, or with
+    // +clearing while the heads are still being cleared after the first reset
+    void'($value$plusargs("clearing=%d", clearing));
+    if (clearing) begin
+      longint at = reset_end + urand(CLEAR_CYCLES, 2 * CLEAR_CYCLES);
+      while (cycle < at || (in_flight == 0 && cycle < at + 200)) @(negedge clk);
+    end
+    while (!clearing) begin
       waiting_entries = 0;
       foreach (active[i]) waiting_entries += model[active[i]].out.size() + model[active[i]].waiting();
       if (total_entries() >= 20 && waiting_entries > 0 && in_flight > 0) break;
       if (drained()) fail("first run ended before the reset");
       @(negedge clk);
     end
-    $display("reset with %0d entries expected and %0d records in flight", waiting_entries,
-             in_flight);
     reset_request = urand(1, 8);
+    $display("reset of %0d cycles at cycle %0d, %0d entries expected, %0d records in flight",
+             reset_request, cycle, waiting_entries, in_flight);
+    foreach (active[i]) begin
+      int k = active[i];
+      $display("  stream %0d: %0d frame done events, %0d regions taken, %0d queries open", k,
+               dones_issued[k], model[k].region_count(), open_queries[k]);
+    end
     @(negedge clk);
     restrict_parity = 1;
     foreach (active[i]) begin

@@ -79,10 +79,11 @@ module tb_match
       taken_list[k].delete();
       stored_q[k].delete();
       not_stored_q[k].delete();
+      pend_q[k].delete();
+      dones_issued[k] = 0;
       ended_q[k].delete();
       ended_due[k].delete();
       answer_max[k].delete();
-      finish_max[k].delete();
       dones[k].delete();
       taken_ends[k] = 0;
       open_queries[k] = 0;
@@ -113,6 +114,7 @@ module tb_match
                  beat_ptr[k]);
         $display("  expected entries %0d, waiting queries %0d, open %0d, busy %0d",
                  model[k].out.size(), model[k].waiting(), open_queries[k], match_busy[k]);
+        if (open_queries[k] > 0) dump_stream(k);
       end
       $display("in flight %0d, idle %0d, halt %0d", in_flight, idle, halt);
       fail(cycle > max_cycles ? "cycle limit reached" : "no progress");
@@ -190,6 +192,9 @@ module tb_match
       "random": test_random();
       "one_bucket": test_one_bucket();
       "done_race": test_done_race();
+      "sparse": test_sparse();
+      "cut_epoch": test_cut_epoch();
+      "third_region": test_third_region();
       "reset": test_reset();
       "wrap": test_wrap();
       default: fail($sformatf("unknown test %s", test_name));
