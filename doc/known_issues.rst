@@ -9,7 +9,21 @@ is a known limit or weakness of the block.
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``match_reset``
+     - The matcher unit testbench stops on its progress watchdog after a reset in
+       mid-traffic with every expected entry delivered and the unit idle. Whether the
+       testbench waits for an event the specification does not promise, or the unit
+       misses one, has not been found yet.
+   * - ``match_wrap``
+     - Across the frame-number wrap the unit gives a ``not_stored`` pulse for a record
+       of frame 65533 that the matcher model stores. Not yet triaged between model and
+       RTL. ``match_table_wrap`` passes the same wrap with the table testbench.
 
 Missed targets and missing features
 -----------------------------------

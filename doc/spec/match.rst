@@ -58,7 +58,8 @@ Which frame is the previous one
 
 Frame n of a stream is matched against the keypoints stored for frame n - 1 (frame
 numbers modulo 65536) when frame n - 1 holds a region whose epoch equals frame n's
-epoch. Otherwise the entries of frame n have ``NO_PREV`` set and no walk is made. This
+epoch. Otherwise the entries of frame n have ``NO_PREV`` set, ``PREV_CUT`` clear, and no walk is
+made. This
 covers:
 
 - the first frame after reset (frame 0, whose frame n - 1 = 65535 holds no region),

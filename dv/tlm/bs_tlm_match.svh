@@ -254,11 +254,11 @@
       o.walked = 0;
 
       prev = frames.exists(q.frame - 1) ? frames[q.frame-1] : null;
-      if (prev != null && prev.cut) o.entry.flags[MFLAG_PREV_CUT] = 1'b1;
       if (prev == null || prev.epoch != rec.epoch % 4) begin
         o.entry.flags[MFLAG_NO_PREV] = 1'b1;
         return o;
       end
+      if (prev.cut) o.entry.flags[MFLAG_PREV_CUT] = 1'b1;
 
       // Buckets row by row, entries newest first
       for (longint row = by - 1; row <= by + 1; row++) begin
