@@ -304,6 +304,7 @@ in flops.
    ``bs_sched`` | ``bs_sched_eval1`` | ``bs_sched_eval`` | ``SCALE 1 ORIENT_EN 1`` | ``g_stream[k].g_scale[1].u_eval`` | 4,815 | 0 | +574.4 | ``02b41bd``
    ``bs_sched`` | ``bs_sched_eval2`` | ``bs_sched_eval`` | ``SCALE 2 ORIENT_EN 1`` | ``g_stream[k].g_scale[2].u_eval`` | 3,475 | 0 | +764.5 | ``02b41bd``
    ``bs_sched`` | ``bs_sched_eval3`` | ``bs_sched_eval`` | ``SCALE 3 ORIENT_EN 1`` | ``g_stream[k].g_scale[3].u_eval`` | 5,033 | 0 | +587.7 | ``02b41bd``
+   ``bs_match`` | ``bs_match_dist`` | ``bs_match_dist`` | none | ``u_engine.u_dist`` | 33,339 | 0 | +827.2 | ``474dfab``
 
 The worst paths of the two solve halves start at their input ports, whose 706 ps input
 delay stands for the register that feeds them inside ``bs_nms``: in ``bs_nms_solve_cof``
@@ -438,6 +439,7 @@ the run times are long.
    ``bs_iig`` | ``bs_iig`` | ``f14b57a`` | 35,543 | 79 | 55,813 | +482.4 | +787.2 | +29.6 | +10.8 | 0 | 0:29 h | 10.8 GB | Passes, on its seventh attempt
    ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
+   ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
 
 The RTL of every passing run is that of the current design. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
