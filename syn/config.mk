@@ -74,6 +74,10 @@ else ifneq ($(filter bs_msr_scale bs_nms_rows bs_ram_1r1w_macro,$(BS_TOP)),)
 # the macros' read data pins. Units with many macros get more room and a wider halo.
 # The RAM runs of bs_match are macro arrays whose few cells are the read multiplexer at
 # those pins, so they get the same room.
+# Hold buffer limit of the RAM runs (syn/post_cts.tcl)
+ifeq ($(BS_TOP),bs_ram_1r1w_macro)
+export HOLD_BUFFER_PERCENT = 100
+endif
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 4 4
 # A port path of bs_nms_rows lost 20 ps of hold in detailed routing (syn/post_cts.tcl)

@@ -76,7 +76,14 @@ if { $port_margin > 0 } {
   set_input_delay {*}$port_clock -min [expr {$io_min - $port_margin}] $data_inputs
   report_hold_startpoints
 }
-repair_timing_helper
+# The resizer stops at 20 % of the cells, too few hold buffers for a run that is mostly
+# macros (bs_match_pend_ram, 243 cells, stopped at 233 buffers), so HOLD_BUFFER_PERCENT
+# raises the limit for this repair.
+set buffer_args {}
+if { [info exists ::env(HOLD_BUFFER_PERCENT)] && $::env(HOLD_BUFFER_PERCENT) ne "" } {
+  set buffer_args [list -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)]
+}
+repair_timing_helper {*}$buffer_args
 if { $port_margin > 0 } {
   set_input_delay {*}$port_clock -min $io_min $data_inputs
 }
