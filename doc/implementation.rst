@@ -58,6 +58,7 @@ Configuration
    ``TNS_END_PERCENT`` | 100 | Repair works on every failing endpoint
    ``GDS_ALLOW_EMPTY``, ``ADDER_MAP_FILE`` | ``fake.*``, empty | The macros have no GDS, and adders are mapped by Yosys
    ``SYNTH_CANONICALIZE_TCL``, ``SYNTH_INSBUF`` when ``BS_GLUE`` is set | ``syn/glue.tcl``, 0 | Glue runs (Glue runs)
+   ``HOLD_BUFFER_PERCENT`` for ``bs_ram_1r1w_macro`` | 100 | The hold repair after clock tree synthesis otherwise stops at 20 % of the cells, and a RAM run has few cells and many port paths into macro pins
 
 Power grid
 ~~~~~~~~~~
@@ -305,6 +306,10 @@ in flops.
    ``bs_sched`` | ``bs_sched_eval2`` | ``bs_sched_eval`` | ``SCALE 2 ORIENT_EN 1`` | ``g_stream[k].g_scale[2].u_eval`` | 3,475 | 0 | +764.5 | ``02b41bd``
    ``bs_sched`` | ``bs_sched_eval3`` | ``bs_sched_eval`` | ``SCALE 3 ORIENT_EN 1`` | ``g_stream[k].g_scale[3].u_eval`` | 5,033 | 0 | +587.7 | ``02b41bd``
    ``bs_match`` | ``bs_match_dist`` | ``bs_match_dist`` | none | ``u_engine.u_dist`` | 33,339 | 0 | +827.2 | ``474dfab``
+   ``bs_match`` | ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 768 WIDTH 573`` | ``g_table[k].u_entry_ram.g_macro.u_macro`` | 4,673 | 54 | not run | ``474dfab``
+   ``bs_match`` | ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1536 WIDTH 37`` | ``g_table[k].u_head_ram.g_macro.u_macro`` | 956 | 12 | +1,266.9 | ``4e5259c``
+   ``bs_match`` | ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 288 WIDTH 64`` | ``u_capture.u_pend_ram.g_macro.u_macro`` | 240 | 3 | +1,284.7 | ``4e5259c``
+   ``bs_match`` | ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1024 WIDTH 17`` | ``u_order.u_order_ram.g_macro.u_macro`` | 250 | 8 | +1,292.2 | ``4e5259c``
 
 The worst paths of the two solve halves start at their input ports, whose 706 ps input
 delay stands for the register that feeds them inside ``bs_nms``: in ``bs_nms_solve_cof``
@@ -401,7 +406,7 @@ the run times are long.
    :delim: |
 
    ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
-   ``bs_wr`` | ``bs_wr`` | ``0f82eaa`` | 18,299 | 2 | 7,526 | +204.4 | +940.7 | +39.6 | +6.4 | 0 | 0:36 h | 4.1 GB | Passes
+   ``bs_wr`` | ``bs_wr`` | ``0f82eaa`` | 18,299 | 2 | 7,526 | +204.4 | +940.7 | +39.6 | +6.4 | 0 | 0:36 h | 4.1 GB | Passes at the RTL before matching. The run at ``474dfab`` did not finish (below)
    ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
    ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
@@ -425,7 +430,7 @@ the run times are long.
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
    ``bs_sched_eval2`` | ``bs_sched_eval`` | ``415b7e2`` | 4,410 | 0 | 2,258 | +658.7 | +796.9 | +27.9 | +14.6 | 0 | 0:27 h | 1.7 GB | Passes
    ``bs_sched_eval3`` | ``bs_sched_eval`` | ``415b7e2`` | 5,878 | 0 | 2,258 | +214.9 | +794.7 | +31.1 | +13.0 | 0 | 0:32 h | 1.9 GB | Passes
-   ``bs_sched_glue`` | ``bs_sched`` | ``02a3c75`` | 11,891 | 0 | 20,017 | +100.3 | +522.4 | +69.8 | +29.2 | 0 | 0:32 h | 3.8 GB | Passes, in a die of 145.8 um square for its 5,236 port bits
+   ``bs_sched_glue`` | ``bs_sched`` | ``02a3c75`` | 11,891 | 0 | 20,017 | +100.3 | +522.4 | +69.8 | +29.2 | 0 | 0:32 h | 3.8 GB | Passes at the ledger before matching, in a die of 145.8 um square for its 5,236 port bits. Not run at ``474dfab``
    ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
@@ -437,17 +442,48 @@ the run times are long.
    ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
    ``bs_iig`` | ``bs_iig`` | ``f14b57a`` | 35,543 | 79 | 55,813 | +482.4 | +787.2 | +29.6 | +10.8 | 0 | 0:29 h | 10.8 GB | Passes, on its seventh attempt
-   ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes
+   ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes at the RTL before matching. The run at ``474dfab`` did not finish (below)
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
    ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
+   ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
+   ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | | | | | | | | | | | | Not run
+   ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | | | | | | | | | | | Stopped in clock tree synthesis at the resizer's buffer limit (below)
+   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | | | | | | | | | | | Not finished (below)
+   ``bs_match_glue`` | ``bs_match`` | ``474dfab`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped in detailed routing for memory (below)
 
-The RTL of every passing run is that of the current design. The store RTL of
+The RTL of every passing run is that of the current design, except ``bs_wr``,
+``bs_regs`` and the ``bs_sched`` glue, which changed for previous-frame matching and whose
+runs at ``474dfab`` are not finished. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
 current one only in a comment and in its bound checker, which synthesis does not read.
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
 at ``54eaa5e`` whose results were not kept.
 ``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
 only sets a constant of ``PARAM0``.
+
+The runs of ``bs_match`` and the new runs of ``bs_regs`` and ``bs_wr`` shared the
+machine with simulation jobs that kept its load between 9 and 18, and the routers got
+about 40 % of a core each. ``bs_match_dist`` and ``bs_match_head_ram`` pass every check.
+The rest of the matcher is not yet laid out:
+
+- ``bs_match_glue`` finished global routing with +75.6 ps of setup and +15.1 ps of hold
+  slack over both corners. Clock tree synthesis added 5,027 hold buffers, chiefly on
+  the 1,486 port paths under the margin, and it had 40,526 cells. Its detailed router
+  held 7.1 GB at half of the first pass and was still growing beside ``bs_regs`` and
+  ``bs_match_dist``, so we stopped it. It must be routed alone. Its results up to
+  ``5_1_grt.odb`` are kept, so ``make pnr`` with the same arguments goes on from
+  detailed routing.
+- ``bs_match_pend_ram`` stopped in clock tree synthesis with ``RSZ-0060``: the hold repair
+  of its 101 port endpoints under the margin (worst -38.5 ps) reached the resizer's
+  limit of 233 buffers. ``HOLD_BUFFER_PERCENT`` (100 for ``bs_ram_1r1w_macro`` in
+  ``syn/config.mk``) raises that limit in ``syn/post_cts.tcl`` from ``66dbf05`` on, and
+  the run has to be made again at that commit.
+- ``bs_match_order_ram``, ``bs_regs`` and ``bs_wr`` were still in detailed or global
+  routing when the session ended. ``bs_match_entry_ram`` and the ``bs_sched`` glue were
+  not started.
+
+``bs_match_head_ram`` ran at ``4e5259c``, before ``HOLD_BUFFER_PERCENT``. Its hold repair
+stayed under the old limit, but a new run would not repeat its figures exactly.
 
 ``bs_adm`` has the holding queue and the grid by reciprocals. Its eight macros are six
 for the candidate queues and two for the cell counts. Its worst setup path at WC runs in
