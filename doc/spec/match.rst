@@ -140,6 +140,12 @@ full, the oldest committed keypoint in it is removed and counted as not stored, 
 is a committed record whose frame is older than the stream's newest stored frame and
 holds no region. These two cases are the only ones in which storage depends on timing.
 
+The newest stored frame is remembered only while it holds its region, so the frames
+compared are never far apart and the comparison modulo 65536 is exact. For example, a
+stream with records in frames 0 to 3 and none in the next 65,529 frames stores frame 65533
+in a new region, because frame 3 was forgotten when its region was released, although
+65533 is older than 3 modulo 65536.
+
 Load contract
 ^^^^^^^^^^^^^
 

@@ -216,6 +216,13 @@ module bs_match_frames
             regions[k][r].state <= REGION_FREE;
           end
         end
+
+        // The newest frame is forgotten with its region. Frame numbers wrap, so a newest
+        // frame kept for more than 32,768 frames would make newer frames look older.
+        if (newest_valid[k] && release_valid && (32'(release_stream) == k)
+            && frame_older(newest_frame[k], release_frame)) begin
+          newest_valid[k] <= 1'b0;
+        end
         if (rsv_valid && rsv_take && (32'(rsv_stream) == k)) begin
           next_region[k]  <= region_after(rsv_region);
           newest_valid[k] <= 1'b1;
