@@ -9,21 +9,7 @@ is a known limit or weakness of the block.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - ``match_reset``
-     - The matcher unit testbench stops on its progress watchdog after a reset in
-       mid-traffic with every expected entry delivered and the unit idle. Whether the
-       testbench waits for an event the specification does not promise, or the unit
-       misses one, has not been found yet.
-   * - ``match_wrap``
-     - Across the frame-number wrap the unit gives a ``not_stored`` pulse for a record
-       of frame 65533 that the matcher model stores. Not yet triaged between model and
-       RTL. ``match_table_wrap`` passes the same wrap with the table testbench.
+No test is known to fail.
 
 Missed targets and missing features
 -----------------------------------
@@ -159,11 +145,19 @@ Matching:
   newest stored frame that holds no region. Both are counted in
   ``STAT_MATCH_NOT_STORED``, and only ``match_table_overload`` runs them.
 - A frame done is taken once every committed record of its frame tag has been inserted,
-  so records of frame n + 4 in the pending queue delay the done of frame n. Frame dones
-  are also taken in frame order. Within the load contract neither case arises.
+  and dones are taken in frame order, so records of frame n + 4 in the pending queue delay
+  the done of frame n. If those records wait for a region, the delay never ends, because
+  only the done of frame n or a later one can release a region, and matching of the stream
+  stops until reset. Records wait for a region within the load contract only while the
+  regions are cleared after reset, and frame n + 4 cannot come that early within the
+  ingress contract (Matcher, Load contract). The unit testbench holds the records of frame
+  f back until it can tell that the done of frame f - 4 has been taken. Without that rule
+  ``match_reset`` hangs in this way after its reset.
 - After reset a record waits until its region's heads are cleared, 2,048 cycles at full
   size for region 0 of a stream. A frame cannot deliver its first record that early
-  within the ingress contract.
+  within the ingress contract. Regions 1 and 2 finish their clears 4,096 and 6,144 cycles
+  after reset, later when inserts take the write port. Whether the first record of frame 1
+  or 2 can come that early within the ingress contract has not been worked out.
 
 Layout:
 

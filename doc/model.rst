@@ -500,6 +500,10 @@ The plan keeps to the load rules of the specification, so that storage never dep
 timing: at most eight records in flight, a record of frame f only after the done of frame
 f - 2, at most ``2 * MATCH_PTS - 4`` unanswered queries per stream, and an epoch's bank
 written only after the stream's older records have ended and ``match_busy`` is low. A
+taken record of frame f also waits until 64 cycles after the done of frame f - 4 and after
+the entry or not-stored pulse of every record committed before that done. The unit has
+then taken that done, so no record of frame f, which has the same frame tag, can hold it
+(Matcher, Load contract). A
 record also waits while ten of its stream's records may still sit in the pending queue. For
 that estimate a record goes in once its region is free and the records ahead of it are in,
 at 24 cycles per insert and active stream, a discarded record keeps its place until it

@@ -150,12 +150,24 @@ Load contract
 ^^^^^^^^^^^^^
 
 Within the ingress contract, the stale rule keeps at most two frames of a stream live,
-and every record of frame n - 1 is issued before the first record of frame n + 1, so a
-frame's first record always finds its region released. The pending queue then holds the
-records in flight, at most eight, because the writer has at most eight bursts
-outstanding, and the few committed ones that the insert stage has not reached yet. The
-insert stage takes one record every nine cycles, the rate at which records leave on W, so
-that backlog does not grow.
+and every record of frame n - 1 is issued before the first record of frame n + 1, so
+apart from the clears after reset (below) a frame's first record finds its region
+released. The pending queue then holds the records in flight, at most eight, because the
+writer has at most eight bursts outstanding, and the few committed ones that the insert
+stage has not reached yet. The insert stage takes one record every nine cycles, the rate
+at which records leave on W, so that backlog does not grow.
+
+After reset the three regions of a stream are cleared one after the other, which takes
+3 x 2,048 cycles at full size, or up to 6,912 cycles when the inserts, which go first,
+take the head RAM's write port in one cycle of nine. A frame's first record can find its
+region still clearing, and then it and the records behind it wait in the pending queue.
+Because a frame done waits for every committed record of its frame tag (the frame number
+modulo 4, see Insert pipeline), records of frame n + 4 must not be committed while a
+committed record of frame n or older still waits for its insert. Otherwise the done of
+frame n waits for those records, and when they wait for a region that is still held, only
+that done or a later one could release it, so the stream stops until the next reset.
+Within the ingress contract a frame of at least 64 pixels and 32 lines takes at least
+2,112 cycles, so frame 4 cannot start before the clears have finished.
 
 Timing and throughput
 ---------------------
