@@ -745,3 +745,178 @@ static task automatic test_match_random(bs_tb_env env);
   end
   env.finish();
 endtask
+
+// Records and entries of a stream as the block left them in memory, in ring order and in
+// the line formats of match_float.py. Both rings are sized never to wrap in the test, and
+// what memory holds must be what the scoreboards saw acknowledged.
+static function automatic void dump_match_rings(bs_tb_env env, int stream, int records_fd,
+                                                int entries_fd);
+  bs_tb_stream_cfg cfg = env.cfg[stream];
+  int records = env.match.committed[stream].size();
+  int entries = env.match.written[stream].size();
+  int differ = 0;
+  if (records > int'(cfg.ring_size) || entries > int'(cfg.match_size)) begin
+    bs_tb_log::error($sformatf("stream %0d wrote %0d records and %0d entries, rings of %0d and %0d",
+                               stream, records, entries, cfg.ring_size, cfg.match_size));
+    return;
+  end
+
+  for (int i = 0; i < records; i++) begin
+    bs_tb_match_record item = env.match.committed[stream][i];
+    string line = "";
+    for (int b = 0; b < REC_BYTES; b++) begin
+      byte unsigned value = env.mem.read_byte(cfg.slot_addr(i) + 64'(b));
+      if (value != item.record.bytes[b]) differ++;
+      line = {line, $sformatf("%02x", value)};
+    end
+    if (item.ring_index != i) differ++;
+    $fdisplay(records_fd, "%0d %0d %s", stream, i, line);
+  end
+
+  for (int i = 0; i < entries; i++) begin
+    bs_tb_match_entry entry = env.match.written[stream][i];
+    longint unsigned addr = 64'(cfg.match_base) + 64'(i * MATCH_BYTES);
+    string line = "";
+    for (int b = 0; b < MATCH_BYTES; b++) begin
+      byte unsigned value = env.mem.read_byte(addr + 64'(b));
+      if (value != entry.bytes[b] || entry.addr != addr) differ++;
+      line = {line, $sformatf("%02x", value)};
+    end
+    $fdisplay(entries_fd, "%0d %s", stream, line);
+  end
+  if (differ != 0)
+    bs_tb_log::error($sformatf("stream %0d: memory differs from the acknowledged records and entries in %0d places",
+                               stream, differ));
+  bs_tb_log::info($sformatf("stream %0d: %0d records and %0d entries read back from memory", stream,
+                            records, entries));
+endfunction
+
+// Homography sequences of gen_sequence.py on every stream, each with its own kind, seed
+// and motion, matched by the block with R 32, buckets of 32 pixels, VISIT_MAX 128, SIGN and
+// RATIO 164. match_float.py then judges the block's own entries: int8 best against the
+// exact int16 best, and precision and recall against the homography beside a float
+// matcher. +kinds rotates the kinds over the streams for a second run, and +upright is a
+// mask of upright streams, which turn by at most a degree a frame.
+static task automatic test_match_sequence(bs_tb_env env);
+  string kinds[4] = '{"texture", "mixed", "blobs", "texture"};
+  // Thresholds that give about 260 records a frame of texture or mixed kind, so that the
+  // four streams use about two thirds of the pool
+  logic [31:0] thresholds[string];
+  real rotate[4] = '{3.0, 4.0, 2.0, 1.0};
+  real scale[4] = '{0.03, 0.05, 0.03, 0.02};
+  real shift[4] = '{4.0, 3.0, 4.0, 6.0};
+  int width = 320;
+  int height = 240;
+  int frames = 4;
+  int first_kind = 0;
+  int upright = 0;
+  int min_queries = 1000;
+  int ring = 2048;
+  int manifest_fd;
+  int records_fd;
+  int entries_fd;
+  int status;
+  string dir;
+  string command;
+  thresholds["texture"] = 32'h8_0000;
+  thresholds["mixed"] = 32'h10_0000;
+  thresholds["blobs"] = 32'h2_0000;
+  void'($value$plusargs("width=%d", width));
+  void'($value$plusargs("height=%d", height));
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("kinds=%d", first_kind));
+  void'($value$plusargs("upright=%d", upright));
+  void'($value$plusargs("min_queries=%d", min_queries));
+  if (width > env.build.max_width) width = env.build.max_width;
+  dir = $sformatf("%s_%0d", env.base, env.seed);
+  env.reset_dut();
+  foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+
+  // Sequences and settings
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    string kind = kinds[(k + first_kind) % 4];
+    real turn = upright[k] ? 1.0 : rotate[k];
+    bs_tb_stream_cfg cfg = std_cfg(env, k, width, height, env.build.num_streams);
+    command = $sformatf(
+        {
+          "python3 dv/model/gen_sequence.py --kind %s --width %0d --height %0d --frames %0d",
+          " --seed %0d --rotate %f --scale %f --shift %f --noise 1.5 --stream %0d --out %s/s%0d"
+        },
+        kind,
+        width,
+        height,
+        frames,
+        10 * env.seed + k,
+        turn,
+        scale[k],
+        shift[k],
+        k,
+        dir,
+        k
+    );
+    $fflush();
+    status = $system(command);
+    if (status != 0)
+      bs_tb_log::fatal($sformatf("sequence generator failed (%0d): %s", status, command));
+    cfg.upright = upright[k];
+    cfg.max_pts = 4000;
+    cfg.th_init = thresholds[kind];
+    cfg.th_min = cfg.th_init;
+    cfg.th_max = cfg.th_init;
+    cfg.ring_size = ring;
+    cfg.fit_window();
+    cfg.match_en = 1'b1;
+    cfg.match_sign = 1'b1;
+    cfg.match_shift = 5;
+    cfg.match_radius = 32;
+    cfg.match_visit = 128;
+    cfg.match_ratio = 164;
+    cfg.match_size = ring;
+    bs_tb_match_scoreboard::place(cfg);
+    bs_tb_log::info($sformatf("stream %0d: %s sequence, seed %0d, turn %0.1f degrees, scale %0.2f, shift %0.1f px, %s",
+                              k, kind, 10 * env.seed + k, turn, scale[k], shift[k],
+                              cfg.sprint()));
+    env.configure(k, cfg);
+  end
+
+  // Frames are numbered from 0 after the reset, so frame f of a sequence is frame f
+  manifest_fd = $fopen({dir, "/manifest.txt"}, "w");
+  if (manifest_fd == 0) bs_tb_log::fatal({"cannot write into ", dir});
+  for (int f = 0; f < frames; f++) begin
+    for (int k = 0; k < env.build.num_streams; k++) begin
+      string path = $sformatf("%s/s%0d/frame%0d", dir, k, f);
+      bs_tb_frame frame = bs_tb_frame::load(path, width, height, kinds[(k + first_kind) % 4]);
+      $fdisplay(manifest_fd, "%0d %0d %s", k, f, path);
+      env.send_frame(k, frame, frame_gap(env.cfg[k]));
+    end
+  end
+  $fclose(manifest_fd);
+  env.finish_checks();
+
+  // The block's rings, then the targets on its own entries
+  records_fd = $fopen({dir, "/records.txt"}, "w");
+  entries_fd = $fopen({dir, "/entries.txt"}, "w");
+  if (records_fd == 0 || entries_fd == 0) bs_tb_log::fatal({"cannot write into ", dir});
+  for (int k = 0; k < env.build.num_streams; k++)
+    dump_match_rings(env, k, records_fd, entries_fd);
+  $fclose(records_fd);
+  $fclose(entries_fd);
+  command = $sformatf(
+      {
+        "python3 dv/model/match_float.py --records %s/records.txt --entries %s/entries.txt",
+        " --manifest %s/manifest.txt --radius 32 --bucket-shift 5 --visit-max 128 --sign 1",
+        " --ratio 164 --match-pts %0d --min-queries %0d"
+      },
+      dir,
+      dir,
+      dir,
+      env.build.match_pts,
+      min_queries
+  );
+  bs_tb_log::info(command);
+  $fflush();
+  status = $system(command);
+  if (status != 0)
+    bs_tb_log::error($sformatf("matching accuracy targets not met (match_float.py %0d)", status));
+  env.end_test();
+endtask

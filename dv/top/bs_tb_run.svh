@@ -67,6 +67,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_window_bus": test_match_window_bus(env);
     "top_match_stat_clear": test_match_stat_clear(env);
     "top_match_random": test_match_random(env);
+    "top_match_sequence": test_match_sequence(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
