@@ -34,12 +34,19 @@ Missed targets and missing features
 
    * - Item
      - Reason
-   * - Match accuracy at the top level
-     - The third matching target (int8 against int16 best match, precision and recall
-       against the homography) is measured on the transaction-level model
-       (``tlm_match_*``), whose entries the block matches bit for bit in the
-       ``top_match_*`` tests. A top-level run of a generated homography sequence through
-       ``dv/model/match_float.py`` has not been made.
+   * - Match accuracy on grating sequences
+     - The sequences of the suite are texture, mixed and blobs, and they meet the third
+       matching target on the model and on the block. On gratings, whose repeated bars
+       give many keypoints of nearly equal descriptors, the int8 entries and the float
+       matcher are both mostly wrong, and the gap between their precisions can pass
+       0.02. We ran ``tb_match_accuracy`` outside the suite with ``+kind=grating``, 320 x
+       240, 3 frames and a radius of 32 on six seeds. At seed 41 (threshold 1048576) the
+       entries' precision was 0.203 on 306 ratio-passing matches and the float
+       matcher's 0.168 on 399, a gap of 0.035. At seed 45 (threshold 65536) the gap was
+       0.027 on 136 and 140 matches, too few for the script to judge. Seeds 42 to 44 and
+       46 stayed within 0.02, at precisions of 0.11 to 0.34. Agreement of the int8 and
+       int16 best matches held on all six (0.9925 at the lowest). No test of the suite
+       runs a grating sequence.
    * - Layout and gate level of release 1.1
      - The layout of ``bs_match`` (as sub-units) and the new layouts of ``bs_wr``,
        ``bs_regs`` and the ``bs_sched`` glue run are not all finished (Implementation,

@@ -575,7 +575,8 @@ Match accuracy
 
 The third target of previous-frame matching compares the block's int8 entries with two
 references on frame sequences whose motion is known. We measure it on the model's records,
-which are bit-exact with the block's, so that a run takes seconds.
+which are bit-exact with the block's, so that a run takes seconds, and on the block's own
+records and entries in two top-level tests of about two minutes each.
 
 ``dv/model/gen_sequence.py`` draws one scene from a seed, as ``gen_frames.py`` does, and
 renders a sequence from it. Each frame is the one before turned by up to ``--rotate``
@@ -622,13 +623,15 @@ than the buckets.
 With ``--entries E`` the figures use the given entries, one per line as ``<stream> <32 hex
 digits>`` with byte 0 first, and every field of every entry is also compared with the rules,
 so that any difference fails the run. Record lines may carry the ring index between the
-stream and the bytes. The top-level test calls it like this, with the settings of its
-streams:
+stream and the bytes. The top-level tests ``top_match_sequence`` and
+``top_match_sequence_2`` call it like this, on the records and entries that the block left
+in memory:
 
 .. code-block:: sh
 
    python3 dv/model/match_float.py --records R --entries E --manifest M \
-       --radius 32 --bucket-shift 5 --visit-max 128 --sign 1 --ratio 164 --match-pts 2560
+       --radius 32 --bucket-shift 5 --visit-max 128 --sign 1 --ratio 164 --match-pts 2560 \
+       --min-queries 1000
 
 The script treats each stream's dump as one epoch of output settings with frame numbers
 counted from reset. ``--write-entries F`` writes the rules' own entries, and ``--targets

@@ -822,6 +822,18 @@ have a true match within the radius.
    * - ``STAT_CLEAR`` of stream 0 in the middle of its second frame
      - ``top_match_stat_clear``
      - The totals kept across the clear match the entries and the model
+   * - Homography sequences of ``dv/model/gen_sequence.py`` on all four streams, each
+       with its own seed and motion (up to 1 to 4 degrees, 2 to 5 % and 3 to 6 pixels a
+       frame), R 32, buckets of 32 pixels, ``VISIT_MAX`` 128, ``SIGN`` and ``RATIO`` 164.
+       The first run sends 4 frames of 320 x 240 (texture, mixed, blobs, texture), the
+       second 5 frames of 256 x 192 with the kinds moved one stream on and stream 2
+       upright.
+     - ``top_match_sequence``, ``top_match_sequence_2``
+     - Entries bit-exact. The records and entries read back from memory in ring order
+       equal those acknowledged, and ``dv/model/match_float.py`` finds every entry as
+       the matching rules give it and the third matching target met (Reference models,
+       Match accuracy), each figure on at least 1,000 queries, correspondences or
+       ratio-passing matches
    * - Random runs: stream settings, match settings (``SIGN``, k, R, ``VISIT_MAX``,
        ``RATIO``), match rings of 2 to 256 entries read at random intervals, AXI
        backpressure, re-arms at frame boundaries, a reset in mid-frame

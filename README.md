@@ -159,6 +159,8 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Record targets with matching on every stream, `VISIT_MAX` 128 | 640, 214, 0.90 | 580.6, 193.4, 0.998 and 0.985 | `make test`, `top_perf_engine_match`, `top_perf_pool_match`, `top_share_high_match`, `top_share_low_match` | `37cf4cd` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, model | 0.99 | 1.000 on 426 to 994 queries per set | `make test`, `tlm_match_*` | `2be1dce` |
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
+| int8 best match equal to the exact int16 best match, ratio-passing queries, block | 0.99 | 1.000 on 1,949 and 1,828 queries | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
+| Precision and recall of ratio-passing matches against the homography, block | within 0.02 of the float matcher | precision 0.952 and 0.932 (float matcher 0.952 and 0.931), recall 0.913 and 0.934 (equal to the float matcher's) on 2,032 and 1,822 correspondences | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
 | RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all (release 1.0 units) | `make synth` | `f14b57a` |
@@ -167,6 +169,5 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros (release 1.0, without the matcher) | `make gate-top`, Verilator step | `8dbe521` |
 | Synthesized layout build, reset from X with every control output known | every control output known | passes (release 1.0, without the matcher) | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
 
-The match accuracy figures are measured on the transaction-level model, which the
-block matches bit for bit in the top-level tests. Known issues lists what release 1.1
-has not yet measured on the block itself.
+The match accuracy figures of the block are taken from its own records and entries,
+read back from memory after four-stream runs of generated homography sequences.
