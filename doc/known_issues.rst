@@ -406,6 +406,21 @@ Testbench:
   rising edge that moves them. The testbenches that compare with the RTL sample and
   drive in one process. Every gate-level testbench follows this rule, and
   Implementation, Gate-level simulation gives the netlist on which each passes.
+- The match scoreboard knows a committed record by its frame number and ring index, and
+  a ring index counts modulo twice the ring size. A frame that commits more records than
+  that gives two of them one index, and the scoreboard then pairs written entries with the
+  model's wrongly and looks up the wrong record as a best match. We saw this with record
+  rings of 2 to 4 and uncapped frames (``top_match_random`` seed 125 with ``+full``):
+  all 30 errors were of this kind, and on every stream the written entries were, byte for
+  byte and in order, a subsequence of the model's. The ``+full`` runs therefore cap a
+  frame at twice its record ring. The other random runs draw rings of 2 to 64 records and
+  rely on their frames having fewer records than that.
+- In ``top_match_random_1``, ``_2``, ``_reset`` and ``_layout`` no record ring becomes
+  full. Most frame boundaries re-arm the stream, so 237 of the 357 entries of ``_1`` and
+  ``_2`` have ``NO_PREV``, and a stream's frames alternate between scene kinds, so a
+  match that is found is rarely a true one. Full record rings with matching on are
+  reached by ``top_match_random_full`` and ``_full_2`` only, where points wait for
+  software and none is dropped as ``RING_FULL``.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. The drain time-out that these reads avoid was reproduced only on a build with
   another engine latency, so no test of the current build exercises it.

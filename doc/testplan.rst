@@ -840,6 +840,12 @@ have a true match within the radius.
      - ``top_match_random_1``, ``_2``, ``_reset``, ``_layout``
      - Entries bit-exact, statistics and ``MATCH_DONE`` as above, record checks as in
        ``top_random``
+   * - The same with full rings (``+full``): record and match rings of 2 to 4 read every
+       10,000 to 30,000 cycles, 5 frames, each stream keeping its scene and, three times in
+       four, its settings, a frame capped at twice its record ring
+     - ``top_match_random_full``, ``_full_2``
+     - As above, and some record ring reaches full, some entry is dropped to a full match
+       ring and some entry has a match
    * - Record targets with matching on for every stream at ``VISIT_MAX`` 128, with
        buckets of 128 pixels and a radius of 128, so that a walk takes in the whole
        previous frame up to ``VISIT_MAX``

@@ -661,12 +661,43 @@ static task automatic test_match_stat_clear(bs_tb_env env);
   env.end_test();
 endtask
 
+// Rings of +full runs: some record ring reached full, some entry was dropped to a full
+// match ring, and entries still found matches
+static function automatic void expect_full_rings(bs_tb_env env);
+  int ring_full = 0;
+  int drop_full = 0;
+  int match_full = 0;
+  int found = 0;
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    if (env.last_stats[k] == null) continue;
+    ring_full += env.last_stats[k].ring_full;
+    drop_full += env.last_stats[k].drop[DROP_RING_FULL];
+    match_full += env.last_stats[k].match_drop_full;
+    found += count_flag(env, k, MATCH_FLAG_FOUND);
+  end
+  bs_tb_log::info($sformatf(
+                  "MATCH full rings: %0d ring-full events, %0d points dropped as RING_FULL, %0d entries dropped to a full match ring, %0d entries with a match",
+                  ring_full,
+                  drop_full,
+                  match_full,
+                  found
+                  ));
+  if (ring_full == 0) bs_tb_log::error("no record ring became full");
+  if (match_full == 0) bs_tb_log::error("no entry was dropped to a full match ring");
+  if (found == 0) bs_tb_log::error("no entry found a match");
+endfunction
+
 // Random runs with matching on: stream settings, match settings, AXI backpressure, small
 // record and match rings read at random intervals, re-arms at frame boundaries and a reset
-// in mid-frame with +reset
+// in mid-frame with +reset. With +full the rings hold 2 to 4 records or entries and are
+// read every 10,000 to 30,000 cycles, and each stream keeps its scene and, three times in
+// four, its settings, so that the rings fill while the frames still match. A frame then
+// admits at most twice the ring size, because a record's ring index counts modulo twice
+// the ring size and the scoreboards know a record of a frame by that index.
 static task automatic test_match_random(bs_tb_env env);
   int frames = 4;
   bit with_reset = $test$plusargs("reset");
+  bit full = $test$plusargs("full");
   string kinds[4] = '{"blobs", "mixed", "texture", "grating"};
   env.reset_dut();
   env.mem.aw_ready_pct = 40 + $urandom_range(60);
@@ -675,6 +706,10 @@ static task automatic test_match_random(bs_tb_env env);
   env.mem.b_lat_max = $urandom_range(300, env.mem.b_lat_min);
   env.ring_monitor.interval = $urandom_range(2000, 100);
   env.match.interval = $urandom_range(3000, 200);
+  if (full) begin
+    env.ring_monitor.interval = $urandom_range(30000, 10000);
+    env.match.interval = $urandom_range(30000, 10000);
+  end
   bs_tb_log::info($sformatf(
                   "AXI awready %0d%% wready %0d%% latency %0d..%0d, ring reads every %0d cycles, match rings every %0d",
                   env.mem.aw_ready_pct,
@@ -693,13 +728,20 @@ static task automatic test_match_random(bs_tb_env env);
   void'($value$plusargs("frames=%d", frames));
   for (int f = 0; f < frames; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
-      int change = (f == 0) ? 0 : $urandom_range(5);
+      int change = (f == 0) ? 0 :
+          (full ? ($urandom_range(3) == 0 ? $urandom_range(2) : 3) : $urandom_range(5));
       bs_tb_stream_cfg cfg = null;
       if (change <= 1) begin
         cfg = new(k);
         cfg.max_width = env.build.max_width < 192 ? env.build.max_width : 192;
         cfg.period_factor = 2 * env.build.num_streams / env.build.det_lanes + 1;
         if (!cfg.randomize()) bs_tb_log::fatal("randomize() failed");
+        if (full) begin
+          cfg.ring_size = $urandom_range(4, 2);
+          cfg.ring_thresh = $urandom_range(cfg.ring_size, 1);
+          cfg.max_pts = 2 * cfg.ring_size;
+          if (cfg.min_pts > cfg.max_pts) cfg.min_pts = cfg.max_pts;
+        end
         cfg.width = cfg.width & ~1;
         cfg.enable = 1'b1;
         if (!env.build.orient_en) cfg.upright = 1'b1;
@@ -717,7 +759,8 @@ static task automatic test_match_random(bs_tb_env env);
         cfg.match_radius = $urandom_range(1 << cfg.match_shift, 1);
         cfg.match_visit = $urandom_range(3) == 0 ? 128 : $urandom_range(128, 1);
         cfg.match_ratio = $urandom_range(255);
-        cfg.match_size = $urandom_range(3) == 0 ? $urandom_range(8, 2) : $urandom_range(256, 16);
+        if (full) cfg.match_size = $urandom_range(4, 2);
+        else cfg.match_size = $urandom_range(3) == 0 ? $urandom_range(8, 2) : $urandom_range(256, 16);
         cfg.fit_window();
         bs_tb_match_scoreboard::place(cfg);
         bs_tb_log::info($sformatf("frame %0d stream %0d: %s, match sign %0d k %0d R %0d visits %0d ratio %0d ring %0d",
@@ -726,7 +769,7 @@ static task automatic test_match_random(bs_tb_env env);
                                   cfg.match_size));
         env.configure(k, cfg);
       end
-      send_moving(env, k, kinds[(k + f) % 4], 4200 + 10 * k, 1, 1.5, f);
+      send_moving(env, k, kinds[full ? k : (k + f) % 4], 4200 + 10 * k, 1, 1.5, f);
     end
     if (with_reset && f == frames / 2) begin
       env.wait_cycles($urandom_range(60000, 5000));
@@ -743,7 +786,9 @@ static task automatic test_match_random(bs_tb_env env);
       with_reset = 1'b0;
     end
   end
-  env.finish();
+  env.finish_checks();
+  if (full) expect_full_rings(env);
+  env.end_test();
 endtask
 
 // Records and entries of a stream as the block left them in memory, in ring order and in
