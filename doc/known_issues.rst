@@ -41,8 +41,8 @@ Missed targets and missing features
        matcher are both mostly wrong, and the gap between their precisions can pass
        0.02. We ran ``tb_match_accuracy`` outside the suite with ``+kind=grating``, 320 x
        240, 3 frames and a radius of 32 on six seeds. At seed 41 (threshold 1048576) the
-       entries' precision was 0.203 on 306 ratio-passing matches and the float
-       matcher's 0.168 on 399, a gap of 0.035. At seed 45 (threshold 65536) the gap was
+       entries by the matching rules had a precision of 0.203 on 306 ratio-passing
+       matches and the float matcher 0.168 on 399, a gap of 0.035. At seed 45 (threshold 65536) the gap was
        0.027 on 136 and 140 matches, too few for the script to judge. Seeds 42 to 44 and
        46 stayed within 0.02, at precisions of 0.11 to 0.34. Agreement of the int8 and
        int16 best matches held on all six (0.9925 at the lowest). No test of the suite
@@ -414,7 +414,7 @@ Testbench:
   all 30 errors were of this kind, and on every stream the written entries were, byte for
   byte and in order, a subsequence of the model's. The ``+full`` runs therefore cap a
   frame at twice its record ring. The other random runs draw rings of 2 to 64 records and
-  rely on their frames having fewer records than that.
+  rely on no frame committing more than twice its ring size.
 - In ``top_match_random_1``, ``_2``, ``_reset`` and ``_layout`` no record ring becomes
   full. Most frame boundaries re-arm the stream, so 237 of the 357 entries of ``_1`` and
   ``_2`` have ``NO_PREV``, and a stream's frames alternate between scene kinds, so a

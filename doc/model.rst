@@ -576,7 +576,8 @@ Match accuracy
 The third target of previous-frame matching compares the block's int8 entries with two
 references on frame sequences whose motion is known. We measure it on the model's records,
 which are bit-exact with the block's, so that a run takes seconds, and on the block's own
-records and entries in two top-level tests of about two minutes each.
+records and entries in two top-level tests, which take 2 to 3.5 minutes of processor time
+each.
 
 ``dv/model/gen_sequence.py`` draws one scene from a seed, as ``gen_frames.py`` does, and
 renders a sequence from it. Each frame is the one before turned by up to ``--rotate``
