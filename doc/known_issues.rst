@@ -20,12 +20,19 @@ Missed targets and missing features
 
    * - Item
      - Reason
-   * - Match accuracy at the top level
-     - The third matching target (int8 against int16 best match, precision and recall
-       against the homography) is measured on the transaction-level model
-       (``tlm_match_*``), whose entries the block matches bit for bit in the
-       ``top_match_*`` tests. A top-level run of a generated homography sequence through
-       ``dv/model/match_float.py`` has not been made.
+   * - Match accuracy on grating sequences
+     - The sequences of the suite are texture, mixed and blobs, and they meet the third
+       matching target on the model and on the block. On gratings, whose repeated bars
+       give many keypoints of nearly equal descriptors, the int8 entries and the float
+       matcher are both mostly wrong, and the gap between their precisions can pass
+       0.02. We ran ``tb_match_accuracy`` outside the suite with ``+kind=grating``, 320 x
+       240, 3 frames and a radius of 32 on six seeds. At seed 41 (threshold 1048576) the
+       entries by the matching rules had a precision of 0.203 on 306 ratio-passing
+       matches and the float matcher 0.168 on 399, a gap of 0.035. At seed 45 (threshold 65536) the gap was
+       0.027 on 136 and 140 matches, too few for the script to judge. Seeds 42 to 44 and
+       46 stayed within 0.02, at precisions of 0.11 to 0.34. Agreement of the int8 and
+       int16 best matches held on all six (0.9925 at the lowest). No test of the suite
+       runs a grating sequence.
    * - Layout and gate level of release 1.1
      - The layout of ``bs_match`` (as sub-units) and the new layouts of ``bs_wr``,
        ``bs_regs`` and the ``bs_sched`` glue run are not all finished (Implementation,
@@ -393,6 +400,21 @@ Testbench:
   rising edge that moves them. The testbenches that compare with the RTL sample and
   drive in one process. Every gate-level testbench follows this rule, and
   Implementation, Gate-level simulation gives the netlist on which each passes.
+- The match scoreboard knows a committed record by its frame number and ring index, and
+  a ring index counts modulo twice the ring size. A frame that commits more records than
+  that gives two of them one index, and the scoreboard then pairs written entries with the
+  model's wrongly and looks up the wrong record as a best match. We saw this with record
+  rings of 2 to 4 and uncapped frames (``top_match_random`` seed 125 with ``+full``):
+  all 30 errors were of this kind, and on every stream the written entries were, byte for
+  byte and in order, a subsequence of the model's. The ``+full`` runs therefore cap a
+  frame at twice its record ring. The other random runs draw rings of 2 to 64 records and
+  rely on no frame committing more than twice its ring size.
+- In ``top_match_random_1``, ``_2``, ``_reset`` and ``_layout`` no record ring becomes
+  full. Most frame boundaries re-arm the stream, so 237 of the 357 entries of ``_1`` and
+  ``_2`` have ``NO_PREV``, and a stream's frames alternate between scene kinds, so a
+  match that is found is rarely a true one. Full record rings with matching on are
+  reached by ``top_match_random_full`` and ``_full_2`` only, where points wait for
+  software and none is dropped as ``RING_FULL``.
 - The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
   arm. The drain time-out that these reads avoid was reproduced only on a build with
   another engine latency, so no test of the current build exercises it.

@@ -822,12 +822,30 @@ have a true match within the radius.
    * - ``STAT_CLEAR`` of stream 0 in the middle of its second frame
      - ``top_match_stat_clear``
      - The totals kept across the clear match the entries and the model
+   * - Homography sequences of ``dv/model/gen_sequence.py`` on all four streams, each
+       with its own seed and motion (up to 1 to 4 degrees, 2 to 5 % and 3 to 6 pixels a
+       frame), R 32, buckets of 32 pixels, ``VISIT_MAX`` 128, ``SIGN`` and ``RATIO`` 164.
+       The first run sends 4 frames of 320 x 240 (texture, mixed, blobs, texture), the
+       second 5 frames of 256 x 192 with the kinds moved one stream on and stream 2
+       upright.
+     - ``top_match_sequence``, ``top_match_sequence_2``
+     - Entries bit-exact. The records and entries read back from memory in ring order
+       equal those acknowledged, and ``dv/model/match_float.py`` finds every entry as
+       the matching rules give it and the third matching target met (Reference models,
+       Match accuracy), each figure on at least 1,000 queries, correspondences or
+       ratio-passing matches
    * - Random runs: stream settings, match settings (``SIGN``, k, R, ``VISIT_MAX``,
        ``RATIO``), match rings of 2 to 256 entries read at random intervals, AXI
        backpressure, re-arms at frame boundaries, a reset in mid-frame
      - ``top_match_random_1``, ``_2``, ``_reset``, ``_layout``
      - Entries bit-exact, statistics and ``MATCH_DONE`` as above, record checks as in
        ``top_random``
+   * - The same with full rings (``+full``): record and match rings of 2 to 4 read every
+       10,000 to 30,000 cycles, 5 frames, each stream keeping its scene and, three times in
+       four, its settings, a frame capped at twice its record ring
+     - ``top_match_random_full``, ``_full_2``
+     - As above, and some record ring reaches full, some entry is dropped to a full match
+       ring and some entry has a match
    * - Record targets with matching on for every stream at ``VISIT_MAX`` 128, with
        buckets of 128 pixels and a radius of 128, so that a walk takes in the whole
        previous frame up to ``VISIT_MAX``

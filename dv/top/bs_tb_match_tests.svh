@@ -661,12 +661,43 @@ static task automatic test_match_stat_clear(bs_tb_env env);
   env.end_test();
 endtask
 
+// Rings of +full runs: some record ring reached full, some entry was dropped to a full
+// match ring, and entries still found matches
+static function automatic void expect_full_rings(bs_tb_env env);
+  int ring_full = 0;
+  int drop_full = 0;
+  int match_full = 0;
+  int found = 0;
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    if (env.last_stats[k] == null) continue;
+    ring_full += env.last_stats[k].ring_full;
+    drop_full += env.last_stats[k].drop[DROP_RING_FULL];
+    match_full += env.last_stats[k].match_drop_full;
+    found += count_flag(env, k, MATCH_FLAG_FOUND);
+  end
+  bs_tb_log::info($sformatf(
+                  "MATCH full rings: %0d ring-full events, %0d points dropped as RING_FULL, %0d entries dropped to a full match ring, %0d entries with a match",
+                  ring_full,
+                  drop_full,
+                  match_full,
+                  found
+                  ));
+  if (ring_full == 0) bs_tb_log::error("no record ring became full");
+  if (match_full == 0) bs_tb_log::error("no entry was dropped to a full match ring");
+  if (found == 0) bs_tb_log::error("no entry found a match");
+endfunction
+
 // Random runs with matching on: stream settings, match settings, AXI backpressure, small
 // record and match rings read at random intervals, re-arms at frame boundaries and a reset
-// in mid-frame with +reset
+// in mid-frame with +reset. With +full the rings hold 2 to 4 records or entries and are
+// read every 10,000 to 30,000 cycles, and each stream keeps its scene and, three times in
+// four, its settings, so that the rings fill while the frames still match. A frame then
+// admits at most twice the ring size, because a record's ring index counts modulo twice
+// the ring size and the scoreboards know a record of a frame by that index.
 static task automatic test_match_random(bs_tb_env env);
   int frames = 4;
   bit with_reset = $test$plusargs("reset");
+  bit full = $test$plusargs("full");
   string kinds[4] = '{"blobs", "mixed", "texture", "grating"};
   env.reset_dut();
   env.mem.aw_ready_pct = 40 + $urandom_range(60);
@@ -675,6 +706,10 @@ static task automatic test_match_random(bs_tb_env env);
   env.mem.b_lat_max = $urandom_range(300, env.mem.b_lat_min);
   env.ring_monitor.interval = $urandom_range(2000, 100);
   env.match.interval = $urandom_range(3000, 200);
+  if (full) begin
+    env.ring_monitor.interval = $urandom_range(30000, 10000);
+    env.match.interval = $urandom_range(30000, 10000);
+  end
   bs_tb_log::info($sformatf(
                   "AXI awready %0d%% wready %0d%% latency %0d..%0d, ring reads every %0d cycles, match rings every %0d",
                   env.mem.aw_ready_pct,
@@ -693,13 +728,20 @@ static task automatic test_match_random(bs_tb_env env);
   void'($value$plusargs("frames=%d", frames));
   for (int f = 0; f < frames; f++) begin
     for (int k = 0; k < env.build.num_streams; k++) begin
-      int change = (f == 0) ? 0 : $urandom_range(5);
+      int change = (f == 0) ? 0 :
+          (full ? ($urandom_range(3) == 0 ? $urandom_range(2) : 3) : $urandom_range(5));
       bs_tb_stream_cfg cfg = null;
       if (change <= 1) begin
         cfg = new(k);
         cfg.max_width = env.build.max_width < 192 ? env.build.max_width : 192;
         cfg.period_factor = 2 * env.build.num_streams / env.build.det_lanes + 1;
         if (!cfg.randomize()) bs_tb_log::fatal("randomize() failed");
+        if (full) begin
+          cfg.ring_size = $urandom_range(4, 2);
+          cfg.ring_thresh = $urandom_range(cfg.ring_size, 1);
+          cfg.max_pts = 2 * cfg.ring_size;
+          if (cfg.min_pts > cfg.max_pts) cfg.min_pts = cfg.max_pts;
+        end
         cfg.width = cfg.width & ~1;
         cfg.enable = 1'b1;
         if (!env.build.orient_en) cfg.upright = 1'b1;
@@ -717,7 +759,8 @@ static task automatic test_match_random(bs_tb_env env);
         cfg.match_radius = $urandom_range(1 << cfg.match_shift, 1);
         cfg.match_visit = $urandom_range(3) == 0 ? 128 : $urandom_range(128, 1);
         cfg.match_ratio = $urandom_range(255);
-        cfg.match_size = $urandom_range(3) == 0 ? $urandom_range(8, 2) : $urandom_range(256, 16);
+        if (full) cfg.match_size = $urandom_range(4, 2);
+        else cfg.match_size = $urandom_range(3) == 0 ? $urandom_range(8, 2) : $urandom_range(256, 16);
         cfg.fit_window();
         bs_tb_match_scoreboard::place(cfg);
         bs_tb_log::info($sformatf("frame %0d stream %0d: %s, match sign %0d k %0d R %0d visits %0d ratio %0d ring %0d",
@@ -726,7 +769,7 @@ static task automatic test_match_random(bs_tb_env env);
                                   cfg.match_size));
         env.configure(k, cfg);
       end
-      send_moving(env, k, kinds[(k + f) % 4], 4200 + 10 * k, 1, 1.5, f);
+      send_moving(env, k, kinds[full ? k : (k + f) % 4], 4200 + 10 * k, 1, 1.5, f);
     end
     if (with_reset && f == frames / 2) begin
       env.wait_cycles($urandom_range(60000, 5000));
@@ -743,5 +786,182 @@ static task automatic test_match_random(bs_tb_env env);
       with_reset = 1'b0;
     end
   end
-  env.finish();
+  env.finish_checks();
+  if (full) expect_full_rings(env);
+  env.end_test();
+endtask
+
+// Records and entries of a stream as the block left them in memory, in ring order and in
+// the line formats of match_float.py. Both rings are sized never to wrap in the test, and
+// what memory holds must be what the scoreboards saw acknowledged.
+static function automatic void dump_match_rings(bs_tb_env env, int stream, int records_fd,
+                                                int entries_fd);
+  bs_tb_stream_cfg cfg = env.cfg[stream];
+  int records = env.match.committed[stream].size();
+  int entries = env.match.written[stream].size();
+  int differ = 0;
+  if (records > int'(cfg.ring_size) || entries > int'(cfg.match_size)) begin
+    bs_tb_log::error($sformatf("stream %0d wrote %0d records and %0d entries, rings of %0d and %0d",
+                               stream, records, entries, cfg.ring_size, cfg.match_size));
+    return;
+  end
+
+  for (int i = 0; i < records; i++) begin
+    bs_tb_match_record item = env.match.committed[stream][i];
+    string line = "";
+    for (int b = 0; b < REC_BYTES; b++) begin
+      byte unsigned value = env.mem.read_byte(cfg.slot_addr(i) + 64'(b));
+      if (value != item.record.bytes[b]) differ++;
+      line = {line, $sformatf("%02x", value)};
+    end
+    if (item.ring_index != i) differ++;
+    $fdisplay(records_fd, "%0d %0d %s", stream, i, line);
+  end
+
+  for (int i = 0; i < entries; i++) begin
+    bs_tb_match_entry entry = env.match.written[stream][i];
+    longint unsigned addr = 64'(cfg.match_base) + 64'(i * MATCH_BYTES);
+    string line = "";
+    for (int b = 0; b < MATCH_BYTES; b++) begin
+      byte unsigned value = env.mem.read_byte(addr + 64'(b));
+      if (value != entry.bytes[b] || entry.addr != addr) differ++;
+      line = {line, $sformatf("%02x", value)};
+    end
+    $fdisplay(entries_fd, "%0d %s", stream, line);
+  end
+  if (differ != 0)
+    bs_tb_log::error($sformatf("stream %0d: memory differs from the acknowledged records and entries in %0d places",
+                               stream, differ));
+  bs_tb_log::info($sformatf("stream %0d: %0d records and %0d entries read back from memory", stream,
+                            records, entries));
+endfunction
+
+// Homography sequences of gen_sequence.py on every stream, each with its own kind, seed
+// and motion, matched by the block with R 32, buckets of 32 pixels, VISIT_MAX 128, SIGN and
+// RATIO 164. match_float.py then judges the block's own entries: int8 best against the
+// exact int16 best, and precision and recall against the homography beside a float
+// matcher. +kinds rotates the kinds over the streams for a second run, and +upright is a
+// mask of upright streams, which turn by at most a degree a frame.
+static task automatic test_match_sequence(bs_tb_env env);
+  string kinds[4] = '{"texture", "mixed", "blobs", "texture"};
+  // Thresholds that give about 260 records a frame of texture or mixed kind, so that the
+  // four streams use about two thirds of the pool
+  logic [31:0] thresholds[string];
+  real rotate[4] = '{3.0, 4.0, 2.0, 1.0};
+  real scale[4] = '{0.03, 0.05, 0.03, 0.02};
+  real shift[4] = '{4.0, 3.0, 4.0, 6.0};
+  int width = 320;
+  int height = 240;
+  int frames = 4;
+  int first_kind = 0;
+  int upright = 0;
+  int min_queries = 1000;
+  int ring = 2048;
+  int manifest_fd;
+  int records_fd;
+  int entries_fd;
+  int status;
+  string dir;
+  string command;
+  thresholds["texture"] = 32'h8_0000;
+  thresholds["mixed"] = 32'h10_0000;
+  thresholds["blobs"] = 32'h2_0000;
+  void'($value$plusargs("width=%d", width));
+  void'($value$plusargs("height=%d", height));
+  void'($value$plusargs("frames=%d", frames));
+  void'($value$plusargs("kinds=%d", first_kind));
+  void'($value$plusargs("upright=%d", upright));
+  void'($value$plusargs("min_queries=%d", min_queries));
+  if (width > env.build.max_width) width = env.build.max_width;
+  dir = $sformatf("%s_%0d", env.base, env.seed);
+  env.reset_dut();
+  foreach (env.allow_drop[k]) env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+
+  // Sequences and settings
+  for (int k = 0; k < env.build.num_streams; k++) begin
+    string kind = kinds[(k + first_kind) % 4];
+    real turn = upright[k] ? 1.0 : rotate[k];
+    bs_tb_stream_cfg cfg = std_cfg(env, k, width, height, env.build.num_streams);
+    command = $sformatf(
+        {
+          "python3 dv/model/gen_sequence.py --kind %s --width %0d --height %0d --frames %0d",
+          " --seed %0d --rotate %f --scale %f --shift %f --noise 1.5 --stream %0d --out %s/s%0d"
+        },
+        kind,
+        width,
+        height,
+        frames,
+        10 * env.seed + k,
+        turn,
+        scale[k],
+        shift[k],
+        k,
+        dir,
+        k
+    );
+    $fflush();
+    status = $system(command);
+    if (status != 0)
+      bs_tb_log::fatal($sformatf("sequence generator failed (%0d): %s", status, command));
+    cfg.upright = upright[k];
+    cfg.max_pts = 4000;
+    cfg.th_init = thresholds[kind];
+    cfg.th_min = cfg.th_init;
+    cfg.th_max = cfg.th_init;
+    cfg.ring_size = ring;
+    cfg.fit_window();
+    cfg.match_en = 1'b1;
+    cfg.match_sign = 1'b1;
+    cfg.match_shift = 5;
+    cfg.match_radius = 32;
+    cfg.match_visit = 128;
+    cfg.match_ratio = 164;
+    cfg.match_size = ring;
+    bs_tb_match_scoreboard::place(cfg);
+    bs_tb_log::info($sformatf("stream %0d: %s sequence, seed %0d, turn %0.1f degrees, scale %0.2f, shift %0.1f px, %s",
+                              k, kind, 10 * env.seed + k, turn, scale[k], shift[k],
+                              cfg.sprint()));
+    env.configure(k, cfg);
+  end
+
+  // Frames are numbered from 0 after the reset, so frame f of a sequence is frame f
+  manifest_fd = $fopen({dir, "/manifest.txt"}, "w");
+  if (manifest_fd == 0) bs_tb_log::fatal({"cannot write into ", dir});
+  for (int f = 0; f < frames; f++) begin
+    for (int k = 0; k < env.build.num_streams; k++) begin
+      string path = $sformatf("%s/s%0d/frame%0d", dir, k, f);
+      bs_tb_frame frame = bs_tb_frame::load(path, width, height, kinds[(k + first_kind) % 4]);
+      $fdisplay(manifest_fd, "%0d %0d %s", k, f, path);
+      env.send_frame(k, frame, frame_gap(env.cfg[k]));
+    end
+  end
+  $fclose(manifest_fd);
+  env.finish_checks();
+
+  // The block's rings, then the targets on its own entries
+  records_fd = $fopen({dir, "/records.txt"}, "w");
+  entries_fd = $fopen({dir, "/entries.txt"}, "w");
+  if (records_fd == 0 || entries_fd == 0) bs_tb_log::fatal({"cannot write into ", dir});
+  for (int k = 0; k < env.build.num_streams; k++)
+    dump_match_rings(env, k, records_fd, entries_fd);
+  $fclose(records_fd);
+  $fclose(entries_fd);
+  command = $sformatf(
+      {
+        "python3 dv/model/match_float.py --records %s/records.txt --entries %s/entries.txt",
+        " --manifest %s/manifest.txt --radius 32 --bucket-shift 5 --visit-max 128 --sign 1",
+        " --ratio 164 --match-pts %0d --min-queries %0d"
+      },
+      dir,
+      dir,
+      dir,
+      env.build.match_pts,
+      min_queries
+  );
+  bs_tb_log::info(command);
+  $fflush();
+  status = $system(command);
+  if (status != 0)
+    bs_tb_log::error($sformatf("matching accuracy targets not met (match_float.py %0d)", status));
+  env.end_test();
 endtask
