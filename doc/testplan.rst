@@ -755,8 +755,9 @@ have a true match within the radius.
      - Test
      - Pass condition
    * - Every stream matching a moving scene, with bucket sizes 32, 64 and 128, radii up
-       to 48 and the sign rule on three streams
-     - ``top_match_streams``
+       to 48 and the sign rule on three streams, in the default build and in the layout
+       build (two streams), which ``make gate-top`` also runs on the netlist
+     - ``top_match_streams``, ``top_match_streams_layout``
      - Entries bit-exact against the model, ``NO_PREV`` on frame 0, matches found on
        every stream
    * - A frame without keypoints between two textured frames

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Print standard cells and macros per unit and the worst setup slack of an ORFS run.
+# Print standard cells and macros per unit, area and the worst setup slack of an ORFS run.
 # Usage: syn/synth_report.sh <work-dir> <design-nickname> [top-module]
 # Timing comes from the floorplan report, else from the post-synthesis report, which is
 # made here with the ORFS synth-report step when it is missing.
@@ -42,14 +42,17 @@ def big_rams(mem_json):
     return found
 
 
-# Local cells and submodules of every module in the Yosys statistics
+# Local cells and submodules of every module in the Yosys statistics. The area of a cell
+# type is taken from its line with the most digits, because large areas are printed
+# with three.
 local, subs, module, in_subs = {}, {}, None, False
+types, unit_area = {}, {}
 for line in (reports / "synth_stat.txt").read_text().splitlines():
     head = re.match(r"=== (.+) ===$", line)
     if head:
         module = None if head.group(1) == "design hierarchy" else head.group(1)
         if module:
-            local[module], subs[module] = [0, 0], []
+            local[module], subs[module], types[module] = [0, 0], [], {}
         in_subs = False
         continue
     if module is None:
@@ -65,6 +68,14 @@ for line in (reports / "synth_stat.txt").read_text().splitlines():
         local[module][1] += int(fields[0])
     elif not fields:
         in_subs = False
+    if module and not in_subs and len(fields) == 3 and re.fullmatch(r"\d+", fields[0]) \
+            and re.fullmatch(r"[\d.]+(E[+-]\d+)?", fields[1]) \
+            and (fields[2].endswith("_ASAP7_75t_R") or fields[2].startswith("fake")):
+        count, kind = int(fields[0]), fields[2]
+        types[module][kind] = types[module].get(kind, 0) + count
+        digits = 0 if "E" in fields[1] else len(fields[1].replace(".", "").lstrip("0"))
+        if count and digits >= unit_area.get(kind, (-1, 0))[0]:
+            unit_area[kind] = (digits, float(fields[1]) / count)
 
 
 def total(name):
@@ -75,6 +86,14 @@ def total(name):
     return cells, macros
 
 
+def type_counts(name):
+    counts = dict(types[name])
+    for count, sub in subs[name]:
+        for kind, number in type_counts(sub).items():
+            counts[kind] = counts.get(kind, 0) + count * number
+    return counts
+
+
 if top not in local:
     print(f"module {top} missing from synth_stat.txt")
     sys.exit(1)
@@ -83,6 +102,18 @@ print(f"{'unit':44s} {'std cells':>10s} {'macros':>7s}")
 for name in sorted(units) + [top]:
     cells, macros = total(name)
     print(f"{name.split('$')[-1]:44s} {cells:10d} {macros:7d}")
+areas = [0.0, 0.0]
+for kind, number in type_counts(top).items():
+    areas[kind.startswith("fake")] += number * unit_area[kind][1]
+print(f"area after synthesis (um^2)  standard cells {areas[0]:.0f}, macros {areas[1]:.0f}")
+platform, name = mem_json.parts[-4], mem_json.parts[-3]
+floorplan_json = mem_json.parents[4] / "logs" / platform / name / "base" / "2_1_floorplan.json"
+if floorplan_json.exists():
+    metrics = json.loads(floorplan_json.read_text())
+    print("area after floorplan (um^2)  standard cells {:.0f}, macros {:.0f}, core {:.0f}".format(
+        metrics["floorplan__design__instance__area__stdcell"],
+        metrics["floorplan__design__instance__area__macros"],
+        metrics["floorplan__design__core__area"]))
 
 # Worst setup slack and the path behind it
 rpt = reports / "2_floorplan_final.rpt"

@@ -16,7 +16,7 @@ count() {
     *) echo 1 ;;
   esac
 }
-units=${*:-bs_wr bs_regs bs_sched bs_sri bs_nms bs_adm bs_iig bs_det bs_engine bs_msr}
+units=${*:-bs_wr bs_regs bs_sched bs_match bs_sri bs_nms bs_adm bs_iig bs_det bs_engine bs_msr}
 
 status=0
 for unit in $units; do
@@ -42,7 +42,7 @@ from pathlib import Path
 
 work = Path(sys.argv[1])
 print(f"{'unit':12s} {'count':>5s} {'std cells':>10s} {'macros':>7s} {'WNS (ps)':>9s}")
-cells_total, macros_total, missing = 0, 0, []
+cells_total, macros_total, missing, late = 0, 0, [], []
 for line in (work / "units.txt").read_text().split("\n"):
     if not line.strip():
         continue
@@ -55,12 +55,17 @@ for line in (work / "units.txt").read_text().split("\n"):
         missing.append(unit)
         continue
     cells, macros = int(size.group(1)), int(size.group(2))
+    if float(slack.group(1)) < 0:
+        late.append(unit)
     cells_total += count * cells
     macros_total += count * macros
     print(f"{unit:12s} {count:5d} {cells:10d} {macros:7d} {float(slack.group(1)):9.1f}")
 print(f"{'total':12s} {'':5s} {cells_total:10d} {macros_total:7d}")
 if missing:
     print("no result for " + " ".join(missing))
+if late:
+    print("negative setup slack in " + " ".join(late))
+if missing or late:
     sys.exit(1)
 PYTHON
 exit $status

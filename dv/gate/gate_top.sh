@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesized bs_top of the layout build: one top-level test in Verilator, then its reset
+# Synthesized bs_top of the layout build: top-level tests in Verilator, then its reset
 # from X in Icarus. Usage: dv/gate/gate_top.sh [verilator|icarus|both]
 set -uo pipefail
 mode=${1:-both}
@@ -7,7 +7,9 @@ run=${GATE_TOP_RUN:-bs_top_gate}
 pnr_dir=${GATE_PNR_DIR:-build/pnr}
 flow=${FLOW_HOME:-/opt/orfs/flow}
 verilator=${VERILATOR:-verilator}
-test_args=${GATE_TOP_TEST:-+test=top_streams +seed=8 +tlm}
+# Plusargs of each test, one test per line
+tests=${GATE_TOP_TESTS:-"+test=top_streams +seed=8 +tlm
++test=top_match_streams +seed=65 +tlm"}
 memory_kb=${GATE_TOP_MEM_KB:-8000000}
 cell_form=${GATE_TOP_CELLS:-assign}
 out=build/gate-top
@@ -78,17 +80,24 @@ run_verilator() {
   echo "gate-top verilate: $(resources $out/verilate.time)"
   echo "gate-top compile: $(resources $out/compile.time)"
 
-  log=$out/top_test.log
-  /usr/bin/time -v -o $out/run.time env BS_BUILD=$PWD/$out bash -c "ulimit -v $memory_kb; \
-    exec $mdir/sim $test_args" > $log 2>&1
-  echo "gate-top run: $(resources $out/run.time)"
-  if grep -q "^TEST PASSED" $log && ! grep -q "TEST FAILED" $log; then
-    echo "PASS   gate-top verilator ($test_args)"
-  else
-    echo "FAILED gate-top verilator ($test_args), see $log"
-    grep -m 10 -i "error" $log
-    return 1
-  fi
+  local test_args name status=0
+  while read -r test_args; do
+    [ -n "$test_args" ] || continue
+    name=$(echo "$test_args" | sed -n 's/.*+test=\([^ ]*\).*/\1/p')
+    name=${name:-top_test}
+    log=$out/$name.log
+    /usr/bin/time -v -o $out/$name.time env BS_BUILD=$PWD/$out bash -c "ulimit -v $memory_kb; \
+      exec $mdir/sim $test_args" > $log 2>&1
+    echo "gate-top run $name: $(resources $out/$name.time)"
+    if grep -q "^TEST PASSED" $log && ! grep -q "TEST FAILED" $log; then
+      echo "PASS   gate-top verilator ($test_args)"
+    else
+      echo "FAILED gate-top verilator ($test_args), see $log"
+      grep -m 10 -i "error" $log
+      status=1
+    fi
+  done <<< "$tests"
+  return $status
 }
 
 # Icarus takes the sequential cells' own models, which start from X

@@ -9,6 +9,8 @@ module tb_top_gate;
   localparam logic [31:0] ID = 32'h4253_5246;
   localparam logic [31:0] PARAM0 = 32'h0040_0712;
   localparam logic [31:0] PARAM1 = 32'h0320_0140;
+  localparam logic [31:0] PARAM2 = 32'h0000_0100;
+  localparam logic [31:0] VERSION = 32'h0001_0001;
 
   logic                     clk = 1'b0;
   logic                     rst_n;
@@ -210,8 +212,10 @@ module tb_top_gate;
 
     // Identity and parameters of the layout build, and the block idle
     check_register(12'h000, ID, "ID");
+    check_register(12'h004, VERSION, "VERSION");
     check_register(12'h008, PARAM0, "PARAM0");
     check_register(12'h00C, PARAM1, "PARAM1");
+    check_register(12'h01C, PARAM2, "PARAM2");
     apb_read(12'h014, status, error);
     if (error !== 1'b0 || status[0] !== 1'b1)
       fail($sformatf("STATUS reads %h with pslverr %b, expected IDLE", status, error));
