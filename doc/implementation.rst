@@ -179,9 +179,9 @@ Running the flow
 
    ``make pnr`` | Full flow on ``PNR_TOP`` with ``PNR_PARAMS``, named ``PNR_NAME``, on ``PNR_JOBS`` cores, results in ``build/pnr/<PNR_NAME>``, then ``syn/pnr_check.py``
    ``make pnr-corners`` | Slack per corner of a finished run that predates ``syn/corner_slack.tcl``, then ``syn/pnr_check.py``
-   ``make synth`` | ``syn/synth_units.sh``: every distinct unit of the full-size build synthesized on its own and taken to floorplan, results in ``build/synth/<module>``, totals by instance count (``SYNTH_UNITS`` picks units, ``SYNTH_MEM_KB`` caps each run's memory, 10 GB by default)
+   ``make synth`` | ``syn/synth_units.sh``: every distinct unit of the full-size build synthesized on its own and taken to floorplan, results in ``build/synth/<module>``, totals by instance count (``SYNTH_UNITS`` picks units, ``SYNTH_MEM_KB`` caps each run's memory, 10 GB by default). It fails if a unit has no result or negative setup slack
    ``syn/unit.sh <module> [target]`` | ORFS up to ``target`` (default ``floorplan``) on one unit with the layout-build parameters it declares (full-size ones with ``BS_SIZE=full``). ``BS_NAME`` and ``BS_PARAMS`` name and parameterize a sub-unit, and ``BS_WORK`` moves the results
-   ``syn/synth_report.sh <work> <name> [top]`` | Standard cells and macros per instance, worst setup slack and its path, and any RAM array over 4,096 bits in flops
+   ``syn/synth_report.sh <work> <name> [top]`` | Standard cells and macros per instance, their area after synthesis and after floorplan, worst setup slack and its path, and any RAM array over 4,096 bits in flops
    ``syn/pnr_check.py <work> <name>`` | Sign-off checks on a finished run
 
 Each unit gets the layout-build values of the parameters it declares:
@@ -574,32 +574,78 @@ have their default widths, as in the layout runs. ``bs_engine`` has no size para
 so its full-size and layout-build netlists are the same. A unit is run again with
 ``make synth SYNTH_UNITS=<unit>``.
 
-Every unit of the table was synthesized at ``f14b57a``, whose RTL is that of the
-current design, in two ``make synth`` runs of five units each side by side, with one
-core and a memory cap of 6 GB per run. They took 22 and 30 minutes beside a layout run,
-and no step took more than 1.3 GB.
+The units that release 1.1 added or changed (``bs_match``, ``bs_wr``, ``bs_regs`` and
+``bs_sched``) were synthesized at ``525495e`` in one run, ``make synth SYNTH_UNITS="bs_match
+bs_wr bs_regs bs_sched" PNR_JOBS=1 SYNTH_MEM_KB=5000000``, on one core beside three layout
+runs and other simulation jobs. It took 1:36 h, of which ``bs_match`` took 31 minutes of
+synthesis and 43 minutes of floorplan, and no step took more than 2.95 GB (the floorplan
+of ``bs_match``). The other units were synthesized at ``f14b57a``, in two ``make synth``
+runs of five units each side by side with a memory cap of 6 GB per run, which took 22 and
+30 minutes beside a layout run with no step over 1.3 GB. Their RTL has not changed since,
+except for the package, whose configuration record gained the match settings. Those units
+do not read the new fields, so their netlists were not made again.
 
 .. csv-table::
-   :header: "Unit", "Count", "Std cells", "Macros", "WNS (ps)", "Worst path"
-   :widths: 10 6 9 7 8 60
+   :header: "Unit", "Count", "Std cells", "Macros", "WNS (ps)", "Worst path", "Commit"
+   :widths: 10 5 8 6 8 53 10
    :delim: |
 
-   ``bs_regs`` | 1 | 49,200 | 0 | +675.2 | ``out_epoch[0]`` to ``arm_pending[0]``, 6 cells
-   ``bs_iig`` | 4 | 24,084 | 200 | +698.3 | ``s_axis_tuser`` (port) to a column sum macro, 13 cells
-   ``bs_det`` | 1 | 179,853 | 0 | +630.8 | ``lb[3].line_seq[1]`` (port) to ``u_sched/s1_n[18]``, 24 cells
-   ``bs_nms`` | 1 | 158,606 | 376 | +723.9 | ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells
-   ``bs_msr`` | 4 | 152,120 | 628 | +157.0 | ``u_haar_ring/u_rd/s2_slot[0]`` of scale 2 to a Haar bank's read address, 21 cells, fanout 33
-   ``bs_adm`` | 4 | 27,492 | 8 | +458.4 | ``u_grid/step[1]`` to ``u_grid/prod[36]``, 37 cells
-   ``bs_sched`` | 1 | 85,150 | 0 | +473.9 | ``cfg[2022]`` (port) to ``vtime[71]``, 26 cells
-   ``bs_sri`` | 1 | 144,136 | 0 | +582.1 | ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``, 35 cells
-   ``bs_engine`` | 3 | 185,237 | 0 | +765.7 | ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]``, 20 cells
-   ``bs_wr`` | 1 | 22,134 | 6 | +222.8 | ``out_epoch[6]`` to ``s1_tag[1]``, 35 cells
+   ``bs_regs`` | 1 | 62,407 | 0 | +672.8 | ``out_epoch[0]`` to ``arm_pending[0]``, 6 cells | ``525495e``
+   ``bs_iig`` | 4 | 24,084 | 200 | +698.3 | ``s_axis_tuser`` (port) to a column sum macro, 13 cells | ``f14b57a``
+   ``bs_det`` | 1 | 179,853 | 0 | +630.8 | ``lb[3].line_seq[1]`` (port) to ``u_sched/s1_n[18]``, 24 cells | ``f14b57a``
+   ``bs_nms`` | 1 | 158,606 | 376 | +723.9 | ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells | ``f14b57a``
+   ``bs_msr`` | 4 | 152,120 | 628 | +157.0 | ``u_haar_ring/u_rd/s2_slot[0]`` of scale 2 to a Haar bank's read address, 21 cells, fanout 33 | ``f14b57a``
+   ``bs_adm`` | 4 | 27,492 | 8 | +458.4 | ``u_grid/step[1]`` to ``u_grid/prod[36]``, 37 cells | ``f14b57a``
+   ``bs_sched`` | 1 | 85,243 | 0 | +466.2 | ``cfg[381]`` (port) to ``vtime[21]``, 26 cells | ``525495e``
+   ``bs_sri`` | 1 | 144,136 | 0 | +582.1 | ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``, 35 cells | ``f14b57a``
+   ``bs_engine`` | 3 | 185,237 | 0 | +765.7 | ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]``, 20 cells | ``f14b57a``
+   ``bs_wr`` | 1 | 35,740 | 6 | +263.1 | ``out_epoch[2]`` to ``s1_tag[4]``, 34 cells | ``525495e``
+   ``bs_match`` | 1 | 373,486 | 2,517 | -32,927.1 | ``hr_stream_pipe[2]`` through the walker to the read address of the stream 0 entry RAM (``er_addr[1]``), 16 cells, fanout 2,160 | ``525495e``
 
-No RAM array over 4,096 bits is left in flops, and every unit meets timing after
-floorplan. Weighted by their counts, the units add up to 2,009,574 standard cells and
-3,726 macros. ``bs_engine`` holds ``bs_ori`` (83,159 cells), ``bs_desc`` (69,174) and
-``bs_norm`` (32,902), and the four scales of ``bs_msr`` have 46,073, 40,005, 34,567 and
-31,276 cells with 243, 161, 124 and 100 macros.
+No RAM array over 4,096 bits is left in flops. Weighted by their counts, the units add up
+to 2,409,966 standard cells and 6,243 macros. ``bs_engine`` holds ``bs_ori`` (83,159
+cells), ``bs_desc`` (69,174) and ``bs_norm`` (32,902), and the four scales of ``bs_msr``
+have 46,073, 40,005, 34,567 and 31,276 cells with 243, 161, 124 and 100 macros.
+
+``syn/synth_report.sh`` also prints the area, which the runs at ``f14b57a`` did not
+record. After floorplan the four units of ``525495e`` have these areas. The standard cells
+include the tie cells that the floorplan adds, one for every constant macro pin.
+
+.. csv-table::
+   :header: "Unit", "Std cells (um\ :sup:`2`)", "Macros (um\ :sup:`2`)", "Core (um\ :sup:`2`)"
+   :widths: 25 25 25 25
+   :delim: |
+
+   ``bs_regs`` | 9,147 | 0 | 26,087
+   ``bs_sched`` | 11,890 | 0 | 33,927
+   ``bs_wr`` | 4,801 | 1,404 | 17,654
+   ``bs_match`` | 44,441 | 707,015 | 2,124,580
+
+Every unit but ``bs_match`` meets timing after floorplan. ``bs_match`` at full size has
+four entry RAMs of 7,680 x 573 bits (540 macros each), four head RAMs of 6,144 x 37 bits
+(48 macros each), the query order RAM (160) and the pending queue RAM (5). Its RAMs are
+built without ``ADDR_REG``, so each address net loads every macro of its array, and the
+walker's read address is one net for the entry RAMs of all four streams. Before buffering,
+those nets leave 165,083 endpoints failing, and the floorplan's repair (which sizes cells
+and does not buffer) took the worst slack from -67,424.7 ps only to -32,927.1 ps. The
+worst paths of other kinds, taken from the same floorplan:
+
+.. csv-table::
+   :header: "Path", "Start and end", "Cells", "Largest fanout", "Slack (ps)"
+   :widths: 22 42 8 12 16
+   :delim: |
+
+   Entry RAM write | ``u_insert/push_slot[0]`` to the write pins of the stream 0 entry RAM | 2 | 2,160 | -32,441.3
+   Order RAM write | ``u_insert/arr_word[2]`` to the write pins of the order RAM | 12 | 169, then 160 | -6,952.2
+   Register to register | ``u_insert/hdr_x[9]`` to ``u_insert/hr_addr[5]`` | 7 | 243 | -488.0
+   Entry RAM read enable | ``hr_stream_pipe[2]`` to a read enable of the stream 0 entry RAM | 22 | 12 | +985.4
+   RAM read data | An order RAM macro to ``u_order/u_order_ram.rd_data[1]`` | 8 | 1 | +1,781.2
+
+The logic in front of the failing nets is short. On the worst path the walker's address
+reaches the driver of ``er_addr[1]`` after 778 ps, and the net itself adds 34,602 ps. The
+layout build has 54 macros per entry RAM and two streams, and its glue run meets timing
+after floorplan (Glue runs). The full-size matcher does not meet 425 MHz until the RTL
+limits the macros on each address net, as the other units' RAMs do (below).
 
 Three choices in the RTL come from these runs. The RAM wrappers register the write port
 once per group of macro rows (at most 16 macros per net), forward a write to a read of
@@ -754,7 +800,7 @@ Top-level netlist
 The whole layout build is synthesized in one run, with the configuration and file lists
 of ``make pnr``::
 
-   BS_NAME=bs_top_gate BS_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1" \
+   BS_NAME=bs_top_gate BS_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 MATCH_PTS 256" \
      NUM_CORES=2 syn/unit.sh bs_top synth
 
 ``make gate-top`` (``dv/gate/gate_top.sh``) takes its netlist from
@@ -763,13 +809,19 @@ steps, each under a memory cap of ``GATE_TOP_MEM_KB`` (8 GB unless set). A step 
 cannot finish under the cap fails.
 
 The first step builds the top-level testbench in Verilator with
-``dv/top/tb_netlist.f`` and runs ``top_streams`` with seed 8 and ``+tlm``, the test that
+``dv/top/tb_netlist.f`` and runs two tests, each with ``+tlm`` (``GATE_TOP_TESTS`` gives
+their plusargs, one test a line). ``top_streams`` with seed 8 is the test that
 ``top_streams_layout`` runs on the RTL. Both streams carry two generated frames (128 and
 64 pixels wide, 64 rows, weights 1 and 2) through detection, admission, the stores, the
 engine and the writer into their rings, with AW and W ready 80 % of the time and write
 responses 1 to 64 cycles late. Every record is compared byte for byte with the
 transaction-level model, and the statistics of each stream with the model's counts. On
-the RTL this test writes 20 and 7 records.
+the RTL this test writes 20 and 7 records. ``top_match_streams`` with seed 65 is the test
+that ``top_match_streams_layout`` runs on the RTL. It turns matching on for both streams,
+with buckets of 32 and 64 pixels, radii of 16 and 24 and the sign rule, and sends three
+frames of a moving scene on each. Every match entry is compared bit for bit with the
+matcher model. On the RTL it writes 30 and 18 records and as many entries, of which 16
+and 10 found a match.
 
 Verilator cannot read the UDP tables of the platform's sequential cell models, and it
 holds about 17 KB for every instance of the other cell models, which would be 14 GB for
@@ -837,8 +889,16 @@ from the third reset cycle on ``pready``, ``s_axis_tready``, ``m_axi_awvalid``,
 reset these control outputs must be known: ``pready``, ``pslverr``, ``s_axis_tready``,
 every signal of the AW channel (``m_axi_awvalid``, ``awid``, ``awaddr``, ``awlen``,
 ``awsize``, ``awburst``, ``awlock``, ``awcache``, ``awprot`` and ``awqos``),
-``m_axi_wvalid``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bready`` and ``irq``. APB reads of ``ID``, ``PARAM0``, ``PARAM1`` and ``STATUS`` follow, which must
-give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslverr``.
+``m_axi_wvalid``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_bready`` and ``irq``. APB
+reads of ``ID``, ``VERSION``, ``PARAM0``, ``PARAM1``, ``PARAM2`` and ``STATUS`` follow,
+which must give ``0x42535246``, ``0x00010001``, ``0x00400712``, ``0x03200140``,
+``0x00000100`` and ``IDLE`` without ``pslverr``.
+
+``make gate-top`` takes every unit from this one synthesis of the whole layout build. It
+uses no finished layout, so the state of the layout runs does not change its netlist. The
+first five rows below are the netlist with the matcher (release 1.1), the others the
+netlist of release 1.0, whose Verilator and Icarus steps passed with ``top_streams`` and
+the four register reads of that release.
 
 .. list-table::
    :header-rows: 1
@@ -846,6 +906,30 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
 
    * - Step
      - Figures
+   * - Synthesis at ``525495e``
+     - 898,935 cells, of them 755 macros (741 ``fakeregfile_128x64``, 12
+       ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``), and 331,307 um\ :sup:`2`, of
+       which 14 % in flops. ``u_match`` has 74,919 standard cells and 143 macros of
+       them. Yosys took 1:51 h on one core with a peak of 3.05 GB beside three layout
+       runs and other jobs, and ``synth_check.txt`` reports no problem.
+   * - Verilator at ``525495e``, rewritten, 6 GB (``GATE_TOP_MEM_KB=6000000``)
+     - Fails. The rewriting took 46 s, and verilation stopped with ``bad_alloc`` after
+       2 minutes 53 s at 5.96 GB. Parsing alone (``--debug-exit-parse``) took 4.68 GB
+       in 57 s. Scaled by the cell count from the run at ``8dbe521``, verilation needs
+       about 7.6 GB. It was not run with a larger cap, because the layout runs on the
+       shared machine left 6 GB for it, so neither test has run on this netlist.
+   * - Icarus at ``525495e``
+     - Not run. Scaled by the cell count from the 8.78 GB at ``8dbe521``, ``iverilog``
+       needs about 9.8 GB, over the 6 GB that the layout runs left.
+   * - RTL with ``BS_TB_NETLIST`` at ``525495e``
+     - Both tests pass on the RTL with the layout parameters as the defaults of a copy
+       of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the probes and
+       checkers: ``top_streams`` with 20 and 7 records, and ``top_match_streams`` with
+       30 and 18 records and entries, every record and entry equal to the models. The
+       same RTL passes ``tb_top_gate`` in Verilator, with the ``VERSION`` and ``PARAM2``
+       reads.
+   * - ``top_match_streams_layout`` at ``525495e``
+     - Passes on the RTL (``make test``), in 8.5 s.
    * - Synthesis at ``8dbe521``
      - 806,031 cells, of them 612 macros (598 ``fakeregfile_128x64``, 12
        ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``), and 279,346 um\ :sup:`2`, of
@@ -872,7 +956,7 @@ give ``0x42535246``, ``0x00400712``, ``0x03200140`` and ``IDLE`` without ``pslve
        for every cell instance (Verilator on netlists, below), about 14 GB for
        this netlist. A build at ``8dbe521`` held 7.46 GB after 8 minutes of verilation
        and was stopped there, and the rewritten build was run instead.
-   * - RTL with ``BS_TB_NETLIST``
+   * - RTL with ``BS_TB_NETLIST`` at ``8dbe521``
      - ``top_streams`` seed 8 passes on the RTL with the layout parameters as the
        defaults of a copy of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the
        probes and checkers: 20 and 7 records, all matched, in about 68,000 cycles.
@@ -884,6 +968,10 @@ writer's AW and W FIFOs, whose storage has no reset, and stayed X until the firs
 while their valids were 0. AXI4 allows that, but the check counts them as control
 outputs. Since ``0f82eaa`` the writer holds them at 0 while nothing waits (Balasore-SURF
 interface, Record output), and the netlist of that commit passes.
+
+At ``525495e`` the netlist build of the testbench had no matcher model, so a test with
+matching on failed in it, and it left the testbench's ``MATCH_PTS`` at 2,560. Both are
+now in ``dv/top/tb_netlist.f``.
 
 The top-level test therefore runs on the rewritten netlist, whose cells are the
 platform's own gate functions, and the reset check runs in Icarus on the platform's cell

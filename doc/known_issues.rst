@@ -43,8 +43,22 @@ Missed targets and missing features
    * - Layout and gate level of release 1.1
      - The layout of ``bs_match`` (as sub-units) and the new layouts of ``bs_wr``,
        ``bs_regs`` and the ``bs_sched`` glue run are not all finished (Implementation,
-       Layout runs, gives the state of each). ``make synth`` of the full-size matcher
-       and ``make gate-top`` of the layout build with the matcher have not been run.
+       Layout runs, gives the state of each). ``make gate-top`` at ``525495e``
+       synthesized the layout build with the matcher (898,935 cells), but its
+       Verilator step stopped for memory at 5.96 GB under a cap of 6 GB, and its Icarus
+       step, which needs about 9.8 GB, was not run. So neither ``top_streams`` nor
+       ``top_match_streams`` has run on a netlist with the matcher, and its reset from
+       X has not been checked. Both tests pass on the RTL through the netlist build of
+       the testbench (Implementation, Top-level netlist).
+   * - Timing of the full-size matcher
+     - ``make synth`` at ``525495e`` leaves ``bs_match`` at -32,927.1 ps after floorplan,
+       with 165,083 failing endpoints. Its RAMs have no ``ADDR_REG``, so the walker's
+       read address loads the 2,160 macros of the four entry RAMs on one net, and the
+       insert stage's write address the same. The order RAM's write path (-6,952.2 ps,
+       fanout 169 and 160) and one register path of the insert stage (-488.0 ps,
+       fanout 243) fail too. The logic before these nets is short, and the RTL has not
+       been changed yet (Implementation, Full-size synthesis). ``bs_wr``, ``bs_regs``
+       and ``bs_sched`` meet timing at full size.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
@@ -307,15 +321,17 @@ Engines and writer:
 
 Testbench:
 
-- ``make gate-top`` runs ``top_streams`` on the synthesized layout build in Verilator
-  with the netlist rewritten by ``dv/gate/netlist_assigns.py``, one assignment per cell,
-  because Verilator needs about 14 GB for the cell instances. The rewriting is run
-  only by ``make gate-top`` and ``make gate-verilator``, and checked cell by cell against
-  the platform's models by ``make gate-cells``, all outside CI. The reset check in
-  Icarus uses the cell models themselves but needs 8.8 GB, so ``make gate-top`` must be
-  given ``GATE_TOP_MEM_KB=12000000``. The netlist build of the testbench leaves out the
-  bound checkers, the admission replay and the frame ledger, which read ``bs_top``
-  inside (Implementation, Top-level netlist).
+- ``make gate-top`` runs ``top_streams`` and ``top_match_streams`` on the synthesized
+  layout build in Verilator with the netlist rewritten by
+  ``dv/gate/netlist_assigns.py``, one assignment per cell, because Verilator needs about
+  14 GB for the cell instances. The rewriting is run only by ``make gate-top`` and
+  ``make gate-verilator``, and checked cell by cell against the platform's models by
+  ``make gate-cells``, all outside CI. The reset check in Icarus uses the cell models
+  themselves but needed 8.8 GB without the matcher, so ``make gate-top`` must be given
+  ``GATE_TOP_MEM_KB=12000000``. With the matcher the verilation alone needs more than 6
+  GB (about 7.6 GB) and Icarus about 9.8 GB. The netlist build of the testbench leaves
+  out the bound checkers, the admission replay and the frame ledger, which read
+  ``bs_top`` inside (Implementation, Top-level netlist).
 - In the standalone ``bs_msr_scale`` runs the Haar read port has the interface's default
   width of 28 bits a value, and the four 32-bit values of a response are cut to their
   low 112 bits, so ``tb_msr_scale_gate`` never compares HY of value (1, 1) of a Haar
@@ -369,7 +385,8 @@ Testbench:
   level only by ``tb_sched_pool_gate`` on its three-engine synthesis. On a full-size
   netlist (``make synth``, 4 streams and 3 engines) its pool traffic uses engine 0
   only and accepts any position of the engine pointer after reset. That case has not
-  been run, because there is no full-size ``bs_sched`` netlist of the current RTL.
+  been run, although ``make synth`` at ``525495e`` made a full-size ``bs_sched``
+  netlist of the current RTL.
 - ``tb_sched_pool_gate`` checks the one reading of the dispatch rule that the
   specification gives (Test plan, Assumptions). Its watermarks and ring space stay
   fixed, both banks stay enabled, no head goes stale and no engine aborts a point.

@@ -129,7 +129,7 @@ The make targets are:
 | `make gate` | Netlists of the runs in `dv/gate/runs.txt` in Icarus with the ASAP7 cell models, with a check of the control outputs after reset from X | no |
 | `make gate-rtl` | The same testbenches on the RTL in Verilator, which also write the vectors that the sub-unit netlists are compared with | no |
 | `make gate-verilator` | The `make gate` netlists in Verilator, rewritten with one statement per cell as for `make gate-top`, with the time and peak memory of each step | no |
-| `make gate-top` | The synthesized layout build as a whole (`syn/unit.sh bs_top synth`, run `bs_top_gate`): `top_streams` against the transaction-level model in Verilator, then reset from X in Icarus | no |
+| `make gate-top` | The synthesized layout build as a whole (`syn/unit.sh bs_top synth`, run `bs_top_gate`): `top_streams` and `top_match_streams` against the transaction-level models in Verilator, then reset from X in Icarus | no |
 | `make gate-cells` | Every ASAP7 cell that `gate-top` and `gate-verilator` rewrite, in both forms side by side in Icarus over every input combination, the flops over random D and clock sequences. Passes at `c0c1071` on 169 combinational cells (7,876 combinations) and 4 flops in 1 s | no |
 
 What each CI target counts, its budget and the time of a full run are given in Test
@@ -161,11 +161,11 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
 | RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
-| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all (release 1.0 units) | `make synth` | `f14b57a` |
+| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | -32,927.1 ps (`bs_match`, address nets of up to 2,160 macros, see Known issues), +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`) for the other units, 2,409,966 cells and 6,243 macros in all | `make synth` | `525495e` for `bs_match`, `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
 | Layout runs through every sign-off check | every unit | 39 runs of release 1.0, every unit and sub-unit of its layout build. The matcher and the changed `bs_wr`, `bs_regs` and `bs_sched` glue are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
 | Matcher netlist against the RTL, reset from X | every cycle equal, control outputs known | passes on the synthesis of the layout build (75,624 cells, 143 macros), and on `bs_match_dist` | `make gate`, `tb_match_gate`, `tb_match_dist_gate` | `474dfab` |
-| Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros (release 1.0, without the matcher) | `make gate-top`, Verilator step | `8dbe521` |
-| Synthesized layout build, reset from X with every control output known | every control output known | passes (release 1.0, without the matcher) | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
+| Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 passes on 806,031 cells with 612 macros (release 1.0, without the matcher). With the matcher (898,935 cells) the Verilator step stops for memory at 6 GB and no test has run | `make gate-top`, Verilator step | `8dbe521`, `525495e` |
+| Synthesized layout build, reset from X with every control output known | every control output known | passes (release 1.0, without the matcher). Not run with the matcher, which needs about 9.8 GB | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
 
 The match accuracy figures are measured on the transaction-level model, which the
 block matches bit for bit in the top-level tests. Known issues lists what release 1.1
