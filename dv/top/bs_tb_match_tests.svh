@@ -661,6 +661,60 @@ static task automatic test_match_stat_clear(bs_tb_env env);
   env.end_test();
 endtask
 
+// Frames of the smallest legal size, line period and blanking from reset on, upright, so
+// that the first records of the frames that take regions 1 and 2 come as early as the
+// ingress contract lets them. Each must come after the latest time at which its region's
+// heads are clear, and at least 2,828 cycles after its frame's first line (Matcher, Load
+// contract). The camera adds a cycle or two to every line.
+static task automatic test_match_reset_fast(bs_tb_env env);
+  int region_free[3] = '{2049, 4257, 6563};
+  bs_tb_stream_cfg cfg;
+  bs_tb_camera_job jobs[4];
+  longint unsigned reset_end;
+  longint unsigned first_commit[int];
+  int region = 0;
+  env.reset_dut();
+  reset_end = env.sys.cycle;
+  foreach (env.allow_drop[k]) begin
+    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+    env.allow_drop[k][DROP_STALE] = 1'b1;
+  end
+  cfg = match_cfg(env, 0, 64, 32, 1);
+  cfg.line_period = 64;
+  cfg.upright = 1'b1;
+  env.configure(0, cfg);
+  foreach (jobs[f]) begin
+    jobs[f] = env.make_job(0, dotted_frame(env, 64, 32, 3900, 1.0 * real'(f), 6));
+    jobs[f].gap_before = (f == 0) ? 0 : cfg.line_period;
+    env.send(0, jobs[f]);
+  end
+  env.finish_checks();
+
+  foreach (env.match.committed[0][i]) begin
+    int frame = env.match.committed[0][i].record.frame_num();
+    if (!first_commit.exists(frame)) first_commit[frame] = env.match.committed[0][i].cycle;
+  end
+  foreach (first_commit[frame]) begin
+    longint unsigned start = jobs[frame].first_line_cycle;
+    bs_tb_log::info($sformatf(
+                    "frame %0d starts %0d cycles after reset, first commit %0d after reset, %0d after its start",
+                    frame,
+                    start - reset_end,
+                    first_commit[frame] - reset_end,
+                    first_commit[frame] - start
+                    ));
+    if (first_commit[frame] - start < 2828)
+      bs_tb_log::error($sformatf("frame %0d committed a record %0d cycles after its start", frame,
+                                 first_commit[frame] - start));
+    if (region < 3 && first_commit[frame] - reset_end <= longint'(region_free[region]))
+      bs_tb_log::error($sformatf("frame %0d committed before region %0d can be clear", frame,
+                                 region));
+    region++;
+  end
+  if (first_commit.size() < 3) bs_tb_log::error("fewer than three frames committed records");
+  env.end_test();
+endtask
+
 // Random runs with matching on: stream settings, match settings, AXI backpressure, small
 // record and match rings read at random intervals, re-arms at frame boundaries and a reset
 // in mid-frame with +reset

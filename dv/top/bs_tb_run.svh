@@ -66,6 +66,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_camera_stop": test_match_camera_stop(env);
     "top_match_window_bus": test_match_window_bus(env);
     "top_match_stat_clear": test_match_stat_clear(env);
+    "top_match_reset_fast": test_match_reset_fast(env);
     "top_match_random": test_match_random(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase

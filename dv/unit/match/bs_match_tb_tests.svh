@@ -446,6 +446,39 @@
     run_all();
   endtask
 
+  // Head clearing after reset with no traffic. Region r of every stream must be free for
+  // inserts within r + 1 clears of CLEAR_CYCLES heads, each followed by one cycle that
+  // starts the next, counted from the first cycle with rst_n high.
+  task automatic test_clear_time();
+    longint free_at[NUM_STREAMS][MATCH_REGIONS];
+    longint start;
+    int left = NUM_STREAMS * MATCH_REGIONS;
+    wait_reset_done();
+    start = cycle;
+    foreach (free_at[k, r]) free_at[k][r] = -1;
+    while (left > 0 && cycle - start <= MATCH_REGIONS * (CLEAR_CYCLES + 1) + 8) begin
+      foreach (free_at[k, r]) begin
+        if (free_at[k][r] < 0 && dut.u_frames.regions[k][r].state == bs_match_pkg::REGION_FREE) begin
+          free_at[k][r] = cycle - start;
+          left--;
+        end
+      end
+      @(negedge clk);
+    end
+    foreach (free_at[k, r]) begin
+      if (free_at[k][r] < 0) fail($sformatf("stream %0d region %0d never free", k, r));
+      if (free_at[k][r] > (r + 1) * (CLEAR_CYCLES + 1)) begin
+        fail($sformatf("stream %0d region %0d free after %0d cycles, bound %0d", k, r,
+                       free_at[k][r], (r + 1) * (CLEAR_CYCLES + 1)));
+      end
+    end
+    for (int r = 0; r < MATCH_REGIONS; r++) begin
+      $display("region %0d free %0d cycles after reset (%0d heads a region)", r, free_at[0][r],
+               CLEAR_CYCLES);
+    end
+    run_all();
+  endtask
+
   // Frames with records, 65,530 empty frames, then frames with records across the wrap of
   // the frame number, whose numbers had records in the first frames
   task automatic test_wrap();
