@@ -148,16 +148,32 @@ Matching:
   and dones are taken in frame order, so records of frame n + 4 in the pending queue delay
   the done of frame n. If those records wait for a region, the delay never ends, because
   only the done of frame n or a later one can release a region, and matching of the stream
-  stops until reset. Records wait for a region within the load contract only while the
-  regions are cleared after reset, and frame n + 4 cannot come that early within the
-  ingress contract (Matcher, Load contract). The unit testbench holds the records of frame
-  f back until it can tell that the done of frame f - 4 has been taken. Without that rule
-  ``match_reset`` hangs in this way after its reset.
-- After reset a record waits until its region's heads are cleared, 2,048 cycles at full
-  size for region 0 of a stream. A frame cannot deliver its first record that early
-  within the ingress contract. Regions 1 and 2 finish their clears 4,096 and 6,144 cycles
-  after reset, later when inserts take the write port. Whether the first record of frame 1
-  or 2 can come that early within the ingress contract has not been worked out.
+  stops until reset. Within the ingress contract no record waits for the head clears after
+  reset, and frame n + 4 starts at least 8,448 cycles after frame n (Matcher, Load
+  contract). The unit testbench, whose records do not follow the ingress contract, holds
+  the records of frame f back until it can tell that the done of frame f - 4 has been
+  taken. Without that rule ``match_reset`` hangs in this way after its reset.
+- After reset the heads of a stream's regions are cleared one region after the other. At
+  full size region 2 is free by cycle 6,563 at the latest, and within the ingress
+  contract the first record of the frame that takes it reaches the matcher at cycle 7,043
+  at the earliest, so no record waits for these clears. Regions 0 and 1 have larger
+  margins, and in the layout build every clear ends before cycle 1,540 (Matcher, Load
+  contract, gives every figure). These bounds are worked out from the RTL and the
+  specifications. ``match_clear_time`` measures the clears without inserts, and
+  ``top_match_reset_fast`` runs the smallest legal frames from reset on, where the first
+  records came more than 1,100 cycles after the latest free times of their regions. That
+  test has one point a frame, so few inserts slow the clears, and it does not run the
+  layout build.
+- A released region is cleared in the same way, in 2,049 cycles at full size. The load
+  contract shows that the last record of frame n - 1 comes before the first record of
+  frame n + 1, but not that the region of frame n - 2, which frame n + 1 takes, has been
+  released and cleared by then. Its release waits for the done marker of frame n - 1 and
+  the queries ahead of it, and its clear follows. A first record that comes earlier
+  waits in the pending queue with the records behind it. Whether, within the ingress
+  contract, such a wait can fill the queue's 16 places (for example when a write stall
+  lets the two records commit close together and the engines keep delivering), so that a
+  committed keypoint is counted as not stored, or can last until records of frame n + 3
+  hold the done of frame n - 1, has not been worked out.
 
 Layout:
 

@@ -808,6 +808,13 @@ have a true match within the radius.
      - ``IDLE`` rises with queries still waiting, no burst outstanding at the reset, and
        the second run's walks of frame 1 far from frame 0's keypoints find no candidate
        (no head of run 1 survives), entries bit-exact
+   * - Four upright 64 x 32 frames of dotted texture from reset on, at a line period of
+       64 and one line of blanking, so that the first records of the frames that take
+       regions 1 and 2 come about as early as the ingress contract allows
+     - ``top_match_reset_fast``
+     - Each frame's first record commits at least 2,828 cycles after its first line, the
+       first records of the frames that take regions 0 to 2 after cycles 2,049, 4,257
+       and 6,563 (Matcher, Load contract), entries bit-exact
    * - A camera that stops in row 50 of its third frame, then sends one more frame
      - ``top_match_camera_stop``
      - Every record of the stopped frame gets its entry, the next frame ends the cut one

@@ -157,17 +157,70 @@ writer has at most eight bursts outstanding, and the few committed ones that the
 stage has not reached yet. The insert stage takes one record every nine cycles, the rate
 at which records leave on W, so that backlog does not grow.
 
-After reset the three regions of a stream are cleared one after the other, which takes
-3 x 2,048 cycles at full size, or up to 6,912 cycles when the inserts, which go first,
-take the head RAM's write port in one cycle of nine. A frame's first record can find its
-region still clearing, and then it and the records behind it wait in the pending queue.
+After reset the three regions of a stream are cleared one after the other, and no record
+waits for these clears within the ingress contract. Region r of a stream is free for
+inserts ``(r + 1) * (2^(BX_W + BY_W) + 1)`` cycles after the first cycle with ``rst_n``
+high, because each clear writes one head per cycle and the next one starts a cycle after
+it. Every head write of an insert of the same stream during a clear delays it by one
+cycle. Inserts take the write port at most once in nine cycles and only after the
+stream's first commit (cycle 2,828 at the earliest, below), so at full size region 1 is
+free by cycle 4,257 and region 2 by cycle 6,563.
+
+The records come later. A frame has at least 32 lines and one line of blanking at a line
+period of at least 64 cycles, so it lasts at least 2,112 cycles, and the frame that takes
+region r starts at least ``2,112 * r`` cycles after reset. Its first point cannot be
+dispatched before line 31 of the frame has arrived, at least 2,048 cycles after the
+frame's start, because every descriptor window reaches row 16 of its scale (``desc_bot``
+of a point at y = 0), which lies below line 31, or waits for the end of the frame. An
+upright point's record then leaves ``bs_norm`` with beat 0 at least 771 cycles and beat 8
+at least 779 cycles after the descriptor took the point, and an oriented point's later.
+The first beat of the frame's first record therefore reaches the matcher at least 2,819
+cycles after the frame's start, and its commit, which needs the write response, comes at
+least 2,828 cycles after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Cycles after reset
+     - Region 0
+     - Region 1
+     - Region 2
+   * - Free at full size, no inserts (``match_clear_time``)
+     - 2,049
+     - 4,098
+     - 6,147
+   * - Free at full size, at most
+     - 2,049
+     - 4,257
+     - 6,563
+   * - Free in the layout build (``MAX_WIDTH`` = 320)
+     - 513
+     - 1,026
+     - 1,539
+   * - First record of the frame, no earlier than
+     - 2,819
+     - 4,931
+     - 7,043
+
+The narrowest margin is 480 cycles, at region 2 of the full-size build. ``MATCH_PTS``
+and the number of streams do not change these figures, because each stream clears its own
+regions. In the layout build every clear has finished before the first record can come,
+so no insert competes with them.
+
+``top_match_reset_fast`` sends upright 64 x 32 frames from reset on at a line period of
+64 cycles and one line of blanking (the camera model adds about one cycle a line, so the
+frames start 2,144 cycles apart). Their first records committed 3,263 to 3,303 cycles
+after the frames' first lines. The frames that took regions 1 and 2 committed their
+first records at cycles 5,499 and 7,667, which is 1,242 and 1,104 cycles after the
+latest free times in the table.
+
 Because a frame done waits for every committed record of its frame tag (the frame number
 modulo 4, see Insert pipeline), records of frame n + 4 must not be committed while a
 committed record of frame n or older still waits for its insert. Otherwise the done of
 frame n waits for those records, and when they wait for a region that is still held, only
 that done or a later one could release it, so the stream stops until the next reset.
-Within the ingress contract a frame of at least 64 pixels and 32 lines takes at least
-2,112 cycles, so frame 4 cannot start before the clears have finished.
+Frame n + 4 starts at least 8,448 cycles after frame n.
 
 Timing and throughput
 ---------------------
