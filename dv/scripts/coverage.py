@@ -231,6 +231,8 @@ def main():
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--regions", type=int, default=5,
                         help="largest uncovered regions printed per unit")
+    parser.add_argument("--files", nargs="+", default=[], metavar="UNIT",
+                        help="also print the figures of every file of these units")
     args = parser.parse_args()
 
     errors = []
@@ -351,6 +353,13 @@ def main():
             total_branches[index] += unit["branches"][index]
     print(f"{'total':8} {total_lines[0]:6}/{total_lines[1]:<6} {percent(total_lines):5.1f}%"
           f" {total_branches[0]:6}/{total_branches[1]:<6} {percent(total_branches):5.1f}%")
+    for path in sorted(set(line_hits) | set(branches)):
+        if unit_of(path) not in args.files:
+            continue
+        hits = line_hits.get(path, {})
+        lines = [sum(1 for hit in hits.values() if hit), len(hits)]
+        print(f"  {path:44} {lines[0]:5}/{lines[1]:<5} {percent(lines):5.1f}%"
+              f" {branches[path][0]:5}/{branches[path][1]:<5} {percent(branches[path]):5.1f}%")
 
     # Uncovered regions, largest first
     report = []

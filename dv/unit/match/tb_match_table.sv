@@ -298,6 +298,7 @@ module tb_match_table
   int taken_cycle[NUM_STREAMS];
   int fin_take_min;
   int take_start_min;
+  int held_drops;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -308,6 +309,14 @@ module tb_match_table
       end
       if (dut.u_order.push_valid && measure_start) begin
         push_cycle[int'(dut.u_order.push_stream)].push_back(cycle);
+      end
+      // Keypoints removed by a full pending queue while their frame holds a region
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int r = 0; r < MATCH_REGIONS; r++) begin
+          if (dut.drop_evt[k] && dut.regions[k][r].state == REGION_HELD
+              && dut.regions[k][r].frame_num == dut.drop_frame[k])
+            held_drops++;
+        end
       end
       // Last head write of a frame, its done taken, the start of a query of the next frame
       if (dut.fin_valid) last_fin[int'(dut.fin_stream)] = cycle;
@@ -373,7 +382,8 @@ module tb_match_table
         );
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (drv_done[k]) $display("%0d done s%0d tag %0d", cycle, k, drv_done_tag[k]);
-        if (dut.drop_evt[k]) $display("%0d full drop s%0d", cycle, k);
+        if (dut.drop_evt[k])
+          $display("%0d full drop s%0d frame %0d", cycle, k, dut.drop_frame[k]);
       end
     end
   end
@@ -481,6 +491,7 @@ module tb_match_table
     start_latency_max = 0;
     fin_take_min = 1 << 30;
     take_start_min = 1 << 30;
+    held_drops = 0;
     foreach (taken_cycle[k]) begin
       taken_cycle[k] = -1;
       last_fin[k] = -1000;
@@ -648,6 +659,24 @@ module tb_match_table
         ready_pct = 60;
         m.plain_frames(NUM_STREAMS, 6, 20, 32, 5);
       end
+      "overload_halt": begin
+        // As overload, with a long halt early on. The queries pile up until the query
+        // order has no room, the pending queues fill behind heads whose frames hold a
+        // region, and new records remove those heads.
+        paced = 0;
+        relaxed = 1;
+        m.end_delay_max = 0;
+        ready_pct = 60;
+        m.plain_frames(NUM_STREAMS, 6, 20, 32, 5);
+        fork
+          begin
+            repeat (200) @(posedge clk);
+            halt <= 1'b1;
+            repeat (4000) @(posedge clk);
+            halt <= 1'b0;
+          end
+        join_none
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     run_and_check((test_name == "wrap") ? 2000000 : 200000);
@@ -657,6 +686,11 @@ module tb_match_table
     if (start_latency_max > 0) begin
       $display("insert push to query start, engine idle: %0d to %0d cycles", start_latency_min,
                start_latency_max);
+    end
+    if (test_name == "overload_halt") begin
+      $display("keypoints removed from a full pending queue while their frame held a region: %0d",
+               held_drops);
+      if (held_drops == 0) fail("no keypoint of a frame holding a region was removed");
     end
     if (test_name == "interleave") begin
       $display("last head write of a frame to its done taken: %0d cycles at least", fin_take_min);
