@@ -157,7 +157,17 @@ Matching:
 - Storage depends on timing in two cases outside the load contract: a pending queue
   that fills while a frame waits for its region, and a record of a frame older than the
   newest stored frame that holds no region. Both are counted in
-  ``STAT_MATCH_NOT_STORED``, and only ``match_table_overload`` runs them.
+  ``STAT_MATCH_NOT_STORED``, and only ``match_table_overload`` and
+  ``match_table_overload_halt`` run them.
+- A keypoint removed from a full pending queue marks its frame cut only when that frame
+  already holds a region. A frame whose first records are removed while it waits for its
+  region takes the region later with the cut flag clear, so the entries of the next frame
+  lack ``PREV_CUT`` although records of their previous frame were not stored. The
+  specification gives ``PREV_CUT`` for records past ``MATCH_PTS`` only and does not say
+  what a removal does to it. This lies outside the load contract. In
+  ``match_table_overload_halt`` stream 2 loses 15 records of frame 3 before that frame
+  takes its region, but its next frame stores nothing, so no entry shows the missing flag,
+  and that test does not check flags.
 - A frame done is taken once every committed record of its frame tag has been inserted,
   so records of frame n + 4 in the pending queue delay the done of frame n. Frame dones
   are also taken in frame order. Within the load contract neither case arises.

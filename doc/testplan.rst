@@ -854,6 +854,159 @@ are left to the matcher's unit testbench:
   n - 1 are inserted into.
 - A region reused across the frame-number wrap (M3), which takes 65,536 frames.
 
+Code coverage
+-------------
+
+``make test`` compiles the unit and model testbenches and the default top-level build
+with line and user coverage, and every test leaves its own coverage file. ``make
+coverage`` merges the files of the tests that passed and counts lines and branches per
+unit, a unit being one folder of ``rtl/``. Checkers and their bindings are not counted.
+Every unit must reach 90 % of its lines and 90 % of its branches, and each of these
+figures is one check of the report. A region listed in ``dv/coverage/exclusions.txt``
+leaves both counts, and its line there gives the reason. With ``--files`` and unit
+names, ``dv/scripts/coverage.py`` also prints the figures of every file of those units.
+
+Some code has no figure. Verilator 5.052 never counts a branch that leaves its function
+by ``return``, so the report lists such branches as not measured (42 of them, two being
+the int8 saturation in ``bs_match_capture``). ``bs_ram_1rw`` and ``bs_ram_1rw_macro``
+are in the file lists and the layout configuration, but no module instantiates them, so
+no build elaborates them. The 14 tests of the four plain top-level builds add nothing
+(Builds), and a test that fails, as the two known failures ``match_reset`` and
+``match_wrap`` do, is not merged.
+
+We measured the figures with the matcher on the whole test list, with the coverage build
+of ``make test`` on three jobs, and then ran the report as CI does:
+
+.. code-block:: sh
+
+   BS_BUILD=$PWD/build/cov taskset -c 2-5 python3 dv/scripts/run_tests.py --jobs 3 --coverage
+   BS_BUILD=$PWD/build/cov python3 dv/scripts/coverage.py --no-run --jobs 1 --files match wr regs ram
+
+The first run, at ``525495e``, took 74 minutes on cores that layout runs shared, with
+3,295 processor seconds of compiles and 4,138 of tests, and merged 264 tests. The run at
+``6770106`` reused the compiled objects and merged 266 tests in 32 minutes (4,191
+processor seconds of tests). Every test plan cover point was reached in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines at ``525495e``
+     - Branches at ``525495e``
+     - Lines at ``6770106``
+     - Branches at ``6770106``
+   * - ``adm``
+     - 447 of 447 (100 %)
+     - 145 of 146 (99.3 %)
+     - 447 of 447 (100 %)
+     - 145 of 146 (99.3 %)
+   * - ``desc``
+     - 270 of 270 (100 %)
+     - 80 of 80 (100 %)
+     - 270 of 270 (100 %)
+     - 80 of 80 (100 %)
+   * - ``det``
+     - 286 of 286 (100 %)
+     - 69 of 70 (98.6 %)
+     - 286 of 286 (100 %)
+     - 69 of 70 (98.6 %)
+   * - ``engine``
+     - 8 of 8 (100 %)
+     - 6 of 6 (100 %)
+     - 8 of 8 (100 %)
+     - 6 of 6 (100 %)
+   * - ``iig``
+     - 310 of 312 (99.4 %)
+     - 66 of 67 (98.5 %)
+     - 310 of 312 (99.4 %)
+     - 66 of 67 (98.5 %)
+   * - ``match``
+     - 893 of 895 (99.8 %)
+     - 278 of 280 (99.3 %)
+     - 894 of 894 (100 %)
+     - 278 of 278 (100 %)
+   * - ``msr``
+     - 546 of 546 (100 %)
+     - 255 of 255 (100 %)
+     - 546 of 546 (100 %)
+     - 255 of 255 (100 %)
+   * - ``nms``
+     - 515 of 522 (98.7 %)
+     - 99 of 99 (100 %)
+     - 515 of 515 (100 %)
+     - 99 of 99 (100 %)
+   * - ``norm``
+     - 141 of 141 (100 %)
+     - 62 of 62 (100 %)
+     - 141 of 141 (100 %)
+     - 62 of 62 (100 %)
+   * - ``ori``
+     - 277 of 277 (100 %)
+     - 76 of 76 (100 %)
+     - 277 of 277 (100 %)
+     - 76 of 76 (100 %)
+   * - ``ram``
+     - 73 of 105 (69.5 %)
+     - 35 of 42 (83.3 %)
+     - 75 of 75 (100 %)
+     - 36 of 36 (100 %)
+   * - ``regs``
+     - 353 of 353 (100 %)
+     - 154 of 154 (100 %)
+     - 353 of 353 (100 %)
+     - 154 of 154 (100 %)
+   * - ``sched``
+     - 389 of 390 (99.7 %)
+     - 106 of 106 (100 %)
+     - 389 of 389 (100 %)
+     - 106 of 106 (100 %)
+   * - ``sri``
+     - 101 of 101 (100 %)
+     - 12 of 12 (100 %)
+     - 101 of 101 (100 %)
+     - 12 of 12 (100 %)
+   * - ``wr``
+     - 461 of 461 (100 %)
+     - 173 of 173 (100 %)
+     - 461 of 461 (100 %)
+     - 173 of 173 (100 %)
+   * - All units
+     - 5,070 of 5,114 (99.1 %)
+     - 1,616 of 1,628 (99.3 %)
+     - 5,073 of 5,075 (99.96 %)
+     - 1,617 of 1,620 (99.8 %)
+
+At ``525495e`` the RAM wrappers were the only unit below 90 %. Each ASAP7 macro wrapper
+picks its macro shape in a function that only sets a localparam, and Verilator counts the
+function body as code although it runs during elaboration. The store's side queue reads
+its RAM only while frame events wait for a replay, and none of the tests on the macro
+build made them wait. In the matcher, only ``bs_match_frames`` (117 of 119 lines, 46 of 47
+branches) and ``bs_match_best`` (34 of 35 branches) missed anything, and every file of
+``bs_wr`` and ``bs_regs`` was fully covered. We added these exclusions and tests:
+
+- The bodies of functions that only compute a localparam are excluded: ``pick_shape`` of
+  the three macro wrappers, ``seed_table`` of the suppression's quotient, and the
+  declaration line of ``build_inc_table``, whose body was excluded already.
+- The saturation of the candidate count in ``bs_match_best`` is excluded. It needs 255
+  candidates in one query, and a query visits at most ``VISIT_MAX`` entries, which the
+  register file clamps to 128.
+- ``msr_cut_next_macros`` runs ``msr_cut_next`` on the macro build, so that the side queue
+  reads through the macro wrapper.
+- ``match_table_overload_halt`` runs the overload stimulus of ``match_table_overload``
+  with a halt of 4,000 cycles early on. The queries pile up until the query order has no
+  room, the pending queues fill behind heads whose frames hold a region, and new records
+  remove those heads, which marks their frames cut. The test fails unless such a removal
+  happens (21 in the run). Like ``match_table_overload`` it checks that each record ends
+  once, as an entry or as not stored, and the order and frame of the entries, but not
+  their contents (Known issues, Matching, gives what this leaves open).
+
+At ``6770106`` every file of ``bs_match``, ``bs_wr``, ``bs_regs`` and the RAM wrappers has
+all its lines and branches covered. Three places of the front end are still missed, and
+each is reachable: more than three ingress errors of a stream waiting to be counted at
+once (``bs_iig``, two lines and a branch), a ``TH_MIN`` above ``TH_MAX`` (``bs_adm``, one
+branch of the threshold floor) and one clamp of the free row count in the detector
+scheduler (``bs_det_sched``, one branch). No test reaches them.
+
 Cover points
 ------------
 
@@ -905,7 +1058,8 @@ cannot time them (see Previous-frame matching).
        that an older frame holds (``cp_match_wait_held``) or that is being cleared
        (``cp_match_wait_clear``), and one removed by a full pending queue
        (``cp_match_pend_full``)
-     - ``match_table_streams``, ``match_table_early``, ``match_table_overload``
+     - ``match_table_streams``, ``match_table_early``, ``match_table_overload``,
+       ``match_table_overload_halt``
    * - Match entry dropped by a full match ring (``cp_match_ring_full``) or by the window
        (``cp_match_window``), error response to an entry (``cp_match_bus_error``)
      - ``top_match_ring_full``, ``top_match_window_bus``, ``wr_entry_full``,
@@ -1707,9 +1861,9 @@ a crash, an undecided proof or the end of the run's budget of 110 minutes
        model builds and the default top-level build with line and user coverage
      - One per test
    * - ``make coverage``
-     - Merges the coverage files of the tests that passed: 90 % of lines and branches,
-       and every cover point of this plan
-     - One per figure and cover point
+     - Merges the coverage files of the tests that passed: 90 % of lines and 90 % of
+       branches in every unit, and every cover point of this plan (Code coverage)
+     - One per unit figure and cover point
    * - ``make formal``
      - The SymbiYosys tasks of ``dv/formal/proofs.txt``, each in its own sby process,
        with its mode, depth and processor time

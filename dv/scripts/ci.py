@@ -19,7 +19,7 @@ ECHO = {
     "test": re.compile(r"^(FAIL|KNOWN|ERROR|\d+ builds|\d+ known)"),
     "formal": re.compile(r"^(PASS|FAIL|ERROR|formal:)"),
     "coverage": re.compile(r"^(Coverage of|not instrumented|unit |[a-z]+ +\d+/|total |not measured|user cover|test plan|"
-                           r"  (reached|MISSED)|ERROR|WARNING|coverage:)"),
+                           r"  (reached|MISSED)|units below|ERROR|WARNING|coverage:)"),
     "mutants": re.compile(r"^(mutant|survivors|ERROR)"),
 }
 

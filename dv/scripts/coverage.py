@@ -228,7 +228,8 @@ def main():
                         help="fail rather than run the tests when no complete run is there")
     parser.add_argument("--include-failing", action="store_true",
                         help="also merge the coverage of tests that failed")
-    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--threshold", type=float, default=90.0,
+                        help="least percentage of lines and of branches of every unit")
     parser.add_argument("--regions", type=int, default=5,
                         help="largest uncovered regions printed per unit")
     parser.add_argument("--files", nargs="+", default=[], metavar="UNIT",
@@ -403,11 +404,25 @@ def main():
             print(f"WARNING exclusion matches no coverage point: {region['file']}:{region['first']}")
     for error in errors:
         print("ERROR " + error)
-    checks = [percent(total_lines) >= args.threshold, percent(total_branches) >= args.threshold]
+    # The threshold holds for every unit, lines and branches each
+    below = []
+    checks = []
+    for name in sorted(units):
+        for kind in ("lines", "branches"):
+            value = percent(units[name][kind])
+            checks.append(value >= args.threshold)
+            if value < args.threshold:
+                below.append(f"{name} {kind} {value:.1f}%")
+    if not units:
+        below.append("no unit measured")
+        checks.append(False)
+    if below:
+        print("units below the threshold: " + ", ".join(below))
     checks += [reached for _, reached, _ in plan] + [False] * len(errors)
     verdict = "PASSED" if all(checks) else "FAILED"
     print(f"coverage: {verdict}, lines {percent(total_lines):.1f}%, branches "
-          f"{percent(total_branches):.1f}%, threshold {args.threshold:.0f}%, "
+          f"{percent(total_branches):.1f}%, threshold {args.threshold:.0f}% per unit, "
+          f"{len(below)} unit figures below it, "
           f"{missed} test plan cover points missed, {len(dats)} tests merged, {len(failing)} not passing")
     print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed")
     return 1 if verdict == "FAILED" else 0

@@ -159,7 +159,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Record targets with matching on every stream, `VISIT_MAX` 128 | 640, 214, 0.90 | 580.6, 193.4, 0.998 and 0.985 | `make test`, `top_perf_engine_match`, `top_perf_pool_match`, `top_share_high_match`, `top_share_low_match` | `37cf4cd` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, model | 0.99 | 1.000 on 426 to 994 queries per set | `make test`, `tlm_match_*` | `2be1dce` |
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
-| RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
+| RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 99.96 % of lines and 99.8 % of branches over 266 tests, every unit at least 99.4 % of lines and 98.5 % of branches, every file of the matcher, the writer and the registers fully covered, every cover point reached | `make coverage` | `6770106` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all (release 1.0 units) | `make synth` | `f14b57a` |
 | Layout runs through every sign-off check | every unit | 39 runs of release 1.0, every unit and sub-unit of its layout build. The matcher and the changed `bs_wr`, `bs_regs` and `bs_sched` glue are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
