@@ -161,7 +161,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, block | 0.99 | 1.000 on 1,949 and 1,828 queries | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
 | Precision and recall of ratio-passing matches against the homography, block | within 0.02 of the float matcher | precision 0.952 and 0.932 (float matcher 0.952 and 0.931), recall 0.913 and 0.934 (equal to the float matcher's) on 2,032 and 1,822 correspondences | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
-| RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
+| RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 99.96 % of lines and 99.8 % of branches over 266 tests, every unit at least 99.4 % of lines and 98.5 % of branches, every file of the matcher, the writer and the registers fully covered, every cover point reached | `make coverage` | `6770106` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | -32,927.1 ps (`bs_match`, address nets of up to 2,160 macros, see Known issues), +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`) for the other units, 2,409,966 cells and 6,243 macros in all | `make synth` | `525495e` for `bs_match`, `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
 | Layout runs through every sign-off check | every unit | 39 runs of release 1.0, every unit and sub-unit of its layout build. The matcher and the changed `bs_wr`, `bs_regs` and `bs_sched` glue are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
