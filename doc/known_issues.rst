@@ -158,6 +158,25 @@ Matching:
   within the ingress contract. Regions 1 and 2 finish their clears 4,096 and 6,144 cycles
   after reset, later when inserts take the write port. Whether the first record of frame 1
   or 2 can come that early within the ingress contract has not been worked out.
+- A done marker leaves a stream's query order only when the compare engine holds no query
+  of any stream (Matcher, Query order). While other streams keep the engine busy, the
+  marker waits, and so do the queries behind it and the release of a region. Neither
+  specification bounds that wait. In ``match_table_streams`` with seed 2007, where four
+  streams send a record about every ten cycles, far above the pool's rate, the marker of
+  frame 2 of stream 0 waited about 1,400 cycles after its frame's last query. Frame 4 of
+  that stream then found its region still held, its pending queue filled, and two of its
+  records were not stored. The table testbench now sends a record of frame f only once
+  the marker of frame f - 2 has left, which it reads inside the unit, so its paced tests
+  no longer run into this.
+- The matcher specification does not say how many frame dones of a stream can wait for
+  their inserts, but the unit's checker bounds them (``a_pending_done_range``). It fired
+  in ``match_wrap`` with seeds 5, 26, 28, 34 and 1000, where the dones of empty frames
+  come every 4 to 12 cycles. With seed 1000 the records of frame 3 waited about 4,000
+  cycles for their region's clear after reset, and some 500 dones came in that time.
+  Within the ingress contract at most two frames end in that time. The unit testbench now holds the done of frame f until the unit has taken
+  the done of frame f - 4. No test therefore gives the matcher a done of frame f + 4 while
+  the done of frame f waits, which the ledger can do after a long write stall (Scheduler,
+  Ledger).
 
 Layout:
 
@@ -301,6 +320,10 @@ Engines and writer:
 
 Testbench:
 
+- In the ``top_match_*`` tests a frame with more records than its record ring has
+  indices holds a ring index twice. The scoreboard's rule check then skips the position,
+  sign and distance of the best match for the entries concerned and reports their count.
+  Those entries are still compared bit for bit with the model.
 - ``make gate-top`` runs ``top_streams`` on the synthesized layout build in Verilator
   with the netlist rewritten by ``dv/gate/netlist_assigns.py``, one assignment per cell,
   because Verilator needs about 14 GB for the cell instances. The rewriting is run

@@ -507,7 +507,10 @@ then taken that done, so no record of frame f, which has the same frame tag, can
 record also waits while ten of its stream's records may still sit in the pending queue. For
 that estimate a record goes in once its region is free and the records ahead of it are in,
 at 24 cycles per insert and active stream, a discarded record keeps its place until it
-reaches the head, and each region clear is taken to wait behind up to two others.
+reaches the head, and each region clear is taken to wait behind up to two others. The
+done of frame f waits by the same rule until the unit has taken the done of frame f - 4,
+because frames without records can end every few cycles in the plan, far faster than the
+ingress contract allows.
 
 Besides the entries it checks:
 

@@ -493,13 +493,17 @@ class bs_tb_match_scoreboard;
   // the best match's position, sign and distance
   function void check_rules(int stream);
     bs_tb_match_record by_key[string];
+    int key_count[string];
+    int ambiguous = 0;
     int matching_of[int];
     int generation_of[int];
     int errors_before = bs_tb_log::errors;
     foreach (committed[stream][i]) begin
       bs_tb_match_record item = committed[stream][i];
       int number = item.record.frame_num();
-      by_key[$sformatf("%0d/%0d", number, item.ring_index)] = item;
+      string key = $sformatf("%0d/%0d", number, item.ring_index);
+      by_key[key] = item;
+      key_count[key] = key_count.exists(key) ? key_count[key] + 1 : 1;
       if (item.cfg.match_en) begin
         if (!matching_of.exists(number)) matching_of[number] = 0;
         matching_of[number]++;
@@ -558,6 +562,13 @@ class bs_tb_match_scoreboard;
           bs_tb_log::error({"match entry names no record of the previous frame: ", where});
           continue;
         end
+
+        // A frame with more records than its ring has indices holds a ring index twice, and
+        // the two keys no longer name one record. The model's comparison still checks it.
+        if (key_count[key] > 1 || key_count[best_key] > 1) begin
+          ambiguous++;
+          continue;
+        end
         best = by_key[best_key];
         dx = longint'(best.record.x()) - longint'(own.record.x());
         dy = longint'(best.record.y()) - longint'(own.record.y());
@@ -571,6 +582,9 @@ class bs_tb_match_scoreboard;
                                      entry.best_dist(), distance(own.record, best.record), where));
       end
     end
+    if (ambiguous > 0)
+      bs_tb_log::info($sformatf("stream %0d: best match position and distance not checked for %0d entries whose ring index repeats within a frame",
+                                stream, ambiguous));
   endfunction
 
   // Entries written against the model's: every written entry is the model's entry of its

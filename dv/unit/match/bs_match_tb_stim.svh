@@ -367,6 +367,7 @@
   longint bank_time[NUM_STREAMS];
   longint last_end[NUM_STREAMS];
   longint head_due[NUM_STREAMS];
+  bit done_held[NUM_STREAMS];
   match_record sending;
   int send_beat;
   int in_flight;
@@ -640,8 +641,17 @@
           EVENT_DONE: begin
             if (done_issued) break;
             if (e.gap < 0 && !barrier_open) break;
+
+            // A done also waits until the unit has taken the done of frame f - 4. Frames of a
+            // few cycles are far shorter than the ingress contract allows, and their dones
+            // would otherwise pile up behind records that wait for a region clear.
+            if (e.frame >= 4 && (!release_time[k].exists(e.frame - 4)
+                                 || cycle < release_time[k][e.frame-4])) begin
+              done_held[k] = 1'b1;
+              break;
+            end
             if (head_due[k] < 0) begin
-              if (e.gap > 0) head_due[k] = last_end[k] + e.gap;
+              if (e.gap > 0) head_due[k] = (done_held[k] ? cycle : last_end[k]) + e.gap;
               else if (e.gap < 0) head_due[k] = cycle;
               else head_due[k] = ((last_end[k] + 1 > cycle) ? last_end[k] + 1 : cycle)
                                  + urand(0, done_delay_max);
@@ -663,6 +673,7 @@
         endcase
         end_ptr[k]++;
         head_due[k] = -1;
+        done_held[k] = 1'b0;
       end
     end
   endtask

@@ -74,6 +74,7 @@ module tb_match
       beat_ptr[k] = 0;
       end_ptr[k] = 0;
       head_due[k] = -1;
+      done_held[k] = 1'b0;
       last_end[k] = 0;
       live[k].delete();
       taken_list[k].delete();

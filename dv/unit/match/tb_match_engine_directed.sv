@@ -432,9 +432,11 @@ module tb_match_engine_directed
       fail("query not taken in the first cycle after reset");
     end
     rst_q <= rst_n;
+    // Entries are checked from the second cycle of reset, because the reset is synchronous
+    // and an entry offered before it is still shown in its first cycle
     if (!rst_n) begin
       if (q_ready) fail("q_ready high in reset");
-      if (cycle > 2 && mentry.valid) fail("entry valid in reset");
+      if (!rst_q && cycle > 2 && mentry.valid) fail("entry valid in reset");
     end
 
     // A query that waits only for a place in the entry FIFO

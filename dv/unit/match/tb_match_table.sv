@@ -124,6 +124,22 @@ module tb_match_table
   bit relaxed;
   int stream_in_flight[NUM_STREAMS];
 
+  // Newest done marker that has left each stream's query order, and when
+  int released_frame[NUM_STREAMS];
+  int release_cycle[NUM_STREAMS];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.release_valid) begin
+      released_frame[int'(dut.release_stream)] = int'(dut.release_frame);
+      release_cycle[int'(dut.release_stream)] = cycle;
+    end
+  end
+
+  function automatic bit marker_left(input int k, input int frame);
+    if (released_frame[k] < 0) return 1'b0;
+    return ((released_frame[k] - frame) & 16'hFFFF) < 32768;
+  endfunction
+
   function automatic logic [AXI_DATA_W-1:0] beat_of(input rec_t r, input int b);
     logic [AXI_DATA_W-1:0] data;
     bs_rec_hdr_t hdr;
@@ -162,6 +178,12 @@ module tb_match_table
         if (paced && m.need_entries[id] > 0) begin
           ready_at = (got[k] < m.need_entries[id]) ? cycle + 1
               : got_cycle[k][m.need_entries[id]-1] + CLEAR_WAIT;
+
+          // The done marker of frame f - 2 releases the region only once the compare engine
+          // holds no query of any stream, so busy streams can hold it long after the entries
+          if (!marker_left(k, m.recs[id].frame - 2)) ready_at = cycle + 1;
+          else if (release_cycle[k] + CLEAR_WAIT > ready_at)
+            ready_at = release_cycle[k] + CLEAR_WAIT;
         end else begin
           ready_at = 0;
         end
@@ -396,6 +418,8 @@ module tb_match_table
       got_cycle[k].delete();
       stream_in_flight[k] = 0;
       push_cycle[k].delete();
+      released_frame[k] = -1;
+      release_cycle[k] = 0;
     end
     sent_cycle.delete();
     send_pos = 0;
