@@ -9,7 +9,23 @@ is a known limit or weakness of the block.
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``top_match_random_3029``
+     - The ring epoch is the 2-bit output epoch, so a ring move that comes four arms after
+       the arm that placed the old ring gets the old ring's epoch. Stream 0 arms at frames
+       0, 1, 2, 5 and 6 and moves its ring only at frame 6, so both rings have ring epoch
+       1. ``RING_PROD`` restarts at 0 at the move with an unchanged epoch. The testbench's
+       ring reader takes a new ring epoch as a new ring, as the interface describes, so it
+       keeps the old ring's consumer index 16 and reports a fill of 28 in a ring of 22 at
+       cycle 2,080,690. For the same reason a ``RING_CONS`` write of the old ring would
+       be taken after the move, where Interface, Requests that meet, says it is dropped.
+       The match ring's epoch follows the same rule. The interface has to change (a ring
+       epoch that advances only when the ring moves, or a wider one) before the block can.
 
 Missed targets and missing features
 -----------------------------------
@@ -324,6 +340,10 @@ Testbench:
   indices holds a ring index twice. The scoreboard's rule check then skips the position,
   sign and distance of the best match for the entries concerned and reports their count.
   Those entries are still compared bit for bit with the model.
+- ``top_match_random`` arms new settings on a stream in half of its frames after the
+  first, and the first frame of new settings has no previous frame. Over 38 runs of it
+  outside the suite (default, layout and one-engine builds), 4,330 of 6,306 entries had
+  ``NO_PREV`` set and 1,305 found a match.
 - ``make gate-top`` runs ``top_streams`` on the synthesized layout build in Verilator
   with the netlist rewritten by ``dv/gate/netlist_assigns.py``, one assignment per cell,
   because Verilator needs about 14 GB for the cell instances. The rewriting is run
