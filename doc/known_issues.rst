@@ -9,7 +9,23 @@ is a known limit or weakness of the block.
 Failing tests
 -------------
 
-No test is known to fail.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Reason
+   * - ``top_match_random_3029``
+     - The ring epoch is the 2-bit output epoch, so a ring move that comes four arms after
+       the arm that placed the old ring gets the old ring's epoch. Stream 0 arms at frames
+       0, 1, 2, 5 and 6 and moves its ring only at frame 6, so both rings have ring epoch
+       1. ``RING_PROD`` restarts at 0 at the move with an unchanged epoch. The testbench's
+       ring reader takes a new ring epoch as a new ring, as the interface describes, so it
+       keeps the old ring's consumer index 16 and reports a fill of 28 in a ring of 22 at
+       cycle 2,080,690. For the same reason a ``RING_CONS`` write of the old ring would
+       be taken after the move, where Interface, Requests that meet, says it is dropped.
+       The match ring's epoch follows the same rule. The interface has to change (a ring
+       epoch that advances only when the ring moves, or a wider one) before the block can.
 
 Missed targets and missing features
 -----------------------------------
@@ -205,6 +221,25 @@ Matching:
   lets the two records commit close together and the engines keep delivering), so that a
   committed keypoint is counted as not stored, or can last until records of frame n + 3
   hold the done of frame n - 1, has not been worked out.
+- A done marker leaves a stream's query order only when the compare engine holds no query
+  of any stream (Matcher, Query order). While other streams keep the engine busy, the
+  marker waits, and so do the queries behind it and the release of a region. Neither
+  specification bounds that wait. In ``match_table_streams`` with seed 2007, where four
+  streams send a record about every ten cycles, far above the pool's rate, the marker of
+  frame 2 of stream 0 waited about 1,400 cycles after its frame's last query. Frame 4 of
+  that stream then found its region still held, its pending queue filled, and two of its
+  records were not stored. The table testbench now sends a record of frame f only once
+  the marker of frame f - 2 has left, which it reads inside the unit, so its paced tests
+  no longer run into this.
+- The matcher specification does not say how many frame dones of a stream can wait for
+  their inserts, but the unit's checker bounds them (``a_pending_done_range``). It fired
+  in ``match_wrap`` with seeds 5, 26, 28, 34 and 1000, where the dones of empty frames
+  come every 4 to 12 cycles. With seed 1000 the records of frame 3 waited about 4,000
+  cycles for their region's clear after reset, and some 500 dones came in that time.
+  Within the ingress contract at most two frames end in that time. The unit testbench now holds the done of frame f until the unit has taken
+  the done of frame f - 4. No test therefore gives the matcher a done of frame f + 4 while
+  the done of frame f waits, which the ledger can do after a long write stall (Scheduler,
+  Ledger).
 
 Layout:
 
@@ -348,6 +383,14 @@ Engines and writer:
 
 Testbench:
 
+- In the ``top_match_*`` tests a frame with more records than its record ring has
+  indices holds a ring index twice. The scoreboard's rule check then skips the position,
+  sign and distance of the best match for the entries concerned and reports their count.
+  Those entries are still compared bit for bit with the model.
+- ``top_match_random`` arms new settings on a stream in half of its frames after the
+  first, and the first frame of new settings has no previous frame. Over 38 runs of it
+  outside the suite (default, layout and one-engine builds), 4,330 of 6,306 entries had
+  ``NO_PREV`` set and 1,305 found a match.
 - ``make gate-top`` runs ``top_streams`` and ``top_match_streams`` on the synthesized
   layout build in Verilator with the netlist rewritten by
   ``dv/gate/netlist_assigns.py``, one assignment per cell, because Verilator needs about
