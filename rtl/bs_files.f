@@ -19,6 +19,7 @@ rtl/if/bs_mentry_if.sv
 rtl/if/bs_mring_if.sv
 rtl/ram/bs_ram_1rw.sv
 rtl/ram/bs_ram_1r1w.sv
+rtl/ram/bs_ram_1r1w_late.sv
 rtl/ram/bs_ram_1r1w_small.sv
 rtl/ram/bs_ram_1r1w_pack.sv
 -f rtl/iig/files.f

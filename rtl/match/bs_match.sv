@@ -302,12 +302,13 @@ module bs_match
 
     assign eng_head_rd = hr_en && (32'(hr_stream) == k);
 
-    bs_ram_1r1w #(
+    bs_ram_1r1w_late #(
         .DEPTH (ER_DEPTH),
         .WIDTH ($bits(entry_row_t)),
         .RD_LAT(2)
     ) u_entry_ram (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (ins_ew_en[k]),
         .wr_addr(ins_ew_addr),
         .wr_data(ins_ew_data),
@@ -316,12 +317,13 @@ module bs_match
         .rd_data(entry_rd_data[k])
     );
 
-    bs_ram_1r1w #(
+    bs_ram_1r1w_late #(
         .DEPTH (HR_DEPTH),
         .WIDTH ($bits(head_row_t)),
         .RD_LAT(2)
     ) u_head_ram (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (ins_hw_en[k] || clr_en[k]),
         .wr_addr(ins_hw_en[k] ? ins_hw_addr : clr_addr[k]),
         .wr_data(ins_hw_en[k] ? ins_hw_data : '0),

@@ -123,12 +123,13 @@ module bs_match_order
     end
   end
 
-  bs_ram_1r1w #(
+  bs_ram_1r1w_late #(
       .DEPTH (NUM_STREAMS * QDEPTH),
       .WIDTH (ELEM_W),
       .RD_LAT(2)
   ) u_order_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_elem),

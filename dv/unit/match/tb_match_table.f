@@ -2,6 +2,7 @@ rtl/pkg/bs_pkg.sv
 rtl/if/bs_mtap_if.sv
 rtl/if/bs_mentry_if.sv
 rtl/ram/bs_ram_1r1w.sv
+rtl/ram/bs_ram_1r1w_late.sv
 rtl/match/bs_match_pkg.sv
 rtl/match/bs_match_capture.sv
 rtl/match/bs_match_frames.sv
