@@ -108,4 +108,7 @@ Memories
 
 Every array over 4,096 bits sits behind ``bs_ram_1rw`` or ``bs_ram_1r1w``. In the
 layout flow the wrappers build each array from the PDK's fakeram macros, picking the
-macro shape with the smallest total area.
+macro shape with the smallest total area. The matcher's entry, head and order RAMs use
+``bs_ram_1r1w_late``, which has the ports and timing of ``bs_ram_1r1w`` but registers
+the enables and write data and lets the inner wrapper register the addresses once per
+group of macros.

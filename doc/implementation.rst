@@ -583,7 +583,11 @@ of ``bs_match``). The other units were synthesized at ``f14b57a``, in two ``make
 runs of five units each side by side with a memory cap of 6 GB per run, which took 22 and
 30 minutes beside a layout run with no step over 1.3 GB. Their RTL has not changed since,
 except for the package, whose configuration record gained the match settings. Those units
-do not read the new fields, so their netlists were not made again.
+do not read the new fields, so their netlists were not made again. ``bs_match`` was
+synthesized again at ``bb5cb39``, after its RAM change below, by ``make synth
+SYNTH_UNITS=bs_match PNR_JOBS=2 SYNTH_MEM_KB=4000000`` on four cores beside one simulation
+job. It took 21 minutes (10:40 of synthesis and 9:22 of floorplan), and the floorplan
+peaked at 3.08 GB.
 
 .. csv-table::
    :header: "Unit", "Count", "Std cells", "Macros", "WNS (ps)", "Worst path", "Commit"
@@ -600,15 +604,15 @@ do not read the new fields, so their netlists were not made again.
    ``bs_sri`` | 1 | 144,136 | 0 | +582.1 | ``u_desc_lane/data_fu[1]`` to ``g_comp[0].prod_top_left[26]``, 35 cells | ``f14b57a``
    ``bs_engine`` | 3 | 185,237 | 0 | +765.7 | ``ori_lane.rsp_data[3]`` (port) to ``u_haar/row_x[40]``, 20 cells | ``f14b57a``
    ``bs_wr`` | 1 | 35,740 | 6 | +263.1 | ``out_epoch[2]`` to ``s1_tag[4]``, 34 cells | ``525495e``
-   ``bs_match`` | 1 | 373,486 | 2,517 | -32,927.1 | ``hr_stream_pipe[2]`` through the walker to the read address of the stream 0 entry RAM (``er_addr[1]``), 16 cells, fanout 2,160 | ``525495e``
+   ``bs_match`` | 1 | 378,806 | 2,517 | +223.5 | ``g_table[3].u_entry_ram.wr_data_q[0]`` to a write data pin of the stream 0 entry RAM, 1 cell, fanout 240 | ``bb5cb39``
 
 No RAM array over 4,096 bits is left in flops. Weighted by their counts, the units add up
-to 2,409,966 standard cells and 6,243 macros. ``bs_engine`` holds ``bs_ori`` (83,159
+to 2,415,286 standard cells and 6,243 macros. ``bs_engine`` holds ``bs_ori`` (83,159
 cells), ``bs_desc`` (69,174) and ``bs_norm`` (32,902), and the four scales of ``bs_msr``
 have 46,073, 40,005, 34,567 and 31,276 cells with 243, 161, 124 and 100 macros.
 
 ``syn/synth_report.sh`` also prints the area, which the runs at ``f14b57a`` did not
-record. After floorplan the four units of ``525495e`` have these areas. The standard cells
+record. After floorplan the units of the release 1.1 runs have these areas. The standard cells
 include the tie cells that the floorplan adds, one for every constant macro pin.
 
 .. csv-table::
@@ -619,33 +623,46 @@ include the tie cells that the floorplan adds, one for every constant macro pin.
    ``bs_regs`` | 9,147 | 0 | 26,087
    ``bs_sched`` | 11,890 | 0 | 33,927
    ``bs_wr`` | 4,801 | 1,404 | 17,654
-   ``bs_match`` | 44,441 | 707,015 | 2,124,580
+   ``bs_match`` | 46,575 | 707,015 | 2,130,810
 
-Every unit but ``bs_match`` meets timing after floorplan. ``bs_match`` at full size has
-four entry RAMs of 7,680 x 573 bits (540 macros each), four head RAMs of 6,144 x 37 bits
-(48 macros each), the query order RAM (160) and the pending queue RAM (5). Its RAMs are
-built without ``ADDR_REG``, so each address net loads every macro of its array, and the
-walker's read address is one net for the entry RAMs of all four streams. Before buffering,
-those nets leave 165,083 endpoints failing, and the floorplan's repair (which sizes cells
-and does not buffer) took the worst slack from -67,424.7 ps only to -32,927.1 ps. The
-worst paths of other kinds, taken from the same floorplan:
+Every unit meets timing after floorplan. ``bs_match`` at full size has four entry RAMs
+of 7,680 x 573 bits (540 macros each), four head RAMs of 6,144 x 37 bits (48 macros each),
+the query order RAM (160) and the pending queue RAM (5).
+
+At ``525495e`` the entry, head and order RAMs were built without ``ADDR_REG``, so each
+address net loaded every macro of its array, and the walker's read address was one net
+for the entry RAMs of all four streams. The floorplan's repair (which sizes cells and does
+not buffer) left 165,083 endpoints failing and a worst slack of -32,927.1 ps. The worst
+paths of each kind were these:
 
 .. csv-table::
    :header: "Path", "Start and end", "Cells", "Largest fanout", "Slack (ps)"
    :widths: 22 42 8 12 16
    :delim: |
 
+   Entry RAM read | ``hr_stream_pipe[2]`` through the walker to the read address of the stream 0 entry RAM (``er_addr[1]``) | 16 | 2,160 | -32,927.1
    Entry RAM write | ``u_insert/push_slot[0]`` to the write pins of the stream 0 entry RAM | 2 | 2,160 | -32,441.3
    Order RAM write | ``u_insert/arr_word[2]`` to the write pins of the order RAM | 12 | 169, then 160 | -6,952.2
    Register to register | ``u_insert/hdr_x[9]`` to ``u_insert/hr_addr[5]`` | 7 | 243 | -488.0
    Entry RAM read enable | ``hr_stream_pipe[2]`` to a read enable of the stream 0 entry RAM | 22 | 12 | +985.4
    RAM read data | An order RAM macro to ``u_order/u_order_ram.rd_data[1]`` | 8 | 1 | +1,781.2
 
-The logic in front of the failing nets is short. On the worst path the walker's address
-reaches the driver of ``er_addr[1]`` after 778 ps, and the net itself adds 34,602 ps. The
-layout build has 54 macros per entry RAM and two streams, and its glue run meets timing
-after floorplan (Glue runs). The full-size matcher does not meet 425 MHz until the RTL
-limits the macros on each address net, as the other units' RAMs do (below).
+The three RAMs now sit behind ``bs_ram_1r1w_late``. It registers the enables and the
+write data, hands the addresses to ``bs_ram_1r1w`` with ``ADDR_REG`` set, and reads with a
+latency of one. Every access therefore lands one cycle late, and the matcher sees exactly
+the timing it had before, so the walker, the insert stage and the query order did not
+change. Each row of nine entry RAM macros has its own address registers, and the walker's
+read address loads 240 of them (60 per stream) instead of 2,160 macro pins. The link that
+closes the walker's two-cycle loop now comes straight from a macro through the row and
+stream multiplexers and the adder into those registers. The insert stage's ``hdr_x`` no
+longer drives write data pins, because the write data is registered.
+
+At ``bb5cb39`` no endpoint fails after floorplan, the worst slack is +223.5 ps at WC and
+the minimum period 2,129.5 ps. Yosys merges the four streams' registers of the entry
+write data into one, so the worst path is one of those registers driving the 240 write
+data pins of its bit. Its slew is 4.28 ns before buffering, which placement has to
+repair. The paths that failed at ``525495e`` have at least that slack, and they were not
+reported one by one.
 
 Three choices in the RTL come from these runs. The RAM wrappers register the write port
 once per group of macro rows (at most 16 macros per net), forward a write to a read of

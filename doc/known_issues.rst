@@ -42,16 +42,10 @@ Missed targets and missing features
        step, which needs about 9.8 GB, was not run. So neither ``top_streams`` nor
        ``top_match_streams`` has run on a netlist with the matcher, and its reset from
        X has not been checked. Both tests pass on the RTL through the netlist build of
-       the testbench (Implementation, Top-level netlist).
-   * - Timing of the full-size matcher
-     - ``make synth`` at ``525495e`` leaves ``bs_match`` at -32,927.1 ps after floorplan,
-       with 165,083 failing endpoints. Its RAMs have no ``ADDR_REG``, so the walker's
-       read address loads the 2,160 macros of the four entry RAMs on one net, and the
-       insert stage's write address the same. The order RAM's write path (-6,952.2 ps,
-       fanout 169 and 160) and one register path of the insert stage (-488.0 ps,
-       fanout 243) fail too. The logic before these nets is short, and the RTL has not
-       been changed yet (Implementation, Full-size synthesis). ``bs_wr``, ``bs_regs``
-       and ``bs_sched`` meet timing at full size.
+       the testbench (Implementation, Top-level netlist). The matcher's RAM runs, its
+       glue run and ``tb_match_gate`` predate ``bs_ram_1r1w_late``, which gives the macro
+       arrays of the entry, head and order RAMs ``ADDR_REG`` and one more level
+       (``u_ram``) in their instance paths. None of them has been run again.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that

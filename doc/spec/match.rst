@@ -256,8 +256,11 @@ Structure
 Table
 ^^^^^
 
-Each stream has its own two RAMs, both behind ``bs_ram_1r1w`` with a read latency of
-two cycles.
+Each stream has its own two RAMs, both behind ``bs_ram_1r1w_late`` with a read latency
+of two cycles. That wrapper delays every access by one cycle inside, so that the macros
+can take their addresses from registers of their own (Implementation, Full-size
+synthesis). Seen from the matcher it behaves exactly like ``bs_ram_1r1w``, and a read of
+the row written in the same cycle returns the old data.
 
 The entry RAM has ``3 * MATCH_PTS`` rows, one per region and slot (address ``region *
 MATCH_PTS + slot``). A row holds x (16 bits), y (16), the sign (1), the record's ring

@@ -163,7 +163,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Precision and recall of ratio-passing matches against the homography, block | within 0.02 of the float matcher | precision 0.952 and 0.932 (float matcher 0.952 and 0.931), recall 0.913 and 0.934 (equal to the float matcher's) on 2,032 and 1,822 correspondences | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
 | RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
-| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | -32,927.1 ps (`bs_match`, address nets of up to 2,160 macros, see Known issues), +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`) for the other units, 2,409,966 cells and 6,243 macros in all | `make synth` | `525495e` for `bs_match`, `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
+| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
 | Layout runs through every sign-off check | every unit | 39 runs of release 1.0, every unit and sub-unit of its layout build. The matcher and the changed `bs_wr`, `bs_regs` and `bs_sched` glue are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
 | Matcher netlist against the RTL, reset from X | every cycle equal, control outputs known | passes on the synthesis of the layout build (75,624 cells, 143 macros), and on `bs_match_dist` | `make gate`, `tb_match_gate`, `tb_match_dist_gate` | `474dfab` |
 | Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 passes on 806,031 cells with 612 macros (release 1.0, without the matcher). With the matcher (898,935 cells) the Verilator step stops for memory at 6 GB and no test has run | `make gate-top`, Verilator step | `8dbe521`, `525495e` |
