@@ -651,18 +651,37 @@ The three RAMs now sit behind ``bs_ram_1r1w_late``. It registers the enables and
 write data, hands the addresses to ``bs_ram_1r1w`` with ``ADDR_REG`` set, and reads with a
 latency of one. Every access therefore lands one cycle late, and the matcher sees exactly
 the timing it had before, so the walker, the insert stage and the query order did not
-change. Each row of nine entry RAM macros has its own address registers, and the walker's
-read address loads 240 of them (60 per stream) instead of 2,160 macro pins. The link that
-closes the walker's two-cycle loop now comes straight from a macro through the row and
-stream multiplexers and the adder into those registers. The insert stage's ``hdr_x`` no
-longer drives write data pins, because the write data is registered.
+change. Each row of nine entry RAM macros has its own registers of the macro address,
+and a bit of the walker's read address loads 240 of them (60 per stream) instead of 2,160
+macro pins. The link that closes the walker's two-cycle loop now comes straight from a
+macro through the row and stream multiplexers and the adder into those registers. The
+insert stage's ``hdr_x`` no longer drives write data pins, because the write data is
+registered.
 
 At ``bb5cb39`` no endpoint fails after floorplan, the worst slack is +223.5 ps at WC and
 the minimum period 2,129.5 ps. Yosys merges the four streams' registers of the entry
 write data into one, so the worst path is one of those registers driving the 240 write
 data pins of its bit. Its slew is 4.28 ns before buffering, which placement has to
-repair. The paths that failed at ``525495e`` have at least that slack, and they were not
-reported one by one.
+repair. ``syn/match_paths.tcl`` gives the worst path into each group of address
+registers and into the insert stage's head address. It was run on the same floorplan
+through the flow's ``run`` target::
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk BS_ROOT=$PWD \
+       WORK_HOME=$PWD/build/synth/bs_match BS_TOP=bs_match BS_NICKNAME=bs_match \
+       BS_PARAMS= run RUN_SCRIPT=$PWD/syn/match_paths.tcl RUN_LOG_NAME_STEM=match_paths
+
+.. csv-table::
+   :header: "Endpoints", "Count", "Worst start", "Slack (ps)"
+   :widths: 30 10 40 20
+   :delim: |
+
+   Entry RAM read address | 1,680 | ``rd_row_q[0]`` of the stream 3 head RAM, through the walker (net of fanout 240 at the adder) | +428.2
+   Entry RAM write address | 1,680 | ``u_insert/push_slot[0]`` | +1,664.7
+   Head RAM read address | 84 | ``u_engine.u_walk/state[1]`` | +1,741.0
+   Head RAM write address | 84 | ``u_insert/fin_stream[1]`` | +1,646.6
+   Order RAM read address | 70 | ``u_order/ram_count[33]`` | +1,677.3
+   Order RAM write address | 70 | ``u_insert/arr_word[2]`` | +1,658.5
+   ``u_insert/hr_addr`` | 13 | ``cfg[2661]`` (port) | +1,204.0
 
 Three choices in the RTL come from these runs. The RAM wrappers register the write port
 once per group of macro rows (at most 16 macros per net), forward a write to a read of
