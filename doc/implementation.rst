@@ -447,7 +447,7 @@ the run times are long.
    ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
    ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
    ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | | | | | | | | | | | | Not run
-   ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | | | | | | | | | | | Stopped in clock tree synthesis at the resizer's buffer limit (below)
+   ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 1,408 | 3 | 3,468 | +1,090.2 | +1,294.3 | +66.4 | +3.5 | 0 | 0:11 h | 1.3 GB | Passes, on its second attempt (below)
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | | | | | | | | | | | Not finished (below)
    ``bs_match_glue`` | ``bs_match`` | ``474dfab`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped in detailed routing for memory (below)
 
@@ -473,14 +473,17 @@ The rest of the matcher is not yet laid out:
   ``bs_match_dist``, so we stopped it. It must be routed alone. Its results up to
   ``5_1_grt.odb`` are kept, so ``make pnr`` with the same arguments goes on from
   detailed routing.
-- ``bs_match_pend_ram`` stopped in clock tree synthesis with ``RSZ-0060``: the hold repair
-  of its 101 port endpoints under the margin (worst -38.5 ps) reached the resizer's
-  limit of 233 buffers. ``HOLD_BUFFER_PERCENT`` (100 for ``bs_ram_1r1w_macro`` in
-  ``syn/config.mk``) raises that limit in ``syn/post_cts.tcl`` from ``66dbf05`` on, and
-  the run has to be made again at that commit.
 - ``bs_match_order_ram``, ``bs_regs`` and ``bs_wr`` were still in detailed or global
   routing when the session ended. ``bs_match_entry_ram`` and the ``bs_sched`` glue were
   not started.
+
+``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
+in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
+endpoints under the margin (worst -38.5 ps) reached the resizer's limit of 233 buffers.
+With ``HOLD_BUFFER_PERCENT`` (100 for ``bs_ram_1r1w_macro`` in ``syn/config.mk``) the
+same repair inserted 248 buffers, and no hold repair was needed after global routing. The
+run ends with 3.5 ps of hold slack at BC, on a path from the input port ``wr_data[53]``
+to the write data of a macro.
 
 ``bs_match_head_ram`` ran at ``4e5259c``, before ``HOLD_BUFFER_PERCENT``. Its hold repair
 stayed under the old limit, but a new run would not repeat its figures exactly.
