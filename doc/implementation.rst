@@ -448,7 +448,7 @@ the run times are long.
    ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
    ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | | | | | | | | | | | | Not run
    ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 1,408 | 3 | 3,468 | +1,090.2 | +1,294.3 | +66.4 | +3.5 | 0 | 0:11 h | 1.3 GB | Passes, on its second attempt (below)
-   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | | | | | | | | | | | Not finished (below)
+   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
    ``bs_match_glue`` | ``bs_match`` | ``474dfab`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped in detailed routing for memory (below)
 
 The RTL of every passing run is that of the current design, except ``bs_wr``,
@@ -473,9 +473,8 @@ The rest of the matcher is not yet laid out:
   ``bs_match_dist``, so we stopped it. It must be routed alone. Its results up to
   ``5_1_grt.odb`` are kept, so ``make pnr`` with the same arguments goes on from
   detailed routing.
-- ``bs_match_order_ram``, ``bs_regs`` and ``bs_wr`` were still in detailed or global
-  routing when the session ended. ``bs_match_entry_ram`` and the ``bs_sched`` glue were
-  not started.
+- The runs of ``bs_regs`` and ``bs_wr`` at ``474dfab`` did not finish, and
+  ``bs_match_entry_ram`` and the ``bs_sched`` glue were not started at that commit.
 
 ``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
 in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
@@ -484,6 +483,12 @@ With ``HOLD_BUFFER_PERCENT`` (100 for ``bs_ram_1r1w_macro`` in ``syn/config.mk``
 same repair inserted 248 buffers, and no hold repair was needed after global routing. The
 run ends with 3.5 ps of hold slack at BC, on a path from the input port ``wr_data[53]``
 to the write data of a macro.
+
+``bs_match_order_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, did not
+finish. The repair after clock tree synthesis inserted 100 hold buffers for its 89
+port endpoints under the margin (worst -22.9 ps), and one more went in after global
+routing. Its thinnest hold slack, 9.4 ps at BC, is on a path from the input port
+``rd_addr[5]`` to a macro.
 
 ``bs_match_head_ram`` ran at ``4e5259c``, before ``HOLD_BUFFER_PERCENT``. Its hold repair
 stayed under the old limit, but a new run would not repeat its figures exactly.
