@@ -430,7 +430,7 @@ the run times are long.
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
    ``bs_sched_eval2`` | ``bs_sched_eval`` | ``415b7e2`` | 4,410 | 0 | 2,258 | +658.7 | +796.9 | +27.9 | +14.6 | 0 | 0:27 h | 1.7 GB | Passes
    ``bs_sched_eval3`` | ``bs_sched_eval`` | ``415b7e2`` | 5,878 | 0 | 2,258 | +214.9 | +794.7 | +31.1 | +13.0 | 0 | 0:32 h | 1.9 GB | Passes
-   ``bs_sched_glue`` | ``bs_sched`` | ``02a3c75`` | 11,891 | 0 | 20,017 | +100.3 | +522.4 | +69.8 | +29.2 | 0 | 0:32 h | 3.8 GB | Passes at the ledger before matching, in a die of 145.8 um square for its 5,236 port bits. Not run at ``474dfab``
+   ``bs_sched_glue`` | ``bs_sched`` | ``525495e`` | 12,234 | 0 | 20,017 | +98.1 | +506.7 | +45.7 | +23.1 | 0 | 1:19 h | 3.9 GB | Passes, in a die of 145.8 um square for its 5,582 pins
    ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
@@ -451,9 +451,9 @@ the run times are long.
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
    ``bs_match_glue`` | ``bs_match`` | ``474dfab`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped in detailed routing for memory (below)
 
-The RTL of every passing run is that of the current design, except ``bs_wr``,
-``bs_regs`` and the ``bs_sched`` glue, which changed for previous-frame matching and whose
-runs at ``474dfab`` are not finished. The store RTL of
+The RTL of every passing run is that of the current design, except ``bs_wr`` and
+``bs_regs``, which changed for previous-frame matching and whose runs at ``474dfab`` are
+not finished. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
 current one only in a comment and in its bound checker, which synthesis does not read.
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
@@ -474,7 +474,7 @@ The rest of the matcher is not yet laid out:
   ``5_1_grt.odb`` are kept, so ``make pnr`` with the same arguments goes on from
   detailed routing.
 - The runs of ``bs_regs`` and ``bs_wr`` at ``474dfab`` did not finish, and
-  ``bs_match_entry_ram`` and the ``bs_sched`` glue were not started at that commit.
+  ``bs_match_entry_ram`` was not started at that commit.
 
 ``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
 in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
@@ -489,6 +489,12 @@ finish. The repair after clock tree synthesis inserted 100 hold buffers for its 
 port endpoints under the margin (worst -22.9 ps), and one more went in after global
 routing. Its thinnest hold slack, 9.4 ps at BC, is on a path from the input port
 ``rd_addr[5]`` to a macro.
+
+The ``bs_sched`` glue passes at ``525495e``, with the ledger of previous-frame matching.
+Its worst setup path at WC (+98.1 ps) runs from one evaluator's ``stale`` to another's
+``pop``, as after floorplan, where both port budgets of 706 ps apply. The repair after
+clock tree synthesis inserted 157 hold buffers for 49 port endpoints under the margin
+(worst -27.2 ps).
 
 ``bs_match_head_ram`` ran at ``4e5259c``, before ``HOLD_BUFFER_PERCENT``. Its hold repair
 stayed under the old limit, but a new run would not repeat its figures exactly.
