@@ -446,10 +446,10 @@ the run times are long.
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
    ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
    ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
-   ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | | | | | | | | | | | | Not run
+   ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 21,268 after global routing | 54 | 62,402 | | | | | | | | Stopped in detailed routing for memory (below)
    ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 1,408 | 3 | 3,468 | +1,090.2 | +1,294.3 | +66.4 | +3.5 | 0 | 0:11 h | 1.3 GB | Passes, on its second attempt (below)
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
-   ``bs_match_glue`` | ``bs_match`` | ``474dfab`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped in detailed routing for memory (below)
+   ``bs_match_glue`` | ``bs_match`` | ``525495e`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped by the kernel in detailed routing for lack of memory (below)
 
 The RTL of every passing run is that of the current design, except ``bs_wr`` and
 ``bs_regs``, which changed for previous-frame matching and whose runs at ``474dfab`` are
@@ -462,19 +462,29 @@ at ``54eaa5e`` whose results were not kept.
 only sets a constant of ``PARAM0``.
 
 The runs of ``bs_match`` and the new runs of ``bs_regs`` and ``bs_wr`` shared the
-machine with simulation jobs that kept its load between 9 and 18, and the routers got
-about 40 % of a core each. ``bs_match_dist`` and ``bs_match_head_ram`` pass every check.
-The rest of the matcher is not yet laid out:
+machine with simulation jobs that kept its load between 9 and 20, and the routers got
+about 40 % of a core each. Those at ``525495e`` ran up to four at a time on four cores.
+``bs_match_dist``, ``bs_match_head_ram``, ``bs_match_pend_ram`` and
+``bs_match_order_ram`` pass every check. The rest of the matcher is not yet laid out:
 
-- ``bs_match_glue`` finished global routing with +75.6 ps of setup and +15.1 ps of hold
-  slack over both corners. Clock tree synthesis added 5,027 hold buffers, chiefly on
-  the 1,486 port paths under the margin, and it had 40,526 cells. Its detailed router
-  held 7.1 GB at half of the first pass and was still growing beside ``bs_regs`` and
-  ``bs_match_dist``, so we stopped it. It must be routed alone. Its results up to
-  ``5_1_grt.odb`` are kept, so ``make pnr`` with the same arguments goes on from
-  detailed routing.
-- The runs of ``bs_regs`` and ``bs_wr`` at ``474dfab`` did not finish, and
-  ``bs_match_entry_ram`` was not started at that commit.
+- ``bs_match_glue`` reached the same global route at ``525495e`` as at ``474dfab``, with
+  +75.6 ps of setup and +15.1 ps of hold slack over both corners and 40,526 cells.
+  Clock tree synthesis added 5,027 hold buffers, for 1,486 port and 84 register
+  endpoints under the margin (worst -55.5 ps). The detailed router ended its first pass
+  with 7,255 violations at 8.4 GB. At 40 % of the second pass (5,555 violations) it held
+  9.5 GB after 1:19 h, and the kernel stopped it for lack of memory, beside ``bs_regs``,
+  ``bs_match_entry_ram`` and simulation jobs. It was not started again, because its
+  detailed route alone needs about 10 GB and more than those 1:19 h. It must be routed
+  with no other large job on the machine.
+- ``bs_match_entry_ram`` finished global routing at ``525495e`` with +34.3 ps of setup
+  and +15.4 ps of hold slack over both corners, no overflow and 21,268 cells. Its
+  573-bit words took 1,171 hold buffers after clock tree synthesis (338 port endpoints
+  under the margin, worst -99.0 ps) and 1.42 m of wire in a core of 62,402 um\ :sup:`2`.
+  The detailed router held 3.8 GB at 10 % of its first pass and 6.6 GB at 20 %, and we
+  stopped it at 7.5 GB after 13 minutes to keep ``bs_regs`` and ``bs_wr`` running. At that rate
+  one pass would need more than the machine's 24 GB, so this run needs a different
+  floorplan or a smaller piece of the array before it can pass. It was not tried again.
+- The runs of ``bs_regs`` and ``bs_wr`` at ``474dfab`` did not finish.
 
 ``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
 in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
