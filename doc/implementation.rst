@@ -406,7 +406,7 @@ the run times are long.
    :delim: |
 
    ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
-   ``bs_wr`` | ``bs_wr`` | ``0f82eaa`` | 18,299 | 2 | 7,526 | +204.4 | +940.7 | +39.6 | +6.4 | 0 | 0:36 h | 4.1 GB | Passes at the RTL before matching. The run at ``474dfab`` did not finish (below)
+   ``bs_wr`` | ``bs_wr`` | ``525495e`` | 28,391 | 2 | 11,094 | +160.6 | +902.3 | +31.0 | +7.4 | 0 | 1:27 h | 6.2 GB | Passes, with its detailed route started twice (below)
    ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
    ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
@@ -442,7 +442,7 @@ the run times are long.
    ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
    ``bs_iig`` | ``bs_iig`` | ``f14b57a`` | 35,543 | 79 | 55,813 | +482.4 | +787.2 | +29.6 | +10.8 | 0 | 0:29 h | 10.8 GB | Passes, on its seventh attempt
-   ``bs_regs`` | ``bs_regs`` | ``02a3c75`` | 25,913 | 0 | 10,115 | +423.8 | +787.8 | +24.4 | +12.6 | 0 | 1:08 h | 5.7 GB | Passes at the RTL before matching. The run at ``474dfab`` did not finish (below)
+   ``bs_regs`` | ``bs_regs`` | ``525495e`` | 33,767 | 0 | 13,013 | +410.4 | +784.7 | +26.1 | +11.0 | 0 | 2:10 h | 7.4 GB | Passes
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
    ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
    ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
@@ -451,9 +451,7 @@ the run times are long.
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
    ``bs_match_glue`` | ``bs_match`` | ``525495e`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped by the kernel in detailed routing for lack of memory (below)
 
-The RTL of every passing run is that of the current design, except ``bs_wr`` and
-``bs_regs``, which changed for previous-frame matching and whose runs at ``474dfab`` are
-not finished. The store RTL of
+The RTL of every passing run is that of the current design. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
 current one only in a comment and in its bound checker, which synthesis does not read.
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
@@ -477,14 +475,29 @@ about 40 % of a core each. Those at ``525495e`` ran up to four at a time on four
   detailed route alone needs about 10 GB and more than those 1:19 h. It must be routed
   with no other large job on the machine.
 - ``bs_match_entry_ram`` finished global routing at ``525495e`` with +34.3 ps of setup
-  and +15.4 ps of hold slack over both corners, no overflow and 21,268 cells. Its
-  573-bit words took 1,171 hold buffers after clock tree synthesis (338 port endpoints
-  under the margin, worst -99.0 ps) and 1.42 m of wire in a core of 62,402 um\ :sup:`2`.
-  The detailed router held 3.8 GB at 10 % of its first pass and 6.6 GB at 20 %, and we
-  stopped it at 7.5 GB after 13 minutes to keep ``bs_regs`` and ``bs_wr`` running. At that rate
-  one pass would need more than the machine's 24 GB, so this run needs a different
-  floorplan or a smaller piece of the array before it can pass. It was not tried again.
-- The runs of ``bs_regs`` and ``bs_wr`` at ``474dfab`` did not finish.
+  and +15.4 ps of hold slack over both corners, no overflow and 21,268 cells. Its 573-bit
+  words took 1,171 hold buffers after clock tree synthesis (338 port endpoints under the
+  margin, worst -99.0 ps) and 1.42 m of wire in a core of 62,402 um\ :sup:`2`. The
+  detailed router held 3.8 GB at 10 % of its first pass and 6.6 GB at 20 %, and we
+  stopped it at 7.5 GB after 13 minutes to keep ``bs_regs`` and ``bs_wr`` running. At
+  that rate one pass would need more than the machine's 24 GB, so this run needs a
+  different floorplan or a smaller piece of the array before it can pass. It was not
+  tried again.
+
+``bs_wr`` and ``bs_regs`` pass at ``525495e`` with the writer and the statistics of
+previous-frame matching. Their runs at ``474dfab`` did not finish. The detailed route of
+``bs_wr`` was stopped once, after 53 minutes at the start of its second pass, because the
+machine was running out of memory beside the ``bs_match`` glue run, and started again
+from the global route, which gave the same 6,635 violations after the first pass. Its run
+time in the table leaves those 53 minutes out. The detailed route of ``bs_regs`` was
+stopped 9 s after its start for the same reason and started again 20 minutes later. The
+worst setup path of ``bs_wr`` at WC (+160.6 ps) is the reset, from ``rst_n`` into the
+record slots under its ``set_max_delay`` of one period, and its thinnest hold slack (7.4
+ps at BC) is on a path from the input port ``rec[0].beat[3]`` to a slot macro. ``bs_wr``
+grew from 18,299 to 28,391 cells against its run at ``0f82eaa``. The worst setup path of
+``bs_regs`` at WC (+410.4 ps) runs from ``paddr[6]`` to a held statistics register, and
+its thinnest hold slack (11.0 ps at BC) from the input port ``frame_done[1]`` to a
+pending statistics register.
 
 ``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
 in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
