@@ -41,9 +41,12 @@ Missed targets and missing features
        ``top_match_*`` tests. A top-level run of a generated homography sequence through
        ``dv/model/match_float.py`` has not been made.
    * - Layout and gate level of release 1.1
-     - The layout of ``bs_match`` (as sub-units) and the new layouts of ``bs_wr``,
-       ``bs_regs`` and the ``bs_sched`` glue run are not all finished (Implementation,
-       Layout runs, gives the state of each). ``make synth`` of the full-size matcher
+     - Two layout runs of ``bs_match`` do not finish. Its glue run and its entry RAM run
+       (54 macros) stop in detailed routing for lack of memory, at 9.5 GB and at 7.5 GB
+       and still growing (Implementation, Layout runs). Its distance pipeline and its
+       head, pending and order RAMs pass every sign-off check at the current RTL, and
+       so do the new layouts of ``bs_wr``, ``bs_regs`` and the ``bs_sched`` glue run.
+       ``make synth`` of the full-size matcher
        and ``make gate-top`` of the layout build with the matcher have not been run.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
@@ -168,11 +171,12 @@ Matching:
 Layout:
 
 - The thinnest margins of the finished layouts are 1.4 ps of hold at BC on
-  ``bs_nms_fifo`` and 7.5 ps on ``bs_nms_rows``, both on paths from an input port, and
-  about 30 ps of setup at WC on both halves of the solve and on ``bs_ori_sector``, also
-  from their input ports. ``bs_nms_rows`` needs 15 ps more hold margin on its input
-  ports in the repair (``HOLD_PORT_MARGIN``), and its detailed route peaks at 14.9 GB,
-  so it and the store scales must run with no other large layout beside them.
+  ``bs_nms_fifo``, 3.5 ps on ``bs_match_pend_ram`` and 7.5 ps on ``bs_nms_rows``, all on
+  paths from an input port, and about 30 ps of setup at WC on both halves of the solve
+  and on ``bs_ori_sector``, also from their input ports. ``bs_nms_rows`` needs 15 ps more
+  hold margin on its input ports in the repair (``HOLD_PORT_MARGIN``), and its detailed
+  route peaks at 14.9 GB, so it and the store scales must run with no other large layout
+  beside them.
 
 Front end:
 

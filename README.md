@@ -162,7 +162,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | RTL lines and branches covered, cover points of the test plan | 90 %, every point | 98.9 % of lines, 99.1 % of branches over 180 tests, every cover point reached (release 1.0, without the matcher) | `make coverage` | `915ae9f` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), 2,009,574 cells and 3,726 macros in all (release 1.0 units) | `make synth` | `f14b57a` |
-| Layout runs through every sign-off check | every unit | 39 runs of release 1.0, every unit and sub-unit of its layout build. The matcher and the changed `bs_wr`, `bs_regs` and `bs_sched` glue are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
+| Layout runs through every sign-off check | every unit | 43 of the 45 runs of the layout build pass at the current RTL. The glue and entry RAM runs of `bs_match` stop in detailed routing for lack of memory and are listed in Known issues | `make pnr` | per run, Implementation, Layout runs |
 | Matcher netlist against the RTL, reset from X | every cycle equal, control outputs known | passes on the synthesis of the layout build (75,624 cells, 143 macros), and on `bs_match_dist` | `make gate`, `tb_match_gate`, `tb_match_dist_gate` | `474dfab` |
 | Synthesized layout build, one top-level test | records bit-exact against the model | `top_streams` seed 8 passes on 806,031 cells with 612 macros (release 1.0, without the matcher) | `make gate-top`, Verilator step | `8dbe521` |
 | Synthesized layout build, reset from X with every control output known | every control output known | passes (release 1.0, without the matcher) | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `8dbe521` |
