@@ -50,18 +50,23 @@ Missed targets and missing features
        int16 best matches held on all six (0.9925 at the lowest). No test of the suite
        runs a grating sequence.
    * - Layout and gate level of release 1.1
-     - The layout of ``bs_match`` (as sub-units) and the new layouts of ``bs_wr``,
-       ``bs_regs`` and the ``bs_sched`` glue run are not all finished (Implementation,
-       Layout runs, gives the state of each). ``make gate-top`` at ``525495e``
-       synthesized the layout build with the matcher (898,935 cells), but its
-       Verilator step stopped for memory at 5.96 GB under a cap of 6 GB, and its Icarus
-       step, which needs about 9.8 GB, was not run. So neither ``top_streams`` nor
-       ``top_match_streams`` has run on a netlist with the matcher, and its reset from
-       X has not been checked. Both tests pass on the RTL through the netlist build of
-       the testbench (Implementation, Top-level netlist). The matcher's RAM runs, its
-       glue run and ``tb_match_gate`` predate ``bs_ram_1r1w_late``, which gives the macro
-       arrays of the entry, head and order RAMs ``ADDR_REG`` and one more level
-       (``u_ram``) in their instance paths. None of them has been run again.
+     - Two layout runs of ``bs_match`` do not finish, its glue run and its entry RAM run
+       (54 macros). Both stop in detailed routing for lack of memory, at 9.5 GB and at
+       7.5 GB and still growing, the glue run on its second attempt (Implementation,
+       Layout runs). Their best figures are those after global routing, +75.6 ps of
+       setup and +15.1 ps of hold for the glue and +34.3 ps and +15.4 ps for the entry
+       RAM. The distance pipeline and the pending queue RAM of the matcher pass every
+       sign-off check at the current RTL, and so do the new layouts of ``bs_wr``,
+       ``bs_regs`` and the ``bs_sched`` glue run. The head and order RAM runs pass at
+       ``525495e``, before ``bs_ram_1r1w_late`` gave the macro arrays of the entry, head
+       and order RAMs ``ADDR_REG`` and one more level (``u_ram``) in their instance
+       paths, and have not been run again. Nor has ``tb_match_gate``. ``make gate-top``
+       at ``525495e`` synthesized the layout build with the matcher (898,935 cells), but
+       its Verilator step stopped for memory at 5.96 GB under a cap of 6 GB, and its
+       Icarus step, which needs about 9.8 GB, was not run. So neither ``top_streams``
+       nor ``top_match_streams`` has run on a netlist with the matcher, and its reset
+       from X has not been checked. Both tests pass on the RTL through the netlist build
+       of the testbench (Implementation, Top-level netlist).
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
@@ -238,11 +243,12 @@ Matching:
 Layout:
 
 - The thinnest margins of the finished layouts are 1.4 ps of hold at BC on
-  ``bs_nms_fifo`` and 7.5 ps on ``bs_nms_rows``, both on paths from an input port, and
-  about 30 ps of setup at WC on both halves of the solve and on ``bs_ori_sector``, also
-  from their input ports. ``bs_nms_rows`` needs 15 ps more hold margin on its input
-  ports in the repair (``HOLD_PORT_MARGIN``), and its detailed route peaks at 14.9 GB,
-  so it and the store scales must run with no other large layout beside them.
+  ``bs_nms_fifo``, 3.5 ps on ``bs_match_pend_ram`` and 7.5 ps on ``bs_nms_rows``, all on
+  paths from an input port, and about 30 ps of setup at WC on both halves of the solve
+  and on ``bs_ori_sector``, also from their input ports. ``bs_nms_rows`` needs 15 ps more
+  hold margin on its input ports in the repair (``HOLD_PORT_MARGIN``), and its detailed
+  route peaks at 14.9 GB, so it and the store scales must run with no other large layout
+  beside them.
 
 Front end:
 
