@@ -451,7 +451,10 @@ the run times are long.
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
    ``bs_match_glue`` | ``bs_match`` | ``525495e`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped by the kernel in detailed routing for lack of memory (below)
 
-The RTL of every passing run is that of the current design. The store RTL of
+The RTL of every passing run is that of the current design, except the head and order
+RAM runs of ``bs_match``. They were made before ``bs_ram_1r1w_late`` (Full-size
+synthesis) set ``ADDR_REG`` on those arrays and put them one level deeper (``u_ram``), and
+they have not been run again. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
 current one only in a comment and in its bound checker, which synthesis does not read.
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
@@ -463,7 +466,8 @@ The runs of ``bs_match`` and the new runs of ``bs_regs`` and ``bs_wr`` shared th
 machine with simulation jobs that kept its load between 9 and 20, and the routers got
 about 40 % of a core each. Those at ``525495e`` ran up to four at a time on four cores.
 ``bs_match_dist``, ``bs_match_head_ram``, ``bs_match_pend_ram`` and
-``bs_match_order_ram`` pass every check. The rest of the matcher is not yet laid out:
+``bs_match_order_ram`` pass every check, the head and order RAMs before that change. The
+rest of the matcher is not yet laid out:
 
 - ``bs_match_glue`` reached the same global route at ``525495e`` as at ``474dfab``, with
   +75.6 ps of setup and +15.1 ps of hold slack over both corners and 40,526 cells.
