@@ -69,8 +69,10 @@ Missed targets and missing features
        of the testbench (Implementation, Top-level netlist).
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
-       ``02a3c75``, and on two cores 50.8 minutes at ``915ae9f`` beside layout runs that
-       shared those cores (Top-level test plan, Continuous integration).
+       ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
+       layout runs and simulations that shared those cores (Top-level test plan,
+       Continuous integration), under the 90 minutes that CI allows on two cores but
+       not the aim.
    * - Gate level, ``make gate``
      - Every run passes at the current RTL, all of them on a finished layout except the
        whole units ``bs_sched`` and ``bs_nms``, which pass on a synthesis

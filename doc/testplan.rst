@@ -1930,6 +1930,14 @@ shares it among its rows.
 Time of a full run
 ~~~~~~~~~~~~~~~~~~
 
+``taskset -c 0,1 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``525495e``,
+with an empty ``HOME``, took 71.8 minutes and ended with 410 passed and 0 failed
+(``match_reset`` and ``match_wrap`` listed then). The test stage took 63.8 minutes for
+278 tests, with 3,042 processor seconds of compiles and 4,055 of test runs, formal 8.0
+and mutants 8.0. Three layout runs and four simulation jobs, not pinned, shared the
+eight cores with it and kept the load between 15 and 19, so the run alone needs less.
+The tests added since then take about 600 processor seconds more, about five minutes
+on two cores. Release 1.0 took 50.8 minutes in the same way:
 ``taskset -c 6,7 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``915ae9f``,
 with an empty ``HOME``, took 50.8 minutes and ended with 295 passed and 0 failed
 (``tlm_float_texture`` listed). The test stage took 44.4 minutes, formal 4.9 and
