@@ -167,6 +167,10 @@ Tests:
   correspondences). Both models' precision stays close to 0.9 over their first hundred
   matches there, and one wrong match among the engine's first ten moves the largest
   recall at that precision from 75 matches to 10.
+- No row of the mutation table is drawn on ``bs_ram_1r1w_late`` or on the lines of
+  ``bs_match_frames`` that forget the newest frame with its region, which came after the
+  matcher's rows were drawn. The rows of ``bs_match`` that sit in changed files (63 and
+  66) were run again on the new RTL and are caught.
 
 Matching:
 
