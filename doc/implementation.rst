@@ -989,15 +989,24 @@ the four register reads of that release.
        which 14 % in flops. ``u_match`` has 74,919 standard cells and 143 macros of
        them. Yosys took 1:51 h on one core with a peak of 3.05 GB beside three layout
        runs and other jobs, and ``synth_check.txt`` reports no problem.
-   * - Verilator at ``525495e``, rewritten, 6 GB (``GATE_TOP_MEM_KB=6000000``)
-     - Fails. The rewriting took 46 s, and verilation stopped with ``bad_alloc`` after
-       2 minutes 53 s at 5.96 GB. Parsing alone (``--debug-exit-parse``) took 4.68 GB
-       in 57 s. Scaled by the cell count from the run at ``8dbe521``, verilation needs
-       about 7.6 GB. It was not run with a larger cap, because the layout runs on the
-       shared machine left 6 GB for it, so neither test has run on this netlist.
-   * - Icarus at ``525495e``
-     - Not run. Scaled by the cell count from the 8.78 GB at ``8dbe521``, ``iverilog``
-       needs about 9.8 GB, over the 6 GB that the layout runs left.
+   * - Verilator at ``525495e``, rewritten, 12 GB
+     - Passes. With ``GATE_TOP_MEM_KB=12000000`` the rewriting took 18 s, verilation
+       10 minutes 7 s with a peak of 7.59 GB and the C++ compile 10 minutes 31 s (1,220
+       processor s) with a peak of 3.95 GB. ``top_streams`` seed 8 ran in 76 s: both
+       streams wrote their records (20 and 7, in 27 bursts), each equal to the
+       transaction-level model. ``top_match_streams`` seed 65 ran in 141 s: 30 and 18
+       records in 97 bursts and 30 and 18 entries (16 and 10 with a match, 10 and 6
+       without a previous frame), every record and entry equal to the models. A first
+       attempt under a cap of 6 GB stopped with ``bad_alloc`` at 5.96 GB.
+   * - Icarus at ``525495e``, 12 GB
+     - Passes. ``iverilog`` took 4 minutes 10 s with a peak of 9.83 GB and ``vvp`` 81 s
+       with a peak of 3.43 GB. Every control output is known in the 20 cycles after
+       reset from X, and ``ID``, ``VERSION``, ``PARAM0``, ``PARAM1``, ``PARAM2`` and
+       ``STATUS`` read as expected.
+   * - RTL since ``525495e``
+     - The netlist predates two changes of the matcher, the newest frame forgotten with
+       its region (``bs_match_frames``) and the RAMs behind ``bs_ram_1r1w_late``. The
+       layout build has not been synthesized again since.
    * - RTL with ``BS_TB_NETLIST`` at ``525495e``
      - Both tests pass on the RTL with the layout parameters as the defaults of a copy
        of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the probes and

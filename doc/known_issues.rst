@@ -61,12 +61,10 @@ Missed targets and missing features
        ``525495e``, before ``bs_ram_1r1w_late`` gave the macro arrays of the entry, head
        and order RAMs ``ADDR_REG`` and one more level (``u_ram``) in their instance
        paths, and have not been run again. Nor has ``tb_match_gate``. ``make gate-top``
-       at ``525495e`` synthesized the layout build with the matcher (898,935 cells), but
-       its Verilator step stopped for memory at 5.96 GB under a cap of 6 GB, and its
-       Icarus step, which needs about 9.8 GB, was not run. So neither ``top_streams``
-       nor ``top_match_streams`` has run on a netlist with the matcher, and its reset
-       from X has not been checked. Both tests pass on the RTL through the netlist build
-       of the testbench (Implementation, Top-level netlist).
+       passes on the layout build with the matcher synthesized at ``525495e`` (898,935
+       cells), which predates those RAMs and the fix in ``bs_match_frames``, and the
+       layout build has not been synthesized again since (Implementation, Top-level
+       netlist).
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
