@@ -69,8 +69,9 @@ Missed targets and missing features
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
        layout runs and simulations that shared those cores (Top-level test plan,
-       Continuous integration), under the 90 minutes that CI allows on two cores but
-       not the aim.
+       Continuous integration). At ``d713628`` the compiles and tests took 8,301
+       processor seconds, about 70 minutes on two cores, so a full two-core run is
+       estimated at 80 minutes, under the 90 minutes that CI allows but not the aim.
    * - Gate level, ``make gate``
      - Every run passes at the current RTL, all of them on a finished layout except the
        whole units ``bs_sched`` and ``bs_nms``, which pass on a synthesis

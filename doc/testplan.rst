@@ -1936,8 +1936,12 @@ with an empty ``HOME``, took 71.8 minutes and ended with 410 passed and 0 failed
 278 tests, with 3,042 processor seconds of compiles and 4,055 of test runs, formal 8.0
 and mutants 8.0. Three layout runs and four simulation jobs, not pinned, shared the
 eight cores with it and kept the load between 15 and 19, so the run alone needs less.
-The tests added since then take about 600 processor seconds more, about five minutes
-on two cores. Release 1.0 took 50.8 minutes in the same way:
+At ``d713628`` a clean clone with an empty ``HOME`` under ``taskset -c 0-5``
+(``nproc`` gives 6) took 34.3 minutes and ended with 449 passed and 0 failed
+(``top_match_random_3029`` listed), with 3,478 processor seconds of compiles and 4,823
+of test runs for 290 tests, beside a gate-level run on the other two cores. Those
+8,301 processor seconds come to about 70 minutes of the test stage on two cores.
+Release 1.0 took 50.8 minutes on two cores:
 ``taskset -c 6,7 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``915ae9f``,
 with an empty ``HOME``, took 50.8 minutes and ended with 295 passed and 0 failed
 (``tlm_float_texture`` listed). The test stage took 44.4 minutes, formal 4.9 and
