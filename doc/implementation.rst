@@ -854,7 +854,7 @@ writes the vectors where they were out of date.
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Finished layout | ``88734f7`` | 636 | 30 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live. The synthesis netlist of ``915ae9f`` (43,336 cells) passes too
    ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
-   ``bs_match`` | Synthesis of the whole unit, 75,624 cells of which 143 are macros | ``474dfab`` | 5,800 | 693 s | Pass with the testbench of ``77a7cd7``: seven and eight frames on the two streams, then two more on each after a reset in mid-traffic, 293 records of which 32 discarded, 238 entries (104 found, 10 capped walks, 104 without a previous frame), 5 records not stored, 18 ``match_done`` pulses
+   ``bs_match`` | Synthesis of the whole unit, 75,135 cells of which 143 are macros | ``ebb1536`` | 5,800 | 125 s | Pass, with the RAMs behind ``bs_ram_1r1w_late``, run by ``BS_WORK=build/pnr syn/unit.sh bs_match synth`` and ``make gate GATE_UNITS=bs_match``. At ``474dfab`` (75,624 cells) it passed in 693 s. The testbench of ``77a7cd7`` sends seven and eight frames on the two streams, then two more on each after a reset in mid-traffic, 293 records of which 32 discarded, 238 entries (104 found, 10 capped walks, 104 without a previous frame), 5 records not stored, 18 ``match_done`` pulses
    ``bs_match_dist`` | Synthesis of the layout run, 33,339 cells | ``474dfab`` | 4,000 | 708 s | Pass with the testbench of ``6d1f4b1``: 3,368 visits, 1,290 candidates, with a reset in mid-traffic at cycle 2,000
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
