@@ -84,7 +84,10 @@ Missed targets and missing features
        that both share. The top-level test on the synthesized layout build and its limits
        are listed under Limits and weaknesses.
    * - Formal depth
-     - Fifteen proof tasks of eight files are unbounded, by k-induction. No sample is
+     - ``bs_match`` has no proof task. Its bound checkers (``bs_match_sva``,
+       ``bs_match_engine_sva``) run in simulation only, and a SymbiYosys harness of the
+       unit at a small size has not yet closed its induction.
+       Fifteen proof tasks of eight files are unbounded, by k-induction. No sample is
        read from a retired row
        of one store ring at 6 slots and 4 columns, for both ring kinds. The admission
        queues pop every admitted point once, in order. On ``bs_sched``, claims are
