@@ -29,3 +29,15 @@ set_output_delay -clock clk_io -min $io_min [all_outputs]
 set_input_delay -clock clk_io -max [expr {$clk_period * 0.1}] [get_ports rst_n]
 set_input_delay -clock clk_io -min $io_min [get_ports rst_n]
 set_max_delay $clk_period -from [get_ports rst_n]
+
+# Port drive and load
+#
+# The flow puts a BUFx2 on every port of every run, so a pin that is cut between two runs
+# of the assembled block is driven by the BUFx2 of one run and loads the BUFx2 of the
+# other (0.51 fF) through the wire between them. We hold the block's own ports to the same
+# figures, and the wire to 55 um of signal routing (0.173 fF/um), which rounds the load to
+# 10 fF. A longer wire must be repeated by the integrator within the port budgets.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 10
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]

@@ -89,10 +89,19 @@ if not mem_json.exists():
 for ram in big_rams(mem_json):
     print(f"RAM array outside the wrappers, {ram}")
 
+# The final constraints must still carry the port drive and load of syn/bs.sdc
+final_sdc = work / "results" / "asap7" / name / "base" / "6_final.sdc"
+if not final_sdc.exists():
+    print(f"missing {final_sdc}")
+    sys.exit(1)
+sdc_text = final_sdc.read_text(errors="replace")
+port_model = int("set_driving_cell" in sdc_text) + int("set_load" in sdc_text)
+
 checks = [
     ("RAM arrays over 4,096 bits in flops", len(big_rams(mem_json)), lambda v: v == 0),
     ("setup worst slack, WC and BC (ps)", metric("finish__timing__setup__ws"), lambda v: v >= 0),
     ("hold worst slack, WC and BC (ps)", metric("finish__timing__hold__ws"), lambda v: v >= 0),
+    ("port drive and load in final SDC", port_model, lambda v: v == 2),
     ("corners in final timing", " ".join(corners) or "none", lambda v: v == "WC BC"),
     ("setup worst slack, WC (ps)", corner_slack["WC"][0], lambda v: v >= 0),
     ("setup worst slack, BC (ps)", corner_slack["BC"][0], lambda v: v >= 0),

@@ -36,6 +36,9 @@ set_output_delay {*}$port_clock -max $io_max [all_outputs]
 set_output_delay {*}$port_clock -min $io_min [all_outputs]
 set_input_delay {*}$port_clock -max [expr {$clk_period * 0.1}] [get_ports rst_n]
 set_input_delay {*}$port_clock -min $io_min [get_ports rst_n]
+# Port drive and load of syn/bs.sdc, set again in case a stage's SDC dropped them
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 10 [all_outputs]
 
 # Hold endpoints under the repair margin, by the kind of their startpoint
 proc report_hold_startpoints { } {
