@@ -30,6 +30,19 @@ The reset input has an input delay of 10 % of the period (235 ps) and a
 ``set_max_delay`` of one period, because it reaches the flops unbuffered until placement
 repairs it. This is the only timing exception.
 
+Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R`` and every output drives 10 fF.
+The flow puts a ``BUFx2`` on each port of each run, so a pin cut between two runs is
+driven in the assembled block by the ``BUFx2`` of one run and loads the ``BUFx2`` of the
+other (0.51 fF) through the wire between them. The 10 fF allow about 55 um of that wire
+at 0.173 fF/um. ``syn/post_cts.tcl`` sets both again with the port delays, and
+``syn/pnr_check.py`` fails a run whose final constraints lack them. The integrator's
+budgets are given in Interface, Port timing.
+
+The budgets of a cut pin are those of a block port, 30 % of the period outside each side.
+A path that crosses from one run into another is therefore timed only in halves, and the
+two halves together may take up to 140 % of the period. No run times the whole path, so
+the assembled block is not shown to meet 425 MHz on such paths (Known issues).
+
 Configuration
 ~~~~~~~~~~~~~
 

@@ -87,6 +87,34 @@ Ports
      - 1 per stream
      - Level interrupt of stream k
 
+Port timing
+~~~~~~~~~~~
+
+Every port is timed against ``clk`` as it reaches the flops on both sides of the port,
+which the integrator places on the same balanced clock tree as the block. The block is
+signed off with these budgets outside its ports, and the integrator must meet them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Budget
+   * - Data inputs, maximum delay
+     - 30 % of the period (706 ps at 425 MHz) from the clock edge to the port
+   * - Data outputs, maximum delay
+     - 30 % of the period from the port to the capturing flop, setup included
+   * - ``rst_n``, maximum delay
+     - 10 % of the period (235 ps)
+   * - Every input and output, minimum delay
+     - 20 ps
+   * - Drive of every input but ``clk``
+     - No weaker than a ``BUFx2_ASAP7_75t_R`` output
+   * - Load on every output
+     - At most 10 fF (one ``BUFx2_ASAP7_75t_R`` input and about 55 um of signal wire)
+
+A longer wire at a port must be repeated within the budget.
+
 Pixel ingress
 -------------
 
