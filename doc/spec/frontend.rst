@@ -56,7 +56,7 @@ when its W-th pixel is accepted. The frame ends in one of four ways:
    * - Case
      - Result
    * - Row H-1 completes
-     - End of frame with ``rows`` = H, ``truncated`` = 0, no error
+     - End of frame with ``rows`` = H, ``truncated`` = 0, no error unless it is a long line
    * - ``tlast`` on a pixel before column W-1 (short line)
      - One ingress error. End of frame after this pixel with ``rows`` = the number of
        complete rows, ``truncated`` = 1
@@ -67,11 +67,13 @@ when its W-th pixel is accepted. The frame ends in one of four ways:
      - The frame is dropped without a token
 
 A row that completes without ``tlast`` is a long line. One ingress error is counted and
-the beats up to and including the next ``tlast`` are discarded. After the end of a frame
-all beats up to the next ``tuser`` are discarded. The first such beat after a frame that
-ended normally counts one ingress error, later ones count nothing. After reset or a short
-line no error is counted for these beats. A ``tuser`` beat that is followed immediately
-by another ``tuser`` beat is discarded with one ingress error and no tokens.
+the beats up to and including the next ``tlast`` are discarded. If this is row H-1, the
+frame still ends normally, and the beats after it up to the next ``tuser`` count no
+further error. After the end of a frame all beats up to the next ``tuser`` are discarded.
+The first such beat after a frame whose row H-1 ended with ``tlast`` counts one ingress
+error, later ones count nothing. After reset or a short line no error is counted for
+these beats. A ``tuser`` beat that is followed immediately by another ``tuser`` beat is
+discarded with one ingress error and no tokens.
 
 Every line start (the first pixel of a row of an enabled frame) is compared with the
 previous one, of the same frame or not. If the previous line start was fewer than P
