@@ -19,10 +19,12 @@ the first cycle after reset completes one cycle later and is otherwise normal.
 
 Read data is taken in the setup phase of the transfer. A read therefore returns the
 register as it stood in the cycle where ``psel`` rose, and a read right after a write to
-the same register returns the new value. A write takes effect at the clock edge that ends
-its access phase. Strobes are honoured on read-write registers. On registers written for
-an action (``ARM``, ``RING_CONS``, ``MATCH_CONS``, ``STAT_CLEAR`` and the W1C registers) a
-byte whose strobe is low is taken as zero.
+the same register returns the new value. The exceptions are ``RING_CONS`` and
+``MATCH_CONS``, which read the writer's index. A write that the writer takes shows in
+reads set up from the second cycle after the write's access phase on. A write takes
+effect at the clock edge that ends its access phase. Strobes are honoured on read-write
+registers. On registers written for an action (``ARM``, ``RING_CONS``, ``MATCH_CONS``,
+``STAT_CLEAR`` and the W1C registers) a byte whose strobe is low is taken as zero.
 
 An address that maps no register, including stream registers of streams beyond
 ``NUM_STREAMS`` and ``ENG_BUSY`` of engines beyond ``NUM_ENGINES``, reads zero and completes
