@@ -112,3 +112,9 @@ macro shape with the smallest total area. The matcher's entry, head and order RA
 ``bs_ram_1r1w_late``, which has the ports and timing of ``bs_ram_1r1w`` but registers
 the enables and write data and lets the inner wrapper register the addresses once per
 group of macros.
+
+``bs_ram_1rw`` and ``bs_ram_1r1w`` return read data ``RD_LAT`` cycles (1 or 2) after the
+read enable and hold it until the next read. A write cycle of ``bs_ram_1rw`` performs no
+read, and a read of ``bs_ram_1r1w`` at the address written in the same cycle returns the
+old data. The macro builds behind them (``bs_ram_1rw_macro``, ``bs_ram_1r1w_macro``) read
+in one cycle, and the wrapper adds the output register for ``RD_LAT`` = 2.
