@@ -199,7 +199,7 @@ epoch, which ``EPOCH`` reports.
 Every candidate of a frame is compared with one detection threshold. It is ``TH_INIT`` of
 the active set when the frame starts a new epoch, and otherwise the threshold loop's
 result at the end of the frame before it (admission unit specification, section
-Threshold loop). ``THRESHOLD`` reads it.
+Threshold loop).
 
 To stop a stream, software arms a set with ``ENABLE`` = 0. The frame that takes the arm and
 the frames after it are discarded, and the output epoch follows once the points of the
@@ -455,7 +455,10 @@ Stream registers, at offset ``0x100 * (k + 1)`` plus:
    * - ``0x6C``
      - ``THRESHOLD``
      - RO
-     - Threshold of the newest frame
+     - Current value of the threshold loop. It is the threshold of the frame being
+       admitted and, from the end of a frame, the loop's result for the next frame. A
+       frame that starts a new epoch replaces it with ``TH_INIT`` when it reaches
+       admission.
    * - ``0x7C``
      - ``STAT_CLEAR``
      - WO

@@ -34,8 +34,7 @@ start-of-frame token, or when it is the first frame after reset.
 An epoch-only start token (``epoch_only`` = 1, sent for a disabled frame that took an arm)
 opens no frame. It only sets the context's epoch, so that the next frame is compared with
 it, and passes to the ledger as ``sof``. It derives no grid, leaves the counts and the
-threshold as they are and raises no event, so ``THRESHOLD`` still shows the threshold of
-the stream's last frame.
+threshold as they are and raises no event, so ``THRESHOLD`` does not change.
 
 Grid and caps
 -------------

@@ -211,5 +211,5 @@ Global control
 taken through a flop. To reset the block alone, software sets ``HALT``, waits until
 ``IDLE`` reads 1, and then resets. ``PARAM2`` reads the build parameter ``MATCH_PTS``.
 
-``THRESHOLD`` reads the admission threshold of the newest frame live. ``EPOCH`` reads
-``in_epoch[k]`` and ``out_epoch[k]``.
+``THRESHOLD`` reads ``threshold[k]`` of the admission unit live (Interface, Register
+map). ``EPOCH`` reads ``in_epoch[k]`` and ``out_epoch[k]``.
