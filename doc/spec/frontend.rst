@@ -80,6 +80,14 @@ previous one, of the same frame or not. If the previous line start was fewer tha
 cycles earlier (P of the new line's frame), ``evt.timing_err`` pulses. The line is still
 accepted. ``evt.ingress_err`` pulses once per ingress error.
 
+The errors of an early start of frame and of a ``tuser`` beat followed at once by another
+are found when the (second) ``tuser`` beat is at the port, so they pulse one cycle after
+that beat instead of two (Interfaces and latency). ``evt.ingress_err`` pulses at most once
+a cycle, and when two errors are due in the same cycle the second pulses one cycle later.
+For example, a long line whose last pixel is followed at once by an early ``tuser`` pulses
+it in the second and third cycles after that pixel. The latency of a short line on the
+``tuser`` beat itself is not specified.
+
 Detector token places
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -483,7 +491,7 @@ Interfaces and latency
      - Latency
    * - Pixel beat to its value on ``int_o``
      - 5 cycles
-   * - Pixel beat to ``evt.ingress_err`` or ``evt.timing_err``
+   * - Beat at the port to the ``evt.ingress_err`` or ``evt.timing_err`` it causes
      - 2 cycles
    * - Last pixel of a row to the row's line buffer word and ``done_seq``
      - 6 cycles
