@@ -56,7 +56,7 @@ when its W-th pixel is accepted. The frame ends in one of four ways:
    * - Case
      - Result
    * - Row H-1 completes
-     - End of frame with ``rows`` = H, ``truncated`` = 0, no error
+     - End of frame with ``rows`` = H, ``truncated`` = 0, no error unless it is a long line
    * - ``tlast`` on a pixel before column W-1 (short line)
      - One ingress error. End of frame after this pixel with ``rows`` = the number of
        complete rows, ``truncated`` = 1
@@ -67,16 +67,26 @@ when its W-th pixel is accepted. The frame ends in one of four ways:
      - The frame is dropped without a token
 
 A row that completes without ``tlast`` is a long line. One ingress error is counted and
-the beats up to and including the next ``tlast`` are discarded. After the end of a frame
-all beats up to the next ``tuser`` are discarded. The first such beat after a frame that
-ended normally counts one ingress error, later ones count nothing. After reset or a short
-line no error is counted for these beats. A ``tuser`` beat that is followed immediately
-by another ``tuser`` beat is discarded with one ingress error and no tokens.
+the beats up to and including the next ``tlast`` are discarded. If this is row H-1, the
+frame still ends normally, and the beats after it up to the next ``tuser`` count no
+further error. After the end of a frame all beats up to the next ``tuser`` are discarded.
+The first such beat after a frame whose row H-1 ended with ``tlast`` counts one ingress
+error, later ones count nothing. After reset or a short line no error is counted for
+these beats. A ``tuser`` beat that is followed immediately by another ``tuser`` beat is
+discarded with one ingress error and no tokens.
 
 Every line start (the first pixel of a row of an enabled frame) is compared with the
 previous one, of the same frame or not. If the previous line start was fewer than P
 cycles earlier (P of the new line's frame), ``evt.timing_err`` pulses. The line is still
 accepted. ``evt.ingress_err`` pulses once per ingress error.
+
+The errors of an early start of frame and of a ``tuser`` beat followed at once by another
+are found when the (second) ``tuser`` beat is at the port, so they pulse one cycle after
+that beat instead of two (Interfaces and latency). ``evt.ingress_err`` pulses at most once
+a cycle, and when two errors are due in the same cycle the second pulses one cycle later.
+For example, a long line whose last pixel is followed at once by an early ``tuser`` pulses
+it in the second and third cycles after that pixel. The latency of a short line on the
+``tuser`` beat itself is not specified.
 
 Detector token places
 ~~~~~~~~~~~~~~~~~~~~~
@@ -481,7 +491,7 @@ Interfaces and latency
      - Latency
    * - Pixel beat to its value on ``int_o``
      - 5 cycles
-   * - Pixel beat to ``evt.ingress_err`` or ``evt.timing_err``
+   * - Beat at the port to the ``evt.ingress_err`` or ``evt.timing_err`` it causes
      - 2 cycles
    * - Last pixel of a row to the row's line buffer word and ``done_seq``
      - 6 cycles
