@@ -541,6 +541,19 @@ reach the block whole.
        three units from the second cycle of reset on, and no integral leaves while no
        frame is taken. Candidates and integrals of the eight frames that finish match the
        model.
+   * - Frames whose ``tuser`` beat is also their last beat, in ``fe_tb``. Between whole
+       96 x 48 frames, stream 0 takes an arm with a 96 x 48 frame whose first line is one
+       pixel long, continues that epoch with a whole frame, and takes an arm with a frame
+       of one pixel (W = H = 1). The cut frame's epoch has ``th_init`` T, the median
+       response of the frame after it, and the testbench moves the threshold as the
+       admission loop does with ``MIN_PTS`` = 40 and ``TH_GAIN`` = 2, counting every
+       candidate as admitted.
+     - ``fe_one_beat_frame``
+     - No assertion fires. The detector and the suppression output see a start and an end
+       token for each of the five frames in order, with epochs 1, 2, 2, 3 and 0, frame
+       numbers 0 to 4 and ends of 48, 0, 48, 1 and 48 rows. There is one ingress error
+       (the cut). The frame after the cut is compared with T - 10 (T + ((0 - 40) >>> 2)),
+       so its candidate at T is emitted, and candidates and integrals match the model.
    * - A row without ``tlast`` followed by the next frame's ``tuser``, with and without
        extra beats, the same on the last row, and a long line and an early ``tuser`` apart
      - ``top_ingress_joined``

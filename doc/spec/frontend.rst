@@ -73,6 +73,10 @@ ended normally counts one ingress error, later ones count nothing. After reset o
 line no error is counted for these beats. A ``tuser`` beat that is followed immediately
 by another ``tuser`` beat is discarded with one ingress error and no tokens.
 
+The ``tuser`` beat can also end its own frame, for example when it carries ``tlast`` on a
+first line that should be longer. Such a frame of 0 rows still takes a pending arm, gets
+its frame number and sends its start token, so the next frame of its epoch continues it.
+
 Every line start (the first pixel of a row of an enabled frame) is compared with the
 previous one, of the same frame or not. If the previous line start was fewer than P
 cycles earlier (P of the new line's frame), ``evt.timing_err`` pulses. The line is still
@@ -129,8 +133,11 @@ C is kept exactly in a private 18-bit column-sum RAM, I exactly in 28 bits
 order as ``(x, y, I(x, y))``, with ``eol`` on column W-1. The pixels of a short or
 interrupted line are sent as well. The start-of-frame token is sent in the cycle of the
 frame's first pixel (it applies before it) and the end-of-frame token in the cycle of
-the frame's last pixel (after it), or alone if the frame ended between pixels. The two
-never share a cycle. Epoch-only tokens are not sent on ``int_o``.
+the frame's last pixel (after it), or alone if the frame ended between pixels. When the
+``tuser`` beat also ends the frame, the end token follows alone in the next cycle, so the
+two never share a cycle. That cycle has no token of its own, because a ``tuser`` beat
+right behind would have discarded the first one. Epoch-only tokens are not sent on
+``int_o``.
 
 Line buffer
 ~~~~~~~~~~~

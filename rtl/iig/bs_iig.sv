@@ -326,8 +326,34 @@ module bs_iig
     end
   end
 
+  // A frame that ends on its own tuser beat sends its start token in that cycle and its end
+  // token in the next, with the end fields held. The next cycle never has a token of its
+  // own, because a tuser beat right behind would have discarded this one.
+  logic             eof_late;
+  logic             eof_late_trunc;
+  logic [POS_W-1:0] eof_late_rows;
+  logic             eof_tok;
+  logic             eof_tok_trunc;
+  logic [POS_W-1:0] eof_tok_rows;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eof_late <= 1'b0;
+      eof_late_trunc <= 1'b0;
+      eof_late_rows <= '0;
+    end else begin
+      eof_late <= sof_d && eof_d;
+      eof_late_trunc <= eof_trunc_d;
+      eof_late_rows <= eof_rows_d;
+    end
+  end
+
+  assign eof_tok = (eof_d && !sof_d) || eof_late;
+  assign eof_tok_trunc = eof_late ? eof_late_trunc : eof_trunc_d;
+  assign eof_tok_rows = eof_late ? eof_late_rows : eof_rows_d;
+
   // Tokens held by the detector
-  assign tok_sent = sof_d || epoch_only_d || eof_d;
+  assign tok_sent = sof_d || epoch_only_d || eof_d || eof_late;
   assign tok_held_d = tok_held + 3'(tok_sent) - 3'(lb.tok_pop);
 
   always_ff @(posedge clk) begin
@@ -372,14 +398,14 @@ module bs_iig
 
   always_comb begin
     tok_d = '0;
-    tok_d.tok_valid = sof_d || epoch_only_d || eof_d;
-    tok_d.tok.eof = eof_d;
+    tok_d.tok_valid = tok_sent;
+    tok_d.tok.eof = eof_tok;
     tok_d.tok.epoch_only = epoch_only_d;
-    tok_d.tok.truncated = eof_trunc_d;
+    tok_d.tok.truncated = eof_tok_trunc;
     tok_d.tok.epoch = frame_epoch_d;
     tok_d.tok.frame = frame_num_d[FTAG_W-1:0];
     tok_d.tok.frame_num = frame_num_d;
-    tok_d.tok.rows = eof_rows_d;
+    tok_d.tok.rows = eof_tok_rows;
     tok_d.seq = seq_next;
     tok_d.slot = slot_next;
     tok_d.width = frame_w_d;

@@ -13,6 +13,7 @@ module bs_iig_sva
     input logic                sof_d,
     input logic                epoch_only_d,
     input logic                eof_d,
+    input logic                eof_late,
     input logic                line_start,
     input logic                timing_err_d,
     input logic [         2:0] tok_held,
@@ -27,8 +28,10 @@ module bs_iig_sva
   // Epoch switches only at a start of frame
   assert property (@(posedge clk) epoch_switch |-> s_axis_tvalid && s_axis_tuser);
 
-  // One token a cycle, and a start only from a closed frame
-  assert property (@(posedge clk) disable iff (!rst_n) !(sof_d && eof_d));
+  // One token a cycle, and a start only from a closed frame. An end on the start beat is
+  // sent in the next cycle, which must be free.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   eof_late |-> !(sof_d || epoch_only_d || eof_d));
   assert property (@(posedge clk) disable iff (!rst_n) !(epoch_only_d && (sof_d || eof_d)));
   assert property (@(posedge clk) disable iff (!rst_n) sof_d |-> !in_frame);
 
@@ -57,6 +60,7 @@ bind bs_iig bs_iig_sva u_sva (
     .sof_d        (sof_d),
     .epoch_only_d (epoch_only_d),
     .eof_d        (eof_d),
+    .eof_late     (eof_late),
     .line_start   (line_start),
     .timing_err_d (timing_err_d),
     .tok_held     (tok_held),

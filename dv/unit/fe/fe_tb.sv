@@ -133,6 +133,7 @@ module fe_tb
     int kind;
     int cut_row;
     int cut_kind;
+    int cut_len;
     int blank;
     int fast;
     int idle;
@@ -142,6 +143,7 @@ module fe_tb
     int reset_line;
     int reset_col;
     bit stray;
+    longint th_init;
   } plan_t;
 
   localparam int CUT_NONE = 0;
@@ -184,6 +186,15 @@ module fe_tb
   // Quiet gap after an end token and the threshold update of the admission unit
   localparam int EOF_QUIET = 12;
   int th_delay = 4;
+
+  // With th_loop set, the threshold follows the admission unit's loop instead of a table.
+  // No point is capped here, so every candidate of a frame counts as admitted.
+  localparam int LOOP_MIN_PTS = 40;
+  localparam int LOOP_GAIN = 2;
+  bit th_loop = 1'b0;
+  int frame_cands[NUM_STREAMS];
+  int last_epoch[NUM_STREAMS];
+  longint th_used[NUM_STREAMS][$];
 
   function automatic void fail(string msg);
     $display("TEST FAILED: %s", msg);
@@ -244,7 +255,7 @@ module fe_tb
     cfg[k][bank].width = POS_W'(p.width);
     cfg[k][bank].height = POS_W'(p.height);
     cfg[k][bank].line_period = LINE_PERIOD_W'(p.period);
-    cfg[k][bank].th_init = th_value[k];
+    cfg[k][bank].th_init = (p.th_init >= 0) ? RESP_W'(p.th_init) : th_value[k];
   endtask
 
   task automatic arm(int k, plan_t p);
@@ -277,7 +288,9 @@ module fe_tb
       for (int y = 0; y < p.height; y++) begin
         int len;
         len = p.width;
-        if (p.cut_kind == CUT_SHORT && y == p.cut_row) len = p.width / 2;
+        if (p.cut_kind == CUT_SHORT && y == p.cut_row) begin
+          len = (p.cut_len > 0) ? p.cut_len : p.width / 2;
+        end
         if (p.cut_kind == CUT_LONG && y == p.cut_row) len = p.width + 5;
         if (p.cut_kind == CUT_TUSER && y == p.cut_row) break;
         for (int x = 0; x < len; x++) begin
@@ -340,6 +353,7 @@ module fe_tb
       @(posedge clk);
       if (!rst_n) begin
         open = 0;
+        last_epoch[k] = -1;
         continue;
       end
       if (cand_valid[k]) begin
@@ -352,14 +366,21 @@ module fe_tb
         c.lap = cand_data[k].lap_sign;
         if (!open) fail($sformatf("stream %0d candidate outside a frame", k));
         got[c.scale].push_back(c);
+        frame_cands[k]++;
       end
       if (cand_tok_valid[k] && cand_tok[k].epoch_only) begin
         if (open) fail($sformatf("stream %0d epoch-only token inside a frame", k));
+        last_epoch[k] = cand_tok[k].epoch;
       end
       if (cand_tok_valid[k] && !cand_tok[k].eof && !cand_tok[k].epoch_only) begin
         if (open) fail($sformatf("stream %0d start token inside a frame", k));
         open = 1;
         for (int s = 0; s < 4; s++) got[s].delete();
+        frame_cands[k] = 0;
+        // A new epoch starts from its TH_INIT
+        if (th_loop && int'(cand_tok[k].epoch) != last_epoch[k])
+          th_value[k] = cfg[k][cand_tok[k].epoch[0]].th_init;
+        last_epoch[k] = cand_tok[k].epoch;
       end
       if (cand_tok_valid[k] && cand_tok[k].eof) begin
         expect_t  e;
@@ -371,6 +392,7 @@ module fe_tb
           continue;
         end
         e = expected[k].pop_front();
+        th_used[k].push_back(th_value[k]);
         if (cand_tok[k].rows != POS_W'(e.rows) || cand_tok[k].truncated != e.truncated)
           fail($sformatf(
                "stream %0d end token rows %0d truncated %0d, expected %0d %0d",
@@ -560,12 +582,22 @@ module fe_tb
   localparam int TH_STEPS = 4;
   int th_table[TH_STEPS] = '{700, 9000, 150, 3000};
 
-  task automatic update_threshold(int k, int step, logic [FTAG_W-1:0] frame);
+  function automatic logic [RESP_W-1:0] loop_next(logic [RESP_W-1:0] th, int admitted);
+    longint next;
+    next = longint'(th) + ((admitted - LOOP_MIN_PTS) >>> LOOP_GAIN);
+    if (next < 0) next = 0;
+    if (next > 64'hFFFF_FFFF) next = 64'hFFFF_FFFF;
+    return RESP_W'(next);
+  endfunction
+
+  task automatic update_threshold(int k, int step, logic [FTAG_W-1:0] frame, int admitted);
     repeat (th_delay) @(posedge clk);
     if (!rst_n) return;
     if (th_step > 0) begin
       th_value[k] = RESP_W'(th_table[step%TH_STEPS]);
       th_updates++;
+    end else if (th_loop) begin
+      th_value[k] = loop_next(th_value[k], admitted);
     end
     th_frame[k] = frame + 1'b1;
   endtask
@@ -581,8 +613,9 @@ module fe_tb
           automatic int kk = k;
           automatic int step = frames_checked[k] + k;
           automatic logic [FTAG_W-1:0] frame = cand_tok[k].frame;
+          automatic int admitted = frame_cands[k];
           fork
-            update_threshold(kk, step, frame);
+            update_threshold(kk, step, frame, admitted);
           join_none
         end
       end
@@ -598,6 +631,7 @@ module fe_tb
     p.kind = kind;
     p.cut_row = 0;
     p.cut_kind = CUT_NONE;
+    p.cut_len = 0;
     p.blank = 200;
     p.fast = 0;
     p.idle = 0;
@@ -607,6 +641,7 @@ module fe_tb
     p.reset_line = -1;
     p.reset_col = 0;
     p.stray = 1'b0;
+    p.th_init = -1;
     return p;
   endfunction
 
@@ -739,6 +774,78 @@ module fe_tb
       if (lb_log[0][i].cycle >= sof_log[0][3].cycle && lb_log[0][i].cycle < sof_log[0][4].cycle)
         fail($sformatf(
              "token at cycle %0d between the refused frame and the next", lb_log[0][i].cycle));
+    end
+  endfunction
+
+  // Threshold of the epoch that the cut frame of one_beat opens: the median response of the
+  // next frame, so that this candidate passes the next frame's threshold T - 10 and not T
+  longint one_beat_th;
+
+  function automatic longint continued_threshold(int width, int height, int kind, int frame_no);
+    fe_model m;
+    longint responses[$];
+    m = new(width, height);
+    fill(m, kind, seed * 1000 + frame_no);
+    m.run(OCTAVE2_EN);
+    foreach (m.cands[i]) responses.push_back(m.cands[i].response);
+    if (responses.size() == 0) begin
+      fail("no candidate in the frame after the cut one");
+      return 4096;
+    end
+    responses.sort();
+    return responses[responses.size()/2];
+  endfunction
+
+  // Stream 0 of one_beat: whole, cut after one pixel, whole in the same epoch, one pixel,
+  // whole
+  function automatic void check_one_beat();
+    tok_want_t want[$];
+    bit switched[5] = '{1, 1, 0, 1, 1};
+    int epochs[5] = '{1, 2, 2, 3, 0};
+    longint after_cut;
+
+    want.push_back(tok_start(1, 0, 0));
+    want.push_back(tok_want(1, 0, 0, 0, 48));
+    want.push_back(tok_start(2, 1, 48));
+    want.push_back(tok_want(1, 0, 0, 0, 0));
+    want.push_back(tok_start(2, 2, 49));
+    want.push_back(tok_want(1, 0, 0, 0, 48));
+    want.push_back(tok_start(3, 3, 97));
+    want.push_back(tok_want(1, 0, 0, 0, 1));
+    want.push_back(tok_start(0, 4, 98));
+    want.push_back(tok_want(1, 0, 0, 0, 48));
+    check_tokens("detector input", lb_log[0], want);
+    check_tokens("suppression output", out_log[0], want);
+
+    if (sof_log[0].size() != 5) begin
+      fail($sformatf("%0d starts of frame, expected 5", sof_log[0].size()));
+    end else begin
+      foreach (sof_log[0][i]) begin
+        if (sof_log[0][i].switched != switched[i] || sof_log[0][i].epoch != epochs[i])
+          fail($sformatf(
+               "frame %0d: epoch switch %0d, epoch %0d, expected %0d %0d",
+               i,
+               sof_log[0][i].switched,
+               sof_log[0][i].epoch,
+               switched[i],
+               epochs[i]
+               ));
+      end
+    end
+
+    // The cut frame runs at its epoch's TH_INIT, and with no point admitted the next frame
+    // is compared with T + ((0 - 40) >>> 2)
+    after_cut = one_beat_th - 10;
+    if (frames_checked[0] != 5 || th_used[0].size() != 5) begin
+      fail($sformatf("%0d frames checked at the output, expected 5", frames_checked[0]));
+    end else if (th_used[0][1] != one_beat_th || th_used[0][2] != after_cut) begin
+      fail($sformatf(
+           "thresholds %0d and %0d after the cut, expected %0d %0d",
+           th_used[0][1],
+           th_used[0][2],
+           one_beat_th,
+           after_cut
+           ));
     end
   endfunction
 
@@ -929,6 +1036,7 @@ module fe_tb
     arm_pending = '0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       th_value[k] = 32'd4096;
+      last_epoch[k] = -1;
       want_ingress[k] = 0;
       want_timing_min[k] = 0;
       want_overrun_max[k] = 0;
@@ -1233,6 +1341,32 @@ module fe_tb
         plans[0].push_back(p);
         want_ingress[0] = 14;
       end
+      "one_beat": begin
+        // Frames whose tuser beat is also their last beat, each taking an arm between whole
+        // frames: a 96 x 48 frame cut after its first pixel, whose epoch the next frame
+        // continues, and a frame of one pixel.
+        th_loop = 1;
+        one_beat_th = continued_threshold(96, 48, 1, 2);
+        p = mk(96, 48, 200, 0);
+        p.arm = 1;
+        p.blank = 3000;
+        plans[0].push_back(p);
+        p.cut_kind = CUT_SHORT;
+        p.cut_len = 1;
+        p.th_init = one_beat_th;
+        plans[0].push_back(p);
+        p = mk(96, 48, 200, 1);
+        p.blank = 3000;
+        plans[0].push_back(p);
+        p = mk(1, 1, 0, 2);
+        p.arm = 1;
+        p.blank = 3000;
+        plans[0].push_back(p);
+        p = mk(96, 48, 200, 0);
+        p.arm = 1;
+        plans[0].push_back(p);
+        want_ingress[0] = 1;
+      end
       "narrow": begin
         // Three wide streams with long lines and a narrow fast one
         for (int k = 0; k < 3; k++) begin
@@ -1349,6 +1483,7 @@ module fe_tb
         if (th_step > 0 && th_updates == 0) fail("no threshold update made");
         if (test == "refuse_disabled") check_refuse_disabled();
         if (test == "refuse_reset") check_refuse_reset();
+        if (test == "one_beat") check_one_beat();
         $display("integrals checked %0d, cycles %0d", integrals_checked, cycle);
         if (errors == 0) begin
           $display("TEST PASSED");
