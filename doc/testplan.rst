@@ -233,6 +233,14 @@ reach the block whole.
        addresses, W1C, reset of every register by a second reset
      - ``top_reg_reset``, ``top_reg_reset_layout``
      - Values as in the register map, ``pslverr`` where stated
+   * - Strobes on the read-write registers outside the shadow set, in the register file
+       testbench (``tb_regs``). ``IRQ_ENABLE`` of each stream is written 0xF, then 0 with
+       ``pstrb`` 0xE and with no strobe, then byte 0 alone. An ``ARM`` write leaves out
+       the strobe of byte 0, and ``CTRL`` is written 0 with ``pstrb`` 0xE.
+     - ``regs_rw_strobes``
+     - ``IRQ_ENABLE`` reads 0xF after both partial writes and still raises ``irq`` on
+       ``FRAME_DONE``, byte 0 alone reads back as written, ``ARM`` reads 0 with
+       ``arm_pending`` low, and ``CTRL.HALT`` stays set
    * - Access in the first cycle after reset, ``pready`` low in reset
      - ``top_first_cycle``
      - APB read and write complete, ``tready`` high, a frame then runs normally

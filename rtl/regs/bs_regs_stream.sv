@@ -340,8 +340,10 @@ module bs_regs_stream
                                     action[IRQ_W-1:0] : '0)) | irq_set;
       err_status <= (err_status & ~((wr_en && (wr_offset == SREG_ERR_STATUS)) ?
                                     action[ERR_W-1:0] : '0)) | err_set;
+      // Outside the shadow set, so merged does not cover it
       if (wr_en && (wr_offset == SREG_IRQ_ENABLE)) begin
-        irq_enable <= merged[IRQ_W-1:0];
+        irq_enable <= (irq_enable & ~wr_mask[IRQ_W-1:0])
+            | (wr_data[IRQ_W-1:0] & wr_mask[IRQ_W-1:0]);
       end
       irq <= (irq_status & irq_enable) != '0;
     end

@@ -788,6 +788,43 @@ module tb_regs;
     wr(sreg(k, 'h68), 32'h1F);
   endtask
 
+  // Read-write registers outside the shadow set keep every byte whose strobe is low, and an
+  // arm needs the strobe of byte 0
+  task automatic test_rw_strobes();
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      wr(sreg(k, 'h64), 32'hF);
+      wr(sreg(k, 'h64), 32'h0, 4'hE);
+      expect_rd(sreg(k, 'h64), 32'hF, "IRQ_ENABLE with byte 0 not strobed");
+      wr(sreg(k, 'h64), 32'h0, 4'h0);
+      expect_rd(sreg(k, 'h64), 32'hF, "IRQ_ENABLE with no strobe");
+
+      // The kept enable still raises irq
+      @(negedge clk);
+      man_frame_done[k] = 1'b1;
+      @(negedge clk);
+      man_frame_done[k] = 1'b0;
+      @(negedge clk);
+      if (!irq[k]) fail($sformatf("stream %0d irq low with FRAME_DONE enabled", k));
+      wr(sreg(k, 'h60), 32'h1);
+
+      wr(sreg(k, 'h64), 32'hA, 4'h1);
+      expect_rd(sreg(k, 'h64), 32'hA, "IRQ_ENABLE byte 0");
+      wr(sreg(k, 'h64), 32'h0);
+      expect_rd(sreg(k, 'h64), 32'h0, "IRQ_ENABLE cleared");
+
+      wr(sreg(k, 'h48), 32'h1, 4'hE);
+      expect_rd(sreg(k, 'h48), 32'h0, "ARM with byte 0 not strobed");
+      if (arm_pending[k]) fail($sformatf("stream %0d armed without the strobe of byte 0", k));
+    end
+
+    wr(12'h010, 32'h1);
+    wr(12'h010, 32'h0, 4'hE);
+    expect_rd(12'h010, 32'h1, "CTRL with byte 0 not strobed");
+    if (!halt) fail("HALT lost to a write without the strobe of byte 0");
+    wr(12'h010, 32'h0, 4'h1);
+    expect_rd(12'h010, 32'h0, "CTRL cleared");
+  endtask
+
   // Counters under traffic, snapshot consistency, clear, busy counters
   task automatic test_stats();
     logic [31:0] data;
@@ -1242,7 +1279,8 @@ module tb_regs;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    // +group=match runs the match register tests alone, after the reset and decode checks
+    // +group=match runs the match register tests alone, after the reset and decode checks,
+    // and +group=strobe the strobe checks alone
     if (!$value$plusargs("group=%s", group)) group = "all";
     void'($urandom(seed));
     cycle = 0;
@@ -1295,6 +1333,15 @@ module tb_regs;
     test_reset_values();
     $display("cycle %0d: decode_errors", cycle);
     test_decode_errors();
+    if (group == "all" || group == "strobe") begin
+      $display("cycle %0d: rw_strobes", cycle);
+      test_rw_strobes();
+    end
+    if (group == "strobe") begin
+      $display("register checks %0d, cycles %0d", checks, cycle);
+      $display("TEST PASSED");
+      $finish;
+    end
     $display("cycle %0d: match_clamp", cycle);
     test_match_clamp();
     if (group == "all") begin
