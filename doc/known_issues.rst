@@ -284,6 +284,9 @@ Front end:
 - The epoch-only start token of a disabled frame is checked at the top level
   (``top_rearm_disabled``, ``top_rearm_discarded``, ``top_rearm_wrap``) and, in the
   front-end testbench, only by ``fe_refuse_disabled`` and ``fe_refuse_reset``.
+- ``fe_tb`` has no ``bs_adm``, so ``fe_one_beat_frame`` moves the threshold after the
+  frame that ends on its ``tuser`` beat with the testbench's own copy of the admission
+  loop. ``THRESHOLD`` after such a frame is not read in any unit test.
 
 Store and dispatch:
 
@@ -392,6 +395,11 @@ Engines and writer:
 
 Testbench:
 
+- ``top_reg_reset`` writes every read-write register with ``pstrb`` 0101, which always
+  strobes byte 0, so it cannot see unstrobed bytes lost in a register whose fields all
+  lie in byte 0 (``IRQ_ENABLE``, ``CTRL``, ``CFG``). ``regs_rw_strobes`` covers
+  ``IRQ_ENABLE`` and ``CTRL`` in ``tb_regs``, and ``regs_apb_s1`` and ``regs_apb_s2``
+  write the shadow registers with random strobes.
 - In the ``top_match_*`` tests a frame with more records than its record ring has
   indices holds a ring index twice. The scoreboard's rule check then skips the position,
   sign and distance of the best match for the entries concerned and reports their count.
