@@ -89,8 +89,8 @@ are found when the (second) ``tuser`` beat is at the port, so they pulse one cyc
 that beat instead of two (Interfaces and latency). ``evt.ingress_err`` pulses at most once
 a cycle, and when two errors are due in the same cycle the second pulses one cycle later.
 For example, a long line whose last pixel is followed at once by an early ``tuser`` pulses
-it in the second and third cycles after that pixel. The latency of a short line on the
-``tuser`` beat itself is not specified.
+it in the second and third cycles after that pixel. A short line on the ``tuser`` beat
+itself pulses two cycles after that beat, like any other short line.
 
 Detector token places
 ~~~~~~~~~~~~~~~~~~~~~
