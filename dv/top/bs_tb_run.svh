@@ -69,6 +69,10 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_reset_fast": test_match_reset_fast(env);
     "top_match_random": test_match_random(env);
     "top_match_sequence": test_match_sequence(env);
+    "top_ring_epoch_move": test_ring_epoch_move(env);
+    "top_sof_short_line": test_sof_short_line(env);
+    "top_irq_enable_strobe": test_irq_enable_strobe(env);
+    "top_entry_error_halt": test_entry_error_halt(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
