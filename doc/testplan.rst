@@ -624,6 +624,38 @@ reach the block whole.
        ``EPOCH`` and ``RING_PROD`` reads 0 and no burst has been written. Afterwards the
        frames match the model with exact accounting, frame numbers start at 0 with the
        first armed frame, and no ingress or timing error is counted.
+   * - Five arms of one matching stream with a frame each. The first places ring A and
+       its match ring, the next three keep both, and the fifth moves both to ring B, when
+       the 2-bit output epoch is back at its value of the first arm. Software then writes
+       ``RING_CONS`` and ``MATCH_CONS`` with ring A's consumer indices and ring epochs,
+       and one more frame goes to ring B.
+     - ``top_ring_epoch_move``
+     - The ring epochs stay and the indices keep running over the arms that keep ring A.
+       Ring B and its match ring show ring epochs other than those of ring A,
+       ``RING_FINAL`` holds ring A's last index and epoch, and both writes of ring A are
+       dropped. Records and entries match the models.
+   * - A stream armed with ``TH_INIT`` T, ``MIN_PTS`` 40, ``TH_GAIN`` 2, ``TH_MIN`` 0 and
+       ``TH_MAX`` ``0xFFFFFFFF``, whose next frame is one beat with ``tuser`` and ``tlast``
+       (row 0 one pixel long), followed by a whole frame
+     - ``top_sof_short_line``
+     - No assertion fires. ``THRESHOLD`` in the middle of the whole frame is T - 10 (the
+       one-beat frame opens the epoch at T and admits nothing), one ingress error and no
+       timing error are counted, both frames are done, and records match the model.
+   * - Partial strobes on the registers outside the shadow set: ``CTRL`` and every
+       ``IRQ_ENABLE``, then ``ARM`` of every stream, then ``RING_CONS`` and ``MATCH_CONS``
+       of a stream whose rings of 32768 are placed and empty
+     - ``top_irq_enable_strobe``
+     - ``CTRL`` and ``IRQ_ENABLE`` keep the bytes whose strobe is low (``IRQ_ENABLE``
+       written ``0xF``, then ``0x0`` with ``pstrb`` ``0xE``, reads ``0xF``). The three
+       action registers take such bytes as zero, so ``ARM`` without byte 0 is not pending
+       and a consumer write without byte 2 carries ring epoch 0.
+   * - One point a frame on a matching stream. The entry of the second frame's record gets
+       ``SLVERR``, no record follows, and a re-arm and one more frame come later.
+     - ``top_entry_error_halt``
+     - ``RING_STATUS`` bit 25 is set right after the entry's error response and while the
+       stream is quiet, ``ERR_STATUS`` reads ``0x10``, ``ERROR`` is set,
+       ``STAT_MATCH_DROP_BUS`` is 1 and no record is dropped. Bit 25 is clear once the
+       re-arm has moved the output epoch, and the next record is written.
 
 The performance tests run every stream on dense texture with a B latency of exactly 300
 cycles and report the record interval as the best average over any run of 20 records per
