@@ -45,6 +45,7 @@ static task automatic test_ring_epoch_move(bs_tb_env env);
   int a_index;
   int a_match_epoch;
   int a_match_index;
+  longint unsigned deadline;
   int emitted = 0;
   int entries = 0;
   env.reset_dut();
@@ -86,12 +87,20 @@ static task automatic test_ring_epoch_move(bs_tb_env env);
     bs_tb_log::error($sformatf("stimulus: ring A ends with consumer indices %0d and %0d", a_index,
                                a_match_index));
 
-  // Arm 5 moves both rings
+  // Arm 5 moves both rings. Software reads neither ring until the checks are done, so
+  // that its own reader, which tells the rings apart by their epochs, cannot hide them.
+  env.ring_monitor.drain[0] = 1'b0;
+  env.match.drain[0] = 1'b0;
+  env.wait_cycles(2 * env.match.interval + 200);
   env.configure(0, ring_b);
   send_moving(env, 0, "texture", 7000, 1, 2.0, 4);
   wait_stream_quiet(env, 0, 5, 400_000);
-  wait_rings_read(env, 0, 200_000);
-  env.regs.bs_stream_stats(0, stats);
+  deadline = env.sys.cycle + 200_000;
+  do begin
+    env.wait_cycles(500);
+    env.regs.bs_stream_stats(0, stats);
+  end while (!env.match.settled(0, stats) && env.sys.cycle < deadline);
+  if (!env.match.settled(0, stats)) bs_tb_log::error("entries of ring B not all written or dropped");
   env.regs.sread(0, SREG_RING_PROD, prod);
   env.regs.sread(0, SREG_MATCH_PROD, match_prod);
   env.regs.sread(0, SREG_EPOCH, value);
@@ -112,10 +121,7 @@ static task automatic test_ring_epoch_move(bs_tb_env env);
                                int'(stats.match_entries) - entries));
   expect_ring(env, 0, SREG_RING_FINAL, a_epoch, a_index, "after the move");
 
-  // Consumer writes of ring A, with the readers of both rings held off
-  env.ring_monitor.drain[0] = 1'b0;
-  env.match.drain[0] = 1'b0;
-  env.wait_cycles(2 * env.match.interval + 200);
+  // Consumer writes of ring A
   env.regs.sread(0, SREG_RING_CONS, cons);
   env.regs.sread(0, SREG_MATCH_CONS, match_cons);
   env.regs.swrite(0, SREG_RING_CONS, {14'h0, 2'(a_epoch), 16'(a_index)});
