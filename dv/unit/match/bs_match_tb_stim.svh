@@ -81,6 +81,10 @@
   int noise = 200;
   int restrict_parity = -1;
 
+  // A record of frame f may start once the dones of the frames before f - frames_ahead have
+  // been issued. A long write stall lets records run further ahead than the default.
+  int frames_ahead = 1;
+
   // ---------------------------------------------------------------------------
   // Plan generation
 
@@ -484,16 +488,8 @@
   function automatic bit may_start(input match_record r);
     int k = r.stream;
     if (in_flight >= 8) return 1'b0;
-    if (r.frame > dones_issued[k] + 1) return 1'b0;
+    if (r.frame > dones_issued[k] + frames_ahead) return 1'b0;
     if (!r.taken) return 1'b1;
-
-    // The unit takes the done of frame f - 4 only once no committed record of its frame tag
-    // waits for an insert. A record of frame f that waits for its region would hold that
-    // done, and the done the region's release, for good.
-    if (r.frame >= 4 && (!release_time[k].exists(r.frame - 4)
-                         || cycle < release_time[k][r.frame-4])) begin
-      return 1'b0;
-    end
     if (pending_estimate(k) >= PEND_LIMIT) return 1'b0;
     if (open_queries[k] >= 2 * MATCH_PTS - 4) return 1'b0;
     return 1'b1;

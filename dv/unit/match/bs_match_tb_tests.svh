@@ -479,6 +479,53 @@
     run_all();
   endtask
 
+  // A write stall holds the records of frames 2 to 6, which then commit back to back ahead
+  // of their dones. Records of frame f + 4 sit in the pending queue while the done of frame
+  // f waits for its inserts, and they wait for a region that only that done can release.
+  task automatic test_stall();
+    int streams = NUM_STREAMS;
+    void'($value$plusargs("streams=%d", streams));
+    choose_streams(streams);
+    frames_ahead = 5;
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+
+      // Two frames before the stall
+      for (int f = 0; f < 2; f++) begin
+        int count = urand(2, 6);
+        for (int j = 0; j < count; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, f, x, y, lap, desc));
+        end
+        add_done(k, f, 0);
+      end
+
+      // Held records, then their dones
+      for (int f = 2; f < 7; f++) begin
+        int count = urand(1, 2);
+        for (int j = 0; j < count; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, f, x, y, lap, desc, 1'b0, 1'b1));
+        end
+      end
+      for (int f = 2; f < 7; f++) add_done(k, f, 0);
+      gen_frame[k] = 7;
+
+      // Recovery
+      random_frames(k, 3);
+    end
+    run_all();
+  endtask
+
   // Frames with records, 65,530 empty frames, then frames with records across the wrap of
   // the frame number, whose numbers had records in the first frames
   task automatic test_wrap();

@@ -198,6 +198,7 @@ module tb_match
       "third_region": test_third_region();
       "reset": test_reset();
       "wrap": test_wrap();
+      "stall": test_stall();
       "clear_time": test_clear_time();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
