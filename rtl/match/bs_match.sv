@@ -32,89 +32,91 @@ module bs_match
   localparam int HR_DEPTH = MATCH_REGIONS << (BY_W + BX_W);
 
   // Capture and pending queue
-  pend_head_t [ NUM_STREAMS-1:0]                    pend_head;
-  logic       [ NUM_STREAMS-1:0]                    full_hit;
-  logic       [ NUM_STREAMS-1:0]                    popped;
-  logic       [ NUM_STREAMS-1:0]                    pop;
-  logic       [ NUM_STREAMS-1:0]                    ins_not_stored;
-  logic                                             pend_rd_en;
-  logic       [    STREAM_W-1:0]                    pend_rd_stream;
-  logic       [PEND_PLACE_W-1:0]                    pend_rd_place;
-  logic       [      BEAT_W-1:0]                    pend_rd_word;
-  logic       [ PEND_WORD_W-1:0]                    pend_rd_data;
-  logic       [ NUM_STREAMS-1:0]                    commit_evt;
-  logic       [ NUM_STREAMS-1:0][       FTAG_W-1:0] commit_tag;
-  logic       [ NUM_STREAMS-1:0]                    drop_evt;
-  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] drop_frame;
-  logic       [ NUM_STREAMS-1:0]                    done_evt;
-  logic       [ NUM_STREAMS-1:0][       FTAG_W-1:0] done_tag;
+  pend_head_t [ NUM_STREAMS-1:0]                                     pend_head;
+  logic       [ NUM_STREAMS-1:0]                                     full_hit;
+  logic       [ NUM_STREAMS-1:0]                                     popped;
+  logic       [ NUM_STREAMS-1:0]                                     pop;
+  logic       [ NUM_STREAMS-1:0]                                     ins_not_stored;
+  logic                                                              pend_rd_en;
+  logic       [    STREAM_W-1:0]                                     pend_rd_stream;
+  logic       [PEND_PLACE_W-1:0]                                     pend_rd_place;
+  logic       [      BEAT_W-1:0]                                     pend_rd_word;
+  logic       [ PEND_WORD_W-1:0]                                     pend_rd_data;
+  logic       [ NUM_STREAMS-1:0]                                     drop_evt;
+  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  drop_frame;
+  logic       [ NUM_STREAMS-1:0]                                     done_evt;
+  logic       [ NUM_STREAMS-1:0][       FTAG_W-1:0]                  done_tag;
+
+  // Committed keypoints not yet inserted, in the queue and in the insert stage
+  logic       [ NUM_STREAMS-1:0][   PEND_DEPTH-1:0]                  queued;
+  logic       [ NUM_STREAMS-1:0][   PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame;
+  logic       [             1:0]                                     flight_valid;
+  logic       [             1:0][     STREAM_W-1:0]                  flight_stream;
+  logic       [             1:0][  FRAME_NUM_W-1:0]                  flight_frame;
 
   // Regions and frame dones
-  region_t    [ NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions;
-  logic       [ NUM_STREAMS-1:0][    MREGION_W-1:0] next_region;
-  logic       [ NUM_STREAMS-1:0]                    newest_valid;
-  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] newest_frame;
-  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_done;
-  logic       [ NUM_STREAMS-1:0]                    clr_en;
-  logic       [ NUM_STREAMS-1:0][    HR_ADDR_W-1:0] clr_addr;
-  logic                                             marker_valid;
-  logic       [    STREAM_W-1:0]                    marker_stream;
-  logic       [ FRAME_NUM_W-1:0]                    marker_frame;
-  logic                                             marker_ack;
-  logic                                             release_valid;
-  logic       [    STREAM_W-1:0]                    release_stream;
-  logic       [ FRAME_NUM_W-1:0]                    release_frame;
+  region_t    [ NUM_STREAMS-1:0][MATCH_REGIONS-1:0]                  regions;
+  logic       [ NUM_STREAMS-1:0][    MREGION_W-1:0]                  next_region;
+  logic       [ NUM_STREAMS-1:0]                                     newest_valid;
+  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  newest_frame;
+  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  next_done;
+  logic       [ NUM_STREAMS-1:0]                                     clr_en;
+  logic       [ NUM_STREAMS-1:0][    HR_ADDR_W-1:0]                  clr_addr;
+  logic                                                              marker_valid;
+  logic       [    STREAM_W-1:0]                                     marker_stream;
+  logic       [ FRAME_NUM_W-1:0]                                     marker_frame;
+  logic                                                              marker_ack;
+  logic                                                              release_valid;
+  logic       [    STREAM_W-1:0]                                     release_stream;
+  logic       [ FRAME_NUM_W-1:0]                                     release_frame;
 
   // Insert stage
-  logic                                             rsv_valid;
-  logic       [    STREAM_W-1:0]                    rsv_stream;
-  logic       [   MREGION_W-1:0]                    rsv_region;
-  logic                                             rsv_take;
-  logic       [ FRAME_NUM_W-1:0]                    rsv_frame;
-  logic       [     EPOCH_W-1:0]                    rsv_epoch;
-  logic                                             ns_valid;
-  logic       [    STREAM_W-1:0]                    ns_stream;
-  logic       [ FRAME_NUM_W-1:0]                    ns_frame;
-  logic                                             fin_valid;
-  logic       [    STREAM_W-1:0]                    fin_stream;
-  logic       [      FTAG_W-1:0]                    fin_tag;
-  logic       [ NUM_STREAMS-1:0]                    order_room;
-  logic       [ NUM_STREAMS-1:0][              1:0] query_pending;
-  logic                                             push_valid;
-  logic       [    STREAM_W-1:0]                    push_stream;
-  logic       [   MREGION_W-1:0]                    push_region;
-  logic       [     MSLOT_W-1:0]                    push_slot;
-  logic                                             ins_hr_en;
-  logic       [    STREAM_W-1:0]                    ins_hr_stream;
-  logic       [   HR_ADDR_W-1:0]                    ins_hr_addr;
-  logic       [ NUM_STREAMS-1:0]                    ins_hw_en;
-  logic       [   HR_ADDR_W-1:0]                    ins_hw_addr;
-  head_row_t                                        ins_hw_data;
-  logic       [ NUM_STREAMS-1:0]                    ins_ew_en;
-  logic       [   ER_ADDR_W-1:0]                    ins_ew_addr;
-  entry_row_t                                       ins_ew_data;
+  logic                                                              rsv_valid;
+  logic       [    STREAM_W-1:0]                                     rsv_stream;
+  logic       [   MREGION_W-1:0]                                     rsv_region;
+  logic                                                              rsv_take;
+  logic       [ FRAME_NUM_W-1:0]                                     rsv_frame;
+  logic       [     EPOCH_W-1:0]                                     rsv_epoch;
+  logic                                                              ns_valid;
+  logic       [    STREAM_W-1:0]                                     ns_stream;
+  logic       [ FRAME_NUM_W-1:0]                                     ns_frame;
+  logic       [ NUM_STREAMS-1:0]                                     order_room;
+  logic       [ NUM_STREAMS-1:0][              1:0]                  query_pending;
+  logic                                                              push_valid;
+  logic       [    STREAM_W-1:0]                                     push_stream;
+  logic       [   MREGION_W-1:0]                                     push_region;
+  logic       [     MSLOT_W-1:0]                                     push_slot;
+  logic                                                              ins_hr_en;
+  logic       [    STREAM_W-1:0]                                     ins_hr_stream;
+  logic       [   HR_ADDR_W-1:0]                                     ins_hr_addr;
+  logic       [ NUM_STREAMS-1:0]                                     ins_hw_en;
+  logic       [   HR_ADDR_W-1:0]                                     ins_hw_addr;
+  head_row_t                                                         ins_hw_data;
+  logic       [ NUM_STREAMS-1:0]                                     ins_ew_en;
+  logic       [   ER_ADDR_W-1:0]                                     ins_ew_addr;
+  entry_row_t                                                        ins_ew_data;
 
   // Compare engine
-  logic                                             q_valid;
-  logic                                             q_ready;
-  query_t                                           q;
-  logic                                             er_en;
-  logic       [    STREAM_W-1:0]                    er_stream;
-  logic       [   ER_ADDR_W-1:0]                    er_addr;
-  entry_row_t                                       er_data;
-  logic                                             hr_en;
-  logic       [    STREAM_W-1:0]                    hr_stream;
-  logic       [   HR_ADDR_W-1:0]                    hr_addr;
-  head_row_t                                        hr_data;
-  logic                                             walking;
-  logic                                             engine_idle;
-  logic                                             running;
+  logic                                                              q_valid;
+  logic                                                              q_ready;
+  query_t                                                            q;
+  logic                                                              er_en;
+  logic       [    STREAM_W-1:0]                                     er_stream;
+  logic       [   ER_ADDR_W-1:0]                                     er_addr;
+  entry_row_t                                                        er_data;
+  logic                                                              hr_en;
+  logic       [    STREAM_W-1:0]                                     hr_stream;
+  logic       [   HR_ADDR_W-1:0]                                     hr_addr;
+  head_row_t                                                         hr_data;
+  logic                                                              walking;
+  logic                                                              engine_idle;
+  logic                                                              running;
 
   // Table RAM ports
-  entry_row_t [ NUM_STREAMS-1:0]                    entry_rd_data;
-  head_row_t  [ NUM_STREAMS-1:0]                    head_rd_data;
-  logic       [             1:0][     STREAM_W-1:0] er_stream_pipe;
-  logic       [             1:0][     STREAM_W-1:0] hr_stream_pipe;
+  entry_row_t [ NUM_STREAMS-1:0]                                     entry_rd_data;
+  head_row_t  [ NUM_STREAMS-1:0]                                     head_rd_data;
+  logic       [             1:0][     STREAM_W-1:0]                  er_stream_pipe;
+  logic       [             1:0][     STREAM_W-1:0]                  hr_stream_pipe;
 
   bs_match_capture #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -134,8 +136,8 @@ module bs_match
       .rd_place      (pend_rd_place),
       .rd_word       (pend_rd_word),
       .rd_data       (pend_rd_data),
-      .commit_evt    (commit_evt),
-      .commit_tag    (commit_tag),
+      .queued        (queued),
+      .queued_frame  (queued_frame),
       .drop_evt      (drop_evt),
       .drop_frame    (drop_frame),
       .done_evt      (done_evt),
@@ -151,8 +153,8 @@ module bs_match
   ) u_frames (
       .clk           (clk),
       .rst_n         (rst_n),
-      .commit_evt    (commit_evt),
-      .commit_tag    (commit_tag),
+      .queued        (queued),
+      .queued_frame  (queued_frame),
       .drop_evt      (drop_evt),
       .drop_frame    (drop_frame),
       .done_evt      (done_evt),
@@ -166,9 +168,9 @@ module bs_match
       .ns_valid      (ns_valid),
       .ns_stream     (ns_stream),
       .ns_frame      (ns_frame),
-      .fin_valid     (fin_valid),
-      .fin_stream    (fin_stream),
-      .fin_tag       (fin_tag),
+      .flight_valid  (flight_valid),
+      .flight_stream (flight_stream),
+      .flight_frame  (flight_frame),
       .ins_head_write(ins_hw_en),
       .release_valid (release_valid),
       .release_stream(release_stream),
@@ -218,9 +220,9 @@ module bs_match
       .ns_valid      (ns_valid),
       .ns_stream     (ns_stream),
       .ns_frame      (ns_frame),
-      .fin_valid     (fin_valid),
-      .fin_stream    (fin_stream),
-      .fin_tag       (fin_tag),
+      .flight_valid  (flight_valid),
+      .flight_stream (flight_stream),
+      .flight_frame  (flight_frame),
       .order_room    (order_room),
       .query_pending (query_pending),
       .push_valid    (push_valid),

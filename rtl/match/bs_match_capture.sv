@@ -28,13 +28,13 @@ module bs_match_capture
     input  logic       [      BEAT_W-1:0] rd_word,
     output logic       [ PEND_WORD_W-1:0] rd_data,
 
-    // Ends and frame dones towards the frames module
-    output logic [NUM_STREAMS-1:0]                  commit_evt,
-    output logic [NUM_STREAMS-1:0][     FTAG_W-1:0] commit_tag,
-    output logic [NUM_STREAMS-1:0]                  drop_evt,
-    output logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0] drop_frame,
-    output logic [NUM_STREAMS-1:0]                  done_evt,
-    output logic [NUM_STREAMS-1:0][     FTAG_W-1:0] done_tag,
+    // Committed keypoints still queued, removals and frame dones towards the frames module
+    output logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0]                  queued,
+    output logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
+    output logic [NUM_STREAMS-1:0]                                   drop_evt,
+    output logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]                  drop_frame,
+    output logic [NUM_STREAMS-1:0]                                   done_evt,
+    output logic [NUM_STREAMS-1:0][     FTAG_W-1:0]                  done_tag,
 
     output logic [NUM_STREAMS-1:0] match_busy,
     output logic [NUM_STREAMS-1:0] not_stored
@@ -85,6 +85,7 @@ module bs_match_capture
   // Marks
   logic        [ NUM_STREAMS-1:0]                                    end_valid;
   logic        [ NUM_STREAMS-1:0][PEND_PLACE_W-1:0]                  end_place;
+  logic        [ NUM_STREAMS-1:0]                                    commit_evt;
 
   // RAM ports
   logic                                                              wr_en;
@@ -183,7 +184,6 @@ module bs_match_capture
       end_valid[k]  = (commit_in[k] || discard_in[k]) && (mark_ptr[k] != wr_ptr[k]);
       end_place[k]  = mark_ptr[k][PEND_PLACE_W-1:0];
       commit_evt[k] = commit_in[k] && (mark_ptr[k] != wr_ptr[k]);
-      commit_tag[k] = place_frame[k][end_place[k]][FTAG_W-1:0];
     end
   end
 
@@ -232,6 +232,24 @@ module bs_match_capture
       end
     end
   end
+
+  // Committed places until their pop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (popped[k]) begin
+          queued[k][rd_ptr[k][PEND_PLACE_W-1:0]] <= 1'b0;
+        end
+        if (commit_evt[k]) begin
+          queued[k][end_place[k]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign queued_frame = place_frame;
 
   // Head towards the insert stage, with the marks of this cycle. A head that leaves now
   // shows as invalid for a cycle, so that the pop does not feed the place multiplexers.

@@ -1,8 +1,8 @@
 // Frame regions of every stream and the frame dones. A frame takes the next region of its
 // stream in turn at its first stored record, and the region goes back to be cleared when
 // the done marker of the frame after it leaves the query order. A frame done is taken in
-// frame order, once no committed record of its tag is still before or in the insert stage,
-// and becomes a done marker for the query order.
+// frame order, once no committed record of that frame number is still before or in the
+// insert stage, and becomes a done marker for the query order.
 module bs_match_frames
   import bs_pkg::*;
   import bs_match_pkg::*;
@@ -16,28 +16,28 @@ module bs_match_frames
     input logic clk,
     input logic rst_n,
 
-    // Capture events
-    input logic [NUM_STREAMS-1:0]                  commit_evt,
-    input logic [NUM_STREAMS-1:0][     FTAG_W-1:0] commit_tag,
-    input logic [NUM_STREAMS-1:0]                  drop_evt,
-    input logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0] drop_frame,
-    input logic [NUM_STREAMS-1:0]                  done_evt,
-    input logic [NUM_STREAMS-1:0][     FTAG_W-1:0] done_tag,
+    // Capture: committed keypoints in the pending queue, removals and frame dones
+    input logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0]                  queued,
+    input logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
+    input logic [NUM_STREAMS-1:0]                                   drop_evt,
+    input logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]                  drop_frame,
+    input logic [NUM_STREAMS-1:0]                                   done_evt,
+    input logic [NUM_STREAMS-1:0][     FTAG_W-1:0]                  done_tag,
 
     // Insert stage: slot taken, record not stored, insert finished
-    input logic                   rsv_valid,
-    input logic [   STREAM_W-1:0] rsv_stream,
-    input logic [  MREGION_W-1:0] rsv_region,
-    input logic                   rsv_take,
-    input logic [FRAME_NUM_W-1:0] rsv_frame,
-    input logic [    EPOCH_W-1:0] rsv_epoch,
-    input logic                   ns_valid,
-    input logic [   STREAM_W-1:0] ns_stream,
-    input logic [FRAME_NUM_W-1:0] ns_frame,
-    input logic                   fin_valid,
-    input logic [   STREAM_W-1:0] fin_stream,
-    input logic [     FTAG_W-1:0] fin_tag,
-    input logic [NUM_STREAMS-1:0] ins_head_write,
+    input logic                                    rsv_valid,
+    input logic [   STREAM_W-1:0]                  rsv_stream,
+    input logic [  MREGION_W-1:0]                  rsv_region,
+    input logic                                    rsv_take,
+    input logic [FRAME_NUM_W-1:0]                  rsv_frame,
+    input logic [    EPOCH_W-1:0]                  rsv_epoch,
+    input logic                                    ns_valid,
+    input logic [   STREAM_W-1:0]                  ns_stream,
+    input logic [FRAME_NUM_W-1:0]                  ns_frame,
+    input logic [            1:0]                  flight_valid,
+    input logic [            1:0][   STREAM_W-1:0] flight_stream,
+    input logic [            1:0][FRAME_NUM_W-1:0] flight_frame,
+    input logic [NUM_STREAMS-1:0]                  ins_head_write,
 
     // Query order: release at a done marker, and the marker push
     input  logic                   release_valid,
@@ -61,13 +61,13 @@ module bs_match_frames
 );
 
   localparam int NUM_TAGS = 1 << FTAG_W;
-  localparam int OUT_W = TAG_OUTSTANDING_W;
   localparam int PENDING_W = DONE_PENDING_W;
 
-  logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][    OUT_W-1:0] outstanding;
+  logic [NUM_STREAMS-1:0]                               frame_waits;
   logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][PENDING_W-1:0] pending_done;
   logic [NUM_STREAMS-1:0]                               can_take;
   logic [NUM_STREAMS-1:0]                               take;
+  logic [NUM_STREAMS-1:0]                               took;
   logic [   STREAM_W-1:0]                               take_turn;
 
   logic [NUM_STREAMS-1:0]                               clr_active;
@@ -78,24 +78,28 @@ module bs_match_frames
     return (32'(region) == MATCH_REGIONS - 1) ? '0 : region + 1'b1;
   endfunction
 
-  // Committed records not yet through the insert stage, per tag
+  // Committed records of the frame next to be done that have not passed the insert stage.
+  // We compare whole frame numbers, because after a long write stall the records of frame
+  // n + 4 can wait for a region that only the done of frame n releases.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      outstanding <= '0;
+      frame_waits <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        for (int t = 0; t < NUM_TAGS; t++) begin
-          logic up;
-          logic fin_down;
-          logic ns_down;
-          logic drop_down;
-          up = commit_evt[k] && (32'(commit_tag[k]) == t);
-          fin_down = fin_valid && (32'(fin_stream) == k) && (32'(fin_tag) == t);
-          ns_down = ns_valid && (32'(ns_stream) == k) && (32'(ns_frame[FTAG_W-1:0]) == t);
-          drop_down = drop_evt[k] && (32'(drop_frame[k][FTAG_W-1:0]) == t);
-          outstanding[k][t] <= outstanding[k][t] + OUT_W'(up) - OUT_W'(fin_down)
-              - OUT_W'(ns_down) - OUT_W'(drop_down);
+        logic waits;
+        waits = 1'b0;
+        for (int p = 0; p < PEND_DEPTH; p++) begin
+          if (queued[k][p] && (queued_frame[k][p] == next_done[k])) begin
+            waits = 1'b1;
+          end
         end
+        for (int i = 0; i < 2; i++) begin
+          if (flight_valid[i] && (32'(flight_stream[i]) == k)
+              && (flight_frame[i] == next_done[k])) begin
+            waits = 1'b1;
+          end
+        end
+        frame_waits[k] <= waits;
       end
     end
   end
@@ -106,7 +110,9 @@ module bs_match_frames
       pending_done <= '0;
       next_done    <= '0;
       can_take     <= '0;
+      took         <= '0;
     end else begin
+      took <= take;
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic [FTAG_W-1:0] tag;
         tag = next_done[k][FTAG_W-1:0];
@@ -118,7 +124,9 @@ module bs_match_frames
         if (take[k]) begin
           next_done[k] <= next_done[k] + 1'b1;
         end
-        can_take[k] <= !take[k] && (pending_done[k][tag] != '0) && (outstanding[k][tag] == '0);
+
+        // frame_waits lags next_done by a cycle, so a take also blocks the cycle after it
+        can_take[k] <= !take[k] && !took[k] && (pending_done[k][tag] != '0) && !frame_waits[k];
       end
     end
   end
@@ -219,8 +227,9 @@ module bs_match_frames
 
         // The newest frame is forgotten with its region. Frame numbers wrap, so a newest
         // frame kept for more than 32,768 frames would make newer frames look older.
-        if (newest_valid[k] && release_valid && (32'(release_stream) == k)
-            && frame_older(newest_frame[k], release_frame)) begin
+        if (newest_valid[k] && release_valid && (32'(release_stream) == k) && frame_older(
+                newest_frame[k], release_frame
+            )) begin
           newest_valid[k] <= 1'b0;
         end
         if (rsv_valid && rsv_take && (32'(rsv_stream) == k)) begin

@@ -46,9 +46,9 @@ module bs_match_insert
     output logic                                         ns_valid,
     output logic    [   STREAM_W-1:0]                    ns_stream,
     output logic    [FRAME_NUM_W-1:0]                    ns_frame,
-    output logic                                         fin_valid,
-    output logic    [   STREAM_W-1:0]                    fin_stream,
-    output logic    [     FTAG_W-1:0]                    fin_tag,
+    output logic    [            1:0]                    flight_valid,
+    output logic    [            1:0][     STREAM_W-1:0] flight_stream,
+    output logic    [            1:0][  FRAME_NUM_W-1:0] flight_frame,
 
     // Query order
     input  logic [NUM_STREAMS-1:0]      order_room,
@@ -92,13 +92,13 @@ module bs_match_insert
 
   // Inserts in progress: one reading its words, one waiting for its head and write
   typedef struct packed {
-    logic [STREAM_W-1:0]   stream;
-    logic [MREGION_W-1:0]  region;
-    logic [MSLOT_W-1:0]    slot;
-    logic [RING_IDX_W-1:0] ring_idx;
-    logic [FTAG_W-1:0]     tag;
-    logic                  bank;
-    logic [ER_ADDR_W-1:0]  entry_addr;
+    logic [STREAM_W-1:0]    stream;
+    logic [MREGION_W-1:0]   region;
+    logic [MSLOT_W-1:0]     slot;
+    logic [RING_IDX_W-1:0]  ring_idx;
+    logic [FRAME_NUM_W-1:0] frame_num;
+    logic                   bank;
+    logic [ER_ADDR_W-1:0]   entry_addr;
   } ins_ctx_t;
 
   ins_ctx_t                                      rd_ctx;
@@ -247,7 +247,7 @@ module bs_match_insert
       rd_ctx.slot <= target_slot[pick_stream];
       rd_place <= head[pick_stream].place;
       rd_ctx.ring_idx <= head[pick_stream].ring_idx;
-      rd_ctx.tag <= head[pick_stream].frame_num[FTAG_W-1:0];
+      rd_ctx.frame_num <= head[pick_stream].frame_num;
       rd_ctx.bank <= head[pick_stream].epoch[0];
       rd_ctx.entry_addr <= target_addr[pick_stream];
     end
@@ -409,13 +409,17 @@ module bs_match_insert
 
   // Insert finished: the query goes into the order
   always_comb begin
-    push_valid = write_now;
+    push_valid  = write_now;
     push_stream = wr_ctx.stream;
     push_region = wr_ctx.region;
-    push_slot = wr_ctx.slot;
-    fin_valid = write_now;
-    fin_stream = wr_ctx.stream;
-    fin_tag = wr_ctx.tag;
+    push_slot   = wr_ctx.slot;
+  end
+
+  // Records between their pop and their head write
+  always_comb begin
+    flight_valid  = {wr_busy, rd_busy};
+    flight_stream = {wr_ctx.stream, rd_ctx.stream};
+    flight_frame  = {wr_ctx.frame_num, rd_ctx.frame_num};
   end
 
 endmodule

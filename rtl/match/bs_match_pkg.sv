@@ -107,10 +107,10 @@ package bs_match_pkg;
     logic [ORDER_DATA_W-1:0] data;
   } order_elem_t;
 
-  // Per stream and frame tag: committed records not through the insert stage, and frame
-  // dones not yet taken
-  localparam int TAG_OUTSTANDING_W = PEND_PLACE_W + 2;
-  localparam int DONE_PENDING_W = 6;
+  // Frame dones not yet taken, per stream and frame tag. A write stall can hold the done of
+  // one frame while the dones of frames with the other tags keep arriving, so the count
+  // covers every frame number.
+  localparam int DONE_PENDING_W = FRAME_NUM_W - FTAG_W;
 
   // Order places kept back for done markers, so that a marker always finds a place
   localparam int MARKER_RESERVE = 4;

@@ -21,17 +21,17 @@ module bs_match_sva
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Tap as registered by the capture, and entries
-    input logic                              beat_valid,
-    input logic            [   STREAM_W-1:0] beat_stream,
-    input logic            [     BEAT_W-1:0] beat,
-    input logic            [NUM_STREAMS-1:0] commit,
-    input logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] commit_idx,
-    input logic            [NUM_STREAMS-1:0] discard,
-    input logic            [NUM_STREAMS-1:0] ended,
-    input logic                              entry_valid,
-    input logic                              entry_ready,
-    input logic            [   STREAM_W-1:0] entry_stream,
-    input bs_match_entry_t                   entry,
+    input logic                                              beat_valid,
+    input logic            [   STREAM_W-1:0]                 beat_stream,
+    input logic            [     BEAT_W-1:0]                 beat,
+    input logic            [NUM_STREAMS-1:0]                 commit,
+    input logic            [NUM_STREAMS-1:0][RING_IDX_W-1:0] commit_idx,
+    input logic            [NUM_STREAMS-1:0]                 discard,
+    input logic            [NUM_STREAMS-1:0]                 ended,
+    input logic                                              entry_valid,
+    input logic                                              entry_ready,
+    input logic            [   STREAM_W-1:0]                 entry_stream,
+    input bs_match_entry_t                                   entry,
 
     // Capture
     input logic                              take_place,
@@ -46,12 +46,17 @@ module bs_match_sva
     input logic [NUM_STREAMS-1:0]            full_hit,
 
     // Regions and dones
-    input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0]                        regions,
-    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                        next_done,
-    input logic    [NUM_STREAMS-1:0][              3:0][TAG_OUTSTANDING_W-1:0] outstanding,
-    input logic    [NUM_STREAMS-1:0][              3:0][   DONE_PENDING_W-1:0] pending_done,
-    input logic                                                                marker_valid,
-    input logic                                                                marker_ack,
+    input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0]                     regions,
+    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                     next_done,
+    input logic    [NUM_STREAMS-1:0][              3:0][DONE_PENDING_W-1:0] pending_done,
+    input logic    [NUM_STREAMS-1:0]                                        done_take,
+    input logic    [NUM_STREAMS-1:0][   PEND_DEPTH-1:0]                     queued,
+    input logic    [NUM_STREAMS-1:0][   PEND_DEPTH-1:0][   FRAME_NUM_W-1:0] queued_frame,
+    input logic    [            1:0]                                        flight_valid,
+    input logic    [            1:0][     STREAM_W-1:0]                     flight_stream,
+    input logic    [            1:0][  FRAME_NUM_W-1:0]                     flight_frame,
+    input logic                                                             marker_valid,
+    input logic                                                             marker_ack,
 
     // Order
     input logic [NUM_STREAMS-1:0][QCOUNT_W-1:0] order_count,
@@ -151,9 +156,9 @@ module bs_match_sva
   // Entries in ring order. Each entry names a committed record of its stream that comes
   // after the record of the stream's previous entry. Ring indices wrap at 2N and restart at
   // a ring switch, so the order is kept as the list of commits instead of by value.
-  logic          entry_hs;
-  int unsigned   commit_list[MAX_STREAMS][$];
-  logic          entry_in_order;
+  logic        entry_hs;
+  int unsigned commit_list    [MAX_STREAMS][$];
+  logic        entry_in_order;
 
   assign entry_hs = entry_valid && entry_ready;
 
@@ -299,13 +304,28 @@ module bs_match_sva
         order_write && 32'(order_write_stream) == k |-> 32'(order_count[k]) < QDEPTH);
   end
 
-  // Per-tag counts of the frames module
+  // A frame done is taken only once every committed record of its frame has been inserted
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_done_take
+    logic frame_queued;
+    always_comb begin
+      frame_queued = 1'b0;
+      for (int p = 0; p < PEND_DEPTH; p++) begin
+        if (queued[k][p] && queued_frame[k][p] == next_done[k]) frame_queued = 1'b1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (flight_valid[i] && 32'(flight_stream[i]) == k && flight_frame[i] == next_done[k]) begin
+          frame_queued = 1'b1;
+        end
+      end
+    end
+
+    a_done_after_inserts :
+    assert property (@(posedge clk) disable iff (!rst_n) done_take[k] |-> !frame_queued);
+  end
+
+  // Frame dones waiting per tag
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_tags
     for (genvar t = 0; t < 4; t++) begin : g_tag
-      a_outstanding_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          32'(outstanding[k][t]) <= PEND_DEPTH + 2);
-
       a_pending_done_range :
       assert property (@(posedge clk) disable iff (!rst_n) pending_done[k][t] != '1);
     end

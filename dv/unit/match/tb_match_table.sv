@@ -341,7 +341,7 @@ module tb_match_table
         end
       end
       // Last head write of a frame, its done taken, the start of a query of the next frame
-      if (dut.fin_valid) last_fin[int'(dut.fin_stream)] = cycle;
+      if (dut.push_valid) last_fin[int'(dut.push_stream)] = cycle;
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (dut.u_frames.take[k]) begin
           taken_frame[k] = int'(dut.u_frames.next_done[k]);
