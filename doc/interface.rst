@@ -685,10 +685,15 @@ which has no entries, so that there ``MATCH_DONE`` follows ``FRAME_DONE``. A han
 finds every entry of the frames done so far.
 
 The switch to new output settings waits for the matcher: it happens only once every
-record of the older settings that the matcher took has its entry written or dropped. The
-compare engine needs at most ``VISIT_MAX`` + 16 cycles per query, so after the last
-record of the old settings the switch waits at most that many cycles for each query then
-waiting in the block, plus the write of the last entry.
+record of the older settings that the matcher took has its entry written or dropped. That
+wait has no bound in cycles, because every entry is a write that the interconnect may
+stall for as long as it likes, and a stalled entry holds back the entries behind it. The
+block bounds only its own part. The compare engine needs at most ``VISIT_MAX`` + 16
+cycles per query, so once the last record of the older settings has committed and the
+frame done of the frame before it has arrived, and while entries are accepted as soon as
+they are offered, the last entry of the older settings is handed to the writer within that
+many cycles for each query then waiting in the block. The switch follows the response or
+the drop of that entry.
 
 Match entry layout
 ^^^^^^^^^^^^^^^^^^

@@ -189,7 +189,10 @@ Matching:
   that fills while a frame waits for its region, and a record of a frame older than the
   newest stored frame that holds no region. Both are counted in
   ``STAT_MATCH_NOT_STORED``, and only ``match_table_overload`` and
-  ``match_table_overload_halt`` run them.
+  ``match_table_overload_halt`` run them. A long write stall can fill the queue in this
+  way within the ingress contract, when it lets the records of several frames commit
+  back to back and one of those frames waits for its region. ``match_stall`` commits at
+  most ten such records a stream and stays below the queue's 16 places.
 - A keypoint removed from a full pending queue marks its frame cut only when that frame
   already holds a region. A frame whose first records are removed while it waits for its
   region takes the region later with the cut flag clear, so the entries of the next frame
@@ -199,15 +202,6 @@ Matching:
   ``match_table_overload_halt`` stream 2 loses 15 records of frame 3 before that frame
   takes its region, but its next frame stores nothing, so no entry shows the missing flag,
   and that test does not check flags.
-- A frame done is taken once every committed record of its frame tag has been inserted,
-  and dones are taken in frame order, so records of frame n + 4 in the pending queue delay
-  the done of frame n. If those records wait for a region, the delay never ends, because
-  only the done of frame n or a later one can release a region, and matching of the stream
-  stops until reset. Within the ingress contract no record waits for the head clears after
-  reset, and frame n + 4 starts at least 8,448 cycles after frame n (Matcher, Load
-  contract). The unit testbench, whose records do not follow the ingress contract, holds
-  the records of frame f back until it can tell that the done of frame f - 4 has been
-  taken. Without that rule ``match_reset`` hangs in this way after its reset.
 - After reset the heads of a stream's regions are cleared one region after the other. At
   full size region 2 is free by cycle 6,563 at the latest, and within the ingress
   contract the first record of the frame that takes it reaches the matcher at cycle 7,043
@@ -227,8 +221,7 @@ Matching:
   waits in the pending queue with the records behind it. Whether, within the ingress
   contract, such a wait can fill the queue's 16 places (for example when a write stall
   lets the two records commit close together and the engines keep delivering), so that a
-  committed keypoint is counted as not stored, or can last until records of frame n + 3
-  hold the done of frame n - 1, has not been worked out.
+  committed keypoint is counted as not stored, has not been worked out.
 - A done marker leaves a stream's query order only when the compare engine holds no query
   of any stream (Matcher, Query order). While other streams keep the engine busy, the
   marker waits, and so do the queries behind it and the release of a region. Neither
@@ -239,15 +232,14 @@ Matching:
   records were not stored. The table testbench now sends a record of frame f only once
   the marker of frame f - 2 has left, which it reads inside the unit, so its paced tests
   no longer run into this.
-- The matcher specification does not say how many frame dones of a stream can wait for
-  their inserts, but the unit's checker bounds them (``a_pending_done_range``). It fired
-  in ``match_wrap`` with seeds 5, 26, 28, 34 and 1000, where the dones of empty frames
-  come every 4 to 12 cycles. With seed 1000 the records of frame 3 waited about 4,000
-  cycles for their region's clear after reset, and some 500 dones came in that time.
-  Within the ingress contract at most two frames end in that time. The unit testbench now holds the done of frame f until the unit has taken
-  the done of frame f - 4. No test therefore gives the matcher a done of frame f + 4 while
-  the done of frame f waits, which the ledger can do after a long write stall (Scheduler,
-  Ledger).
+- The unit testbench holds the done of frame f until the unit has taken the done of frame
+  f - 4, because its frames are far shorter than the ingress contract allows. In
+  ``match_wrap`` the dones of empty frames come every 4 to 12 cycles, and with seed 1000
+  the records of frame 3 waited about 4,000 cycles for their region's clear after reset.
+  No unit test therefore gives the matcher a done of frame f + 4 while the done of frame
+  f waits, which the ledger can do after a long write stall (Scheduler, Ledger). The
+  count of waiting dones is wide enough for every frame number (Matcher, Insert
+  pipeline), and ``a_pending_done_range`` checks it.
 
 Layout:
 
@@ -370,7 +362,10 @@ Store and dispatch:
   write stall across four 32-line frames shares its count with a later frame, and the
   two frames report done together. ``top_ledger_stall`` holds ``wready`` low for six
   frame times over nine 32-line frames and passes. The testbench's own ledger counts by
-  frame number.
+  frame number. Up to six frame ends can wait on one tag, so a record held for more than
+  about 24 frame times of its stream overflows that count, ``bs_sched_sva`` fires, and a
+  later frame done would be lost. AXI4 puts no bound on a write stall, so this is a limit
+  of the block that no test reaches.
 
 Engines and writer:
 

@@ -576,6 +576,10 @@ the last entry exceeds the sum of visits + 16 over the entries after the first.
        only in the buckets between those of the first run (M3)
    * - ``match_wrap``
      - Frames with records, 65,529 empty frames, then frames across the frame number wrap
+   * - ``match_stall``
+     - The records of frames 2 to 6 committed back to back ahead of their dones, as after
+       a long write stall, so that records of frame n + 4 wait while the done of frame n
+       is due
    * - ``match_clear_time``
      - Reset with no traffic. Region r of every stream must be free within r + 1 head
        clears of ``2^(BX_W + BY_W)`` cycles and one cycle each, and the test prints when

@@ -215,12 +215,12 @@ after the frames' first lines. The frames that took regions 1 and 2 committed th
 first records at cycles 5,499 and 7,667, which is 1,242 and 1,104 cycles after the
 latest free times in the table.
 
-Because a frame done waits for every committed record of its frame tag (the frame number
-modulo 4, see Insert pipeline), records of frame n + 4 must not be committed while a
-committed record of frame n or older still waits for its insert. Otherwise the done of
-frame n waits for those records, and when they wait for a region that is still held, only
-that done or a later one could release it, so the stream stops until the next reset.
-Frame n + 4 starts at least 8,448 cycles after frame n.
+A write stall can hold the records of several frames in the writer and then let them
+commit back to back, ahead of the frame dones of their frames. For example, the records of
+frames 2 to 6 commit in turn, and the records of frame 4 wait for the region of frame 1,
+which the done marker of frame 2 releases. The done of frame 2 waits only for the
+committed records of frame 2 itself (Insert pipeline), so the records of frames 3 to 6
+never hold it, and the stream goes on however long the stall was.
 
 Timing and throughput
 ---------------------
@@ -265,9 +265,13 @@ the middle of the nine.
 The output settings of a stream switch (``out_epoch`` of the scheduler's ledger) only
 when the matcher holds no record of the stream that it took and that has not yet ended
 (``match_busy[k]`` low). A record ends when its entry is written or dropped by the
-writer, when it is not stored, or when it is discarded. The switch therefore waits, after
-the old settings' last record is committed, for at most the queries then waiting in every
-stream times ``VISIT_MAX`` + 16 cycles, plus the write of the last entry.
+writer, when it is not stored, or when it is discarded. ``match_busy[k]`` falls two
+cycles after the ``ended`` pulse of the stream's last entry. The switch cannot be bounded
+in cycles from the last commit, because the entries wait for the writer, which waits for
+the interconnect, and the four-place entry FIFO then stops the compare engine. With the
+writer taking every entry as it is offered, and the frame done of the previous frame
+arrived, the last entry is handed over within ``VISIT_MAX`` + 16 cycles for each query
+then waiting in every stream.
 
 Structure
 ---------
@@ -284,7 +288,7 @@ Structure
      - Widths, table words, queue elements and the query descriptor
    * - ``bs_match_capture``
      - int8 reduction of the W beats, the pending queue in one RAM, commit and discard
-       marks, the full-queue rule, per-tag commit counts, ``match_busy``
+       marks, the full-queue rule, the committed places, ``match_busy``
    * - ``bs_match_frames``
      - Regions per stream (frame, epoch, stored count, cut, state), region take and
        release, head clearing after reset and at release, frame done processing
@@ -356,11 +360,23 @@ has gone out. Its own head read then comes at least two cycles after the earlier
 write, so two inserts into one bucket never overlap, and the stage starts an insert every
 nine cycles when the compare engine leaves the head port free.
 
-A frame done is taken by the frames module once every committed record of that frame tag
-has passed the insert stage, and it pushes a done marker into the stream's query order
-behind the frame's queries. The dones of a stream are taken in frame order. The ledger
-can report frame n + 1 before frame n when their tags differ (a record of frame n held
-long in the writer), and the done of frame n + 1 then waits for that of frame n.
+A frame done is taken by the frames module once no committed record with that frame
+number waits in the pending queue or in the insert stage, and it pushes a done marker into
+the stream's query order behind the frame's queries. Committed records of later frames
+do not hold it, whatever their frame tag. Each place of the pending queue has a flag that
+is set at the record's commit and cleared at its pop, and the frames module compares the
+frame numbers of the flagged places and of the two inserts under way with the frame next
+to be done. That compare is registered, so the done is taken at the earliest three cycles
+after the last head write of its frame, and a stream takes at most one done every three
+cycles.
+
+The dones of a stream are taken in frame order. The ledger can report frame n + 1 before
+frame n when their tags differ (a record of frame n held long in the writer), and the done
+of frame n + 1 then waits for that of frame n. Frames four apart share a tag, and the
+ledger reports the done of frame n + 4 no earlier than that of frame n (Scheduler,
+Ledger), so a count of the dones that arrived per tag tells which frames are done. The
+count has 14 bits, enough for every frame number, because a write stall can hold the done
+of one frame while the dones of the frames with other tags keep arriving.
 
 Query order
 ^^^^^^^^^^^
