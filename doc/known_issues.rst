@@ -61,7 +61,8 @@ Missed targets and missing features
        ``525495e``, before ``bs_ram_1r1w_late`` gave the macro arrays of the entry, head
        and order RAMs ``ADDR_REG`` and one more level (``u_ram``) in their instance
        paths, and have not been run again. ``tb_match_gate`` passes on the synthesis
-       of the current matcher. ``make gate-top``
+       of the matcher from before frame dones were taken by frame number, and no matcher
+       netlist has been made since. ``make gate-top``
        passes on the layout build with the matcher synthesized at ``525495e`` (898,935
        cells), which predates those RAMs and the fix in ``bs_match_frames``, and the
        layout build has not been synthesized again since (Implementation, Top-level
