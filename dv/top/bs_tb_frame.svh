@@ -233,6 +233,24 @@ class bs_tb_frame;
     return frame;
   endfunction
 
+  // Dots of random brightness three pixels apart in the left half and five apart in the right
+  // half, one in ten left out. Nearly all maxima lie at the two scales of the first octave,
+  // about one per 25 pixels, which random blobs do not reach.
+  static function bs_tb_frame dot_texture(int width, int height);
+    bs_tb_frame frame = new(width, height, "dot_texture");
+    frame.fill(50.0);
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        int pitch = (x < width / 2) ? 3 : 5;
+        if (y % pitch == 0 && x % pitch == 0 && $urandom_range(9) != 0)
+          frame.level[y*width+x] = real'($urandom_range(220, 120));
+      end
+    end
+    frame.add_noise(4.0);
+    frame.finish();
+    return frame;
+  endfunction
+
   // Texture in the top-left quarter only, flat elsewhere
   static function bs_tb_frame corner_texture(int width, int height);
     bs_tb_frame frame = new(width, height, "corner");

@@ -29,6 +29,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_random": test_random(env);
     "top_perf": test_perf(env);
     "top_share": test_share(env);
+    "top_share_small": test_share_small(env);
     "top_cut_frames": test_cut_frames(env);
     "top_limits": test_limits(env);
     "top_cover": test_cover(env);
