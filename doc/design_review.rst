@@ -123,9 +123,10 @@ named here that does not pass yet is listed in the known issues.
    * - R16
      - At W = 64 and s0 = 2 the deadline slack is mostly used by the service time.
      - Minor
-     - The line period sets the bound. Share and utilization targets are measured at
-       320 pixels or wider, and 64-pixel tests set a realistic line period.
-     - ``top_share``
+     - The line period sets the bound, and 64-pixel tests set a realistic line period.
+       The utilization target is measured on 320-pixel frames and on 128- and 64-pixel
+       frames, where it is missed (Known issues).
+     - ``top_share``, ``top_share_small``
    * - S1
      - Stream 2 is re-armed with the consumer at 500 and the producer at 540. The switch
        of output settings zeroes both indices, so 40 records look consumed, and a late

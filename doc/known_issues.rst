@@ -26,6 +26,10 @@ Failing tests
        be taken after the move, where Interface, Requests that meet, says it is dropped.
        The match ring's epoch follows the same rule. The interface has to change (a ring
        epoch that advances only when the ring moves, or a wider one) before the block can.
+   * - ``top_share_small_high_octave1``
+     - Pool utilization is 0.837 on the one-octave build, below the target of 0.90, with
+       the overloaded stream at weight 3 on small frames (Missed targets, Pool
+       utilization on small frames).
 
 Missed targets and missing features
 -----------------------------------
@@ -49,6 +53,28 @@ Missed targets and missing features
        46 stayed within 0.02, at precisions of 0.11 to 0.34. Agreement of the int8 and
        int16 best matches held on all six (0.9925 at the lowest). No test of the suite
        runs a grating sequence.
+   * - Pool utilization on small frames
+     - With one stream overloaded, weights 3, 1, 2 and 2, the overloaded stream on 128 x
+       64 frames with its points at cell sizes 2 and 3 and the others on 64 x 64 frames
+       offered 0.60 of their shares, all at a line period of 248 cycles, utilization is
+       below 0.90 in most runs. On the default build it was 0.853 to 0.926 at weight 3
+       (3.88 to 4.33 shares offered, 3 of 13 seeds at 0.90 or more) and 0.871 to 0.914
+       at weight 1 (5.03 to 5.08 shares, 6 of 13), and on the one-octave build 0.793 to
+       0.848 at weight 3 (3.93 to 4.42 shares, none of 13). The seeds of
+       ``top_share_small_high`` and ``top_share_small_low`` give 0.925 and 0.907, so
+       those tests pass. The figures of every seed are in Top-level test plan, Features
+       and tests. The streams within their shares lost no point in any run. The
+       overloaded stream can hold at most two engines, because a claim on a stream and
+       scale is exclusive (Dispatch specification, Bounded wait) and its points lie at
+       two scales. The third engine then runs only the points of the other streams,
+       which at 60 % of their shares fill 1.1 engines on average at weight 3 and 1.6 at
+       weight 1 but arrive in bursts at the top of each band of cells, so it idles
+       between bursts. On the one-octave build, whose overloaded stream has no point at
+       another scale, the least busy engine of a run was at 0.57 to 0.78. On the default
+       build about one point in 15 of the overloaded stream lies at cell size 5 at
+       weight 3, which gives it a third claim now and then. The claim follows from the
+       single read port of a store, so the scheduler cannot give the third engine to the
+       overloaded stream.
    * - Layout and gate level of release 1.1
      - Two layout runs of ``bs_match`` do not finish, its glue run and its entry RAM run
        (54 macros). Both stop in detailed routing for lack of memory, at 9.5 GB and at
@@ -478,10 +504,10 @@ Testbench:
   table, each applied to a copy, ``tb_sched_pool_gate`` catches all six: rows 37 and 38
   by a predicted dispatch or drop, 7, 54 and 55 by the bound checker, and 31 by the
   check after reset. The mutation table names the unit tests that catch each row.
-- At weight 3 the overloaded stream of ``top_share_high`` is offered 2.36 shares, not
+- At weight 3 the overloaded stream of ``top_share_high`` is offered 2.35 shares, not
   five, because the texture yields about one candidate per 150 pixels and no legal line
-  period delivers more with 320-pixel rows. ``top_share_low`` offers 5.38 shares at
-  weight 1.
+  period delivers more with 320-pixel rows. ``top_share_low`` offers 5.09 shares at
+  weight 1. The small-frame tests offer 3.88 and 5.08 shares.
 - Verilator 5.052 can apply two nonblocking assignments that one process makes to one
   variable in one time step in the wrong order. A small module shows it where a loop's
   body ends with an increment after ``@(posedge clk)`` and the next pass starts with a

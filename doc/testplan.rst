@@ -333,11 +333,18 @@ reach the block whole.
    * - 214 cycles per descriptor across the pool, four streams saturated, B latency 300
      - ``top_perf_pool``
      - Record interval at most 214 cycles
-   * - One stream at five times its weighted share, the others up to their shares, weights
-       3, 1, 2 and 2, the overloaded stream at the highest and at the lowest weight
+   * - One stream overloaded on 320 x 128 frames, the others offered their full shares,
+       weights 3, 1, 2 and 2. The overloaded stream is offered 2.35 shares at weight 3,
+       all that its texture gives, and 5.09 shares at weight 1
      - ``top_share_high``, ``top_share_low``
      - No drop and no queue-full rejection on the other streams, pool utilization at
        least 0.90
+   * - The same on small frames: the overloaded stream on 128 x 64 frames with its points
+       at cell sizes 2 and 3, offered 3.88 shares at weight 3 and 5.08 at weight 1, the
+       others on 64 x 64 frames offered 0.60 of their shares, every stream at a line period
+       of 248 cycles. Also on the one-octave build at weight 3
+     - ``top_share_small_high``, ``top_share_small_low``, ``top_share_small_high_octave1``
+     - As above. The one-octave test fails (Known issues)
    * - Frames cut by an early ``tuser`` or a short line while points near the cut are
        queued, the next frame right behind
      - ``top_cut_frames``
@@ -644,6 +651,59 @@ do not cap its offer, and ``MAX_PTS`` of five shares. It must lose points
 the shares it was actually offered. Utilization is the mean over the engines of the change
 of ``ENG_BUSY`` over the change of ``CYCLES``, read when the streams within their shares
 start their second frame and when they have sent their last line.
+
+The small-frame share tests load the pool as a stream of many small features would. All
+four streams send four frames of a dot texture, with dots three pixels apart in the left
+half and five apart in the right half, so that nearly all maxima lie at cell sizes 2 and
+3. Random blobs give only about 35 maxima on a 128 x 64 frame, three shares at weight 1.
+Every stream has the line period 248, at which the four streams load the detector to 0.9,
+and 16 line periods between frames, so a frame time is 19,840 cycles and a share at weight
+1 is 11.6 points per frame. The streams within their shares are 64 x 64 with a grid of
+2 x 2 cells and ``MAX_PTS`` of 60 % of their share. The overloaded stream is 128 x 64 with
+four bands of cells and ``MAX_PTS`` of five shares. At weight 3 its bands cap it below five
+shares. Utilization is read over two frame times, from 1.5 frame times after the first
+frames start. The streams within their shares must lose no point, and utilization must
+be at least 0.90.
+
+We ran the tests on 12 more seeds each. The streams within their shares were offered 0.60
+of their shares and lost no point in any run. Utilization met the target in 2 of 12 runs
+at weight 3 and in 5 of 12 at weight 1, and in none on the one-octave build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Seed
+     - Shares offered to the overloaded stream
+     - Utilization
+   * - Default build, weight 3 (``top_share_small_high``)
+     - 205
+     - 3.88
+     - 0.925
+   * - Default build, weight 3
+     - 1 to 12
+     - 3.95 to 4.33
+     - 0.876, 0.907, 0.866, 0.926, 0.870, 0.887, 0.878, 0.887, 0.853, 0.875, 0.870, 0.883
+   * - Default build, weight 1 (``top_share_small_low``)
+     - 206
+     - 5.08
+     - 0.907
+   * - Default build, weight 1
+     - 1 to 12
+     - 5.03 to 5.08
+     - 0.902, 0.901, 0.914, 0.883, 0.902, 0.875, 0.880, 0.871, 0.877, 0.905, 0.895, 0.887
+   * - One octave, weight 3 (``top_share_small_high_octave1``)
+     - 207
+     - 3.93
+     - 0.837
+   * - One octave, weight 3
+     - 1 to 12
+     - 3.95 to 4.42
+     - 0.831, 0.848, 0.813, 0.824, 0.837, 0.816, 0.793, 0.837, 0.820, 0.841, 0.811, 0.815
+
+The seeds of the suite were chosen before these runs. A seed other than those of the suite
+runs with ``+seed=N`` on the binary of the build, as in ``build/tests/tb_default_top/sim
++test=top_share_small +seed=N +overload=0``.
 
 The limit tests give each of the four streams the line period ``4 * ROW_CYCLES(W)``, so
 that the streams together load the detector to exactly its stated capacity, raised only

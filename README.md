@@ -147,7 +147,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Cycles per oriented descriptor, one engine, steady state | at most 640 | 581 | `make test`, `engine_ori_interval` | `a6a5848` |
 | The same at the top level, B latency 300 | at most 640 | 580.6 | `make test`, `top_perf_engine` | `31371f6` |
 | Cycles per record across the pool, four streams saturated | at most 214 | 193.5 | `make test`, `top_perf_pool` | `cb65544` |
-| Pool utilization with one stream overloaded, weights 3, 1, 2, 2 | at least 0.90, no drop within the shares | 0.998 (overloaded at weight 3), 0.982 (at weight 1), no drop within the shares | `make test`, `top_share_high`, `top_share_low` | `a6a5848` |
+| Pool utilization with one stream overloaded, weights 3, 1, 2, 2 | at least 0.90, no drop within the shares | Missed on small frames. On 320 x 128 frames with the other streams offered their full shares, 0.993 with the overloaded stream at weight 3 offered 2.35 shares and 0.985 at weight 1 offered 5.09 shares. On 128 x 64 and 64 x 64 frames with the others offered 0.60 of their shares, 0.925 at weight 3 (3.88 shares) and 0.907 at weight 1 (5.08 shares) at the seeds of the suite, 0.853 to 0.926 and 0.871 to 0.914 over 12 other seeds, and 0.793 to 0.848 at weight 3 on the one-octave build. No drop within the shares in any run (Known issues) | `make test`, `top_share_high`, `top_share_low`, `top_share_small_high`, `top_share_small_low`, `top_share_small_high_octave1` | `03a5712` |
 | Matched points within 0.1 pixel of the float model, model | 0.99 | 0.9992 to 1.0000 on 1,144 to 6,142 points per set | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
 | Descriptor components within 2 LSB of the float model, model | 0.99 | 0.9916 to 1.0000 | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
 | Matching recall against the float model at equal precision | within 0.03 | 0.000 to 0.014 on 549 to 799 correspondences per set | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
