@@ -42,7 +42,7 @@ module bs_sched_ledger
   // Frames four apart share a tag, so a tag can have more than one frame waiting for its
   // count to reach 0 when records are held back for a long time. Each waiting end of frame
   // is counted, and each is reported once the shared count is 0.
-  localparam int PEND_W = 3;
+  localparam int PEND_W = LEDGER_PEND_W;
 
   logic [NUM_STREAMS-1:0][NUM_TAGS-1:0][PEND_W-1:0] eof_pending;
   logic [NUM_STREAMS-1:0][EPOCH_W-1:0] newest_epoch;

@@ -29,6 +29,10 @@ package bs_sched_pkg;
 
   // Ledger counts per stream and frame tag or epoch
   localparam int LEDGER_W = 10;
+  // Ends of frame waiting on one frame tag. A write stall of any length stacks up the ends
+  // of every fourth frame behind a held record, so this is sized like a frame number
+  // (16 bits over four tags) rather than by the frame rate.
+  localparam int LEDGER_PEND_W = 14;
   localparam int PTS_IN_FLIGHT_W = 6;
 
   typedef logic [INC_W-1:0] inc_table_t[256];

@@ -45,7 +45,7 @@ module bs_sched_sva
     input logic        [ NUM_STREAMS-1:0][             INC_W-1:0]               vt_inc,
     input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_W-1:0] frame_count,
     input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count,
-    input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][         2:0] eof_pending,
+    input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][LEDGER_PEND_W-1:0] eof_pending,
     input logic        [ NUM_STREAMS-1:0]                                       match_busy,
     input logic        [ NUM_STREAMS-1:0][           EPOCH_W-1:0]               out_epoch
 );
