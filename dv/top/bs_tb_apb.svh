@@ -6,6 +6,8 @@ class bs_tb_apb;
   semaphore lock;
   int timeout = 1000;
   int transfers;
+  // sys.cycle just before the rising edge that ends the last access phase
+  longint unsigned access_cycle;
 
   function new(virtual bs_tb_apb_if vif, virtual bs_tb_sys_if sys);
     this.vif = vif;
@@ -27,8 +29,23 @@ class bs_tb_apb;
   // Setup phase at the next negedge, or at this one when the caller already stands on it
   task transfer(bit write, int addr, logic [31:0] wdata, logic [3:0] strobe,
                 output logic [31:0] rdata, output bit slverr, input bit aligned = 1'b0);
-    int waited = 0;
     lock.get(1);
+    drive(write, addr, wdata, strobe, rdata, slverr, aligned);
+    lock.put(1);
+  endtask
+
+  // Back-to-back transfers for a caller that holds the lock. A transfer returns at the
+  // negedge after its access phase, so gap 0 puts the next setup phase in the cycle right
+  // after that access phase.
+  task transfer_held(bit write, int addr, logic [31:0] wdata, int gap,
+                     output logic [31:0] rdata, output bit slverr);
+    repeat (gap) @(negedge vif.clk);
+    drive(write, addr, wdata, 4'hF, rdata, slverr, 1'b1);
+  endtask
+
+  task drive(bit write, int addr, logic [31:0] wdata, logic [3:0] strobe,
+             output logic [31:0] rdata, output bit slverr, input bit aligned);
+    int waited = 0;
     if (!aligned) @(negedge vif.clk);
     vif.psel = 1'b1;
     vif.penable = 1'b0;
@@ -50,10 +67,10 @@ class bs_tb_apb;
     slverr = vif.pslverr;
     if ($isunknown(slverr) || (!write && $isunknown(rdata)))
       bs_tb_log::error($sformatf("APB unknown response at %h", addr));
+    access_cycle = sys.cycle;
     @(negedge vif.clk);
     idle();
     transfers++;
-    lock.put(1);
   endtask
 endclass
 

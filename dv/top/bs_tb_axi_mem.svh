@@ -35,6 +35,13 @@ class bs_tb_axi_mem;
   int error_skip[4];
   // Only bursts at or above this address of an ID are answered with an error
   longint unsigned error_from[4];
+  // Stall window: from stall_from up to stall_until the chosen channels are held, awready
+  // and wready low or no new bvalid
+  longint unsigned stall_from;
+  longint unsigned stall_until;
+  bit stall_aw;
+  bit stall_w;
+  bit stall_b;
 
   // State
   bs_tb_axi_burst aw_queue[$];
@@ -93,6 +100,18 @@ class bs_tb_axi_mem;
     error_count[id] = count;
   endfunction
 
+  function void stall(longint unsigned cycles, bit aw, bit w, bit b);
+    stall_from = sys.cycle;
+    stall_until = sys.cycle + cycles;
+    stall_aw = aw;
+    stall_w = w;
+    stall_b = b;
+  endfunction
+
+  function bit stalled();
+    return sys.cycle >= stall_from && sys.cycle < stall_until;
+  endfunction
+
   function bit quiet();
     return aw_queue.size() == 0 && w_data.size() == 0 && b_queue.size() == 0;
   endfunction
@@ -123,11 +142,12 @@ class bs_tb_axi_mem;
 
   function void drive();
     bit blocked[4];
-    vif.awready = ($urandom_range(99) < aw_ready_pct);
-    vif.wready  = ($urandom_range(99) < w_ready_pct);
+    vif.awready = ($urandom_range(99) < aw_ready_pct) && !(stall_aw && stalled());
+    vif.wready  = ($urandom_range(99) < w_ready_pct) && !(stall_w && stalled());
     if (b_taken || vif.bvalid !== 1'b1) begin
       b_taken = 1'b0;
       vif.bvalid = 1'b0;
+      if (stall_b && stalled()) return;
       // Oldest ready response of each ID, in order within the ID
       for (int i = 0; i < b_queue.size(); i++) begin
         bs_tb_axi_burst burst = b_queue[i];

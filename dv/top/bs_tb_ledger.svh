@@ -119,6 +119,8 @@ class bs_tb_adm_monitor;
   int slot_frame[4][4];
   bs_tb_probe_event engine_events[$];
   int unpredicted_reported;
+  // Cycle of the newest dispatch pulse on any engine
+  longint unsigned last_dispatch;
 
   function new(bs_tb_build_t build, bs_tb_scoreboard scoreboard, bs_tb_model model);
     this.build = build;
@@ -184,6 +186,7 @@ class bs_tb_adm_monitor;
     event_item.slot = slot;
     event_item.point = point;
     engine_events.push_back(event_item);
+    last_dispatch = cycle;
   endfunction
 
   // A slot comes back at the record's last W beat, when the writer drops the record, or
