@@ -69,6 +69,8 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_reset_fast": test_match_reset_fast(env);
     "top_match_random": test_match_random(env);
     "top_match_sequence": test_match_sequence(env);
+    "top_halt_idle_race": test_halt_idle_race(env);
+    "top_match_write_stall": test_match_write_stall(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
