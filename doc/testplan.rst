@@ -606,6 +606,16 @@ reach the block whole.
      - ``top_halt_stalled``
      - ``IDLE`` rises under ``HALT`` with no burst outstanding, ``CTRL`` reads 0 after the
        reset, and the frames after it match the model with exact accounting
+   * - ``HALT`` written 0 to 2 cycles after a ``CTRL`` = 0 write, so that dispatch resumes
+       and a point can be decided in the access phase of the ``HALT`` write. Two streams
+       of ten 64 x 48 frames of blobs at twice their smallest line period, at most 12
+       points a frame. ``STATUS`` is read back to back from the cycle after that access
+       phase until ``IDLE`` reads 1 and then for 80 cycles, and the round repeats every 20
+       to 200 cycles. The second test runs with matching on.
+     - ``top_halt_idle_race``, ``top_halt_idle_race_match``
+     - Once ``IDLE`` reads 1 under ``HALT`` it stays 1, no burst is outstanding, and
+       ``awvalid`` and ``wvalid`` stay low until ``HALT`` is cleared. Some ``HALT`` write
+       meets a dispatch decided in its access phase. Records and entries match the models.
    * - Rings at the ends of the size range, 2, 32768, 3 and 32767 records, with
        ``RING_THRESH`` at 1 or at the ring size
      - ``top_ring_sizes``
@@ -820,6 +830,19 @@ have a true match within the radius.
      - ``top_match_camera_stop``
      - Every record of the stopped frame gets its entry, the next frame ends the cut one
        and is matched against it
+   * - One matching stream of upright 64 x 32 frames with one point each, a line period
+       of 206 and two lines of blanking (7,004 cycles a frame), R 32. After the second
+       frame's record, ``awready`` and ``wready`` are held low for five frame times
+       (35,020 cycles), or only ``bvalid`` for 30,000 cycles. The stream is then armed
+       with a new ring and match ring and sends three more frames, ten in all.
+     - ``top_match_write_stall``, ``top_match_bvalid_stall``
+     - Every committed record gets exactly one entry, written or counted as dropped,
+       ``MATCH_DONE`` is raised after the stall, and the output epoch moves to the new
+       settings, whose rings take records and entries. Counted from the later of the last
+       record of the old settings and the start of the first new frame, the move comes
+       within ``VISIT_MAX`` + 16 cycles per query still waiting, one region clear
+       (2\ :sup:`BX_W + BY_W` + 1 cycles, 2,049 at full size) per frame of those queries,
+       and the write of the last entry. Entries bit-exact.
    * - A window that ends after five entries of stream 0's match ring, an error response
        to the seventh entry of stream 1, then a re-arm of stream 1
      - ``top_match_window_bus``
