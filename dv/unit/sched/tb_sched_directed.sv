@@ -12,6 +12,7 @@ module tb_sched_directed;
     int stream;
     int scale;
     int slot;
+    int frame;
     longint done_at;
   } job_t;
 
@@ -39,6 +40,7 @@ module tb_sched_directed;
   bs_resolve_t [NUM_STREAMS-1:0] resolve;
   logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch;
   logic [NUM_STREAMS-1:0] frame_done;
+  logic [NUM_STREAMS-1:0][FTAG_W-1:0] frame_done_tag;
   logic idle;
 
   // Stimulus
@@ -52,6 +54,15 @@ module tb_sched_directed;
   logic [NUM_STREAMS-1:0][LINE_PERIOD_W+2:0] haar_age;
   logic [NUM_STREAMS-1:0][NUM_TAGS-1:0] closed;
   logic [NUM_STREAMS-1:0][NUM_TAGS-1:0][ROWSEQ_W-1:0] last_seq;
+
+  // Frame tokens and a writer that can hold one record back
+  logic [NUM_STREAMS-1:0] frame_start = '0;
+  logic [NUM_STREAMS-1:0] frame_end = '0;
+  logic [NUM_STREAMS-1:0][FTAG_W-1:0] token_tag = '0;
+  int token_frame = 0;
+  bit hold_writer = 1'b0;
+  int hold_tag = 0;
+  bs_resolve_t held[$];
 
   // Engines
   logic [NUM_ENGINES-1:0] eng_ready;
@@ -85,12 +96,12 @@ module tb_sched_directed;
     end
     assign pop[k] = q_if[k].pop[0];
     assign q_if[k].admit = admit[k];
-    assign q_if[k].admit_frame = '0;
+    assign q_if[k].admit_frame = head[k].frame;
     assign q_if[k].admit_epoch = '0;
-    assign q_if[k].eof = 1'b0;
-    assign q_if[k].eof_frame = '0;
-    assign q_if[k].sof = 1'b0;
-    assign q_if[k].sof_frame = '0;
+    assign q_if[k].eof = frame_end[k];
+    assign q_if[k].eof_frame = token_tag[k];
+    assign q_if[k].sof = frame_start[k];
+    assign q_if[k].sof_frame = token_tag[k];
     assign q_if[k].sof_epoch = '0;
   end
 
@@ -134,7 +145,7 @@ module tb_sched_directed;
       .resolve    (resolve),
       .out_epoch  (out_epoch),
       .frame_done (frame_done),
-      .frame_done_tag(),
+      .frame_done_tag(frame_done_tag),
       .match_busy('0),
       .idle       (idle)
   );
@@ -196,6 +207,7 @@ module tb_sched_directed;
       wr_resolve <= '0;
       for (int e = 0; e < NUM_ENGINES; e++) jobs[e].delete();
       done_queue.delete();
+      held.delete();
     end else begin
       haar_done <= '0;
       release_valid <= '0;
@@ -206,6 +218,7 @@ module tb_sched_directed;
           job.stream = int'(disp_point[e].stream);
           job.scale = int'(disp_point[e].scale);
           job.slot = int'(disp_slot[e]);
+          job.frame = int'(disp_point[e].frame);
           job.done_at = ((jobs[e].size() == 0) ? cycle : jobs[e][jobs[e].size()-1].done_at) +
               SERVICE_CYCLES;
           jobs[e].push_back(job);
@@ -220,11 +233,18 @@ module tb_sched_directed;
           done = '0;
           done.valid = 1'b1;
           done.stream = STREAM_W'(jobs[e][0].stream);
+          done.frame = FTAG_W'(jobs[e][0].frame);
           done.reason = RSN_EMITTED;
-          done_queue.push_back(done);
+          if (hold_writer && held.size() == 0 && done.stream == 0 &&
+              int'(done.frame) == hold_tag) begin
+            held.push_back(done);
+          end else begin
+            done_queue.push_back(done);
+          end
           void'(jobs[e].pop_front());
         end
       end
+      if (!hold_writer && held.size() != 0) done_queue.push_back(held.pop_front());
       if (done_queue.size() != 0) begin
         wr_resolve <= done_queue.pop_front();
       end
@@ -480,6 +500,184 @@ module tb_sched_directed;
     end
   endtask
 
+  // The writer holds the only record of frame 2 while 45 more frames of stream 0 end, so
+  // the ends of frames 2, 6, ..., 46 wait on tag 2. Frames with late points check that the
+  // other tags still wait for their own counts and then go on. Once the record is written
+  // the twelve waiting ends must be reported in successive cycles.
+  localparam int STALL_FRAMES = 48;
+  localparam int HELD_FRAME = 2;
+  localparam int FRAME_CYCLES = 300;
+  localparam int END_CYCLE = FRAME_CYCLES - 60;
+  localparam int DONE_BOUND = 16;
+
+  bit ledger_watch = 1'b0;
+  int waiting[NUM_TAGS][$];
+  int unresolved[NUM_TAGS];
+  int ends_seen = 0;
+  int dones_seen = 0;
+  int last_done = -1;
+  bit hold_seen = 1'b0;
+  longint held_written_at = -1;
+  int held_dones = 0;
+  longint first_held_done = -1;
+  longint last_held_done = -1;
+
+  // Ledger reference of stream 0
+  always @(posedge clk) begin
+    if (rst_n && ledger_watch) begin
+      if (held.size() != 0) hold_seen = 1'b1;
+      if (admit[0]) unresolved[head[0].frame]++;
+      if (resolve[0].valid) begin
+        unresolved[resolve[0].frame]--;
+        fail($sformatf("point of tag %0d dropped as %s", resolve[0].frame, resolve[0].reason.name()
+             ));
+      end
+      if (wr_resolve.valid && wr_resolve.stream == 0) begin
+        unresolved[wr_resolve.frame]--;
+        if (hold_seen && !hold_writer && int'(wr_resolve.frame) == hold_tag &&
+            held_written_at < 0) begin
+          held_written_at = cycle;
+        end
+      end
+
+      if (frame_end[0]) begin
+        waiting[token_tag[0]].push_back(token_frame);
+        ends_seen++;
+      end
+
+      if (frame_done[0]) begin
+        int tag;
+        int number;
+        tag = int'(frame_done_tag[0]);
+        dones_seen++;
+        if (waiting[tag].size() == 0) begin
+          fail($sformatf("frame done on tag %0d with no end waiting", tag));
+        end else begin
+          number = waiting[tag].pop_front();
+          if (unresolved[tag] != 0) begin
+            fail($sformatf(
+                 "frame %0d done with %0d points of its tag unresolved", number, unresolved[tag]));
+          end
+          if (tag == hold_tag && number >= HELD_FRAME) begin
+            if (held_written_at < 0) begin
+              fail($sformatf(
+                   "frame %0d done while the record of frame %0d is held", number, HELD_FRAME));
+            end
+            if (first_held_done < 0) first_held_done = cycle;
+            last_held_done = cycle;
+            held_dones++;
+          end else begin
+            if (number < last_done) begin
+              fail($sformatf("frame %0d done after frame %0d", number, last_done));
+            end
+            last_done = number;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic send_token(bit end_of_frame, int number);
+    token_tag[0] <= FTAG_W'(number % NUM_TAGS);
+    token_frame  <= number;
+    if (end_of_frame) frame_end[0] <= 1'b1;
+    else frame_start[0] <= 1'b1;
+    @(posedge clk);
+    frame_end[0]   <= 1'b0;
+    frame_start[0] <= 1'b0;
+  endtask
+
+  // One point of the frame at the head of stream 0, taken as soon as it is admitted
+  task automatic offer_point(int number);
+    head[0] = make_point(0, 0);
+    head[0].frame = FTAG_W'(number % NUM_TAGS);
+    active[0] = 1'b1;
+    do @(posedge clk); while (!admit[0]);
+    active[0] = 1'b0;
+  endtask
+
+  task automatic wait_cycle(longint at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  task automatic run_ledger_stall();
+    int expect_held;
+    start('{1, 1, 1, 1}, 1'b1, 2624);
+    hold_tag = HELD_FRAME % NUM_TAGS;
+    for (int t = 0; t < NUM_TAGS; t++) unresolved[t] = 0;
+    wait (rst_n);
+    repeat (4) @(posedge clk);
+    ledger_watch = 1'b1;
+    expect_held  = 0;
+
+    // Every frame ends 60 cycles before the next starts. Points of frames 1, 5, 9, ...
+    // come 20 cycles before the end, so their frames wait for the resolve.
+    for (int number = 0; number < STALL_FRAMES; number++) begin
+      longint begin_at;
+      if (number == HELD_FRAME) hold_writer = 1'b1;
+      if (number >= HELD_FRAME && number % NUM_TAGS == hold_tag) expect_held++;
+      begin_at = cycle;
+      send_token(1'b0, number);
+      if (number % 3 == 0 || number == HELD_FRAME) begin
+        repeat (4) @(posedge clk);
+        offer_point(number);
+      end
+      if (number % NUM_TAGS == 1) begin
+        wait_cycle(begin_at + END_CYCLE - 20);
+        offer_point(number);
+      end
+      wait_cycle(begin_at + END_CYCLE);
+      send_token(1'b1, number);
+      wait_cycle(begin_at + FRAME_CYCLES);
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if ((number >= HELD_FRAME && t == hold_tag) || waiting[t].size() == 0) continue;
+        fail($sformatf(
+             "frame %0d on tag %0d not done when frame %0d starts", waiting[t][0], t, number + 1));
+      end
+    end
+    $display("ledger stall: %0d ends waiting on tag %0d, %0d points unresolved there",
+             waiting[hold_tag].size(), hold_tag, unresolved[hold_tag]);
+    if (waiting[hold_tag].size() != expect_held) begin
+      fail($sformatf(
+           "%0d ends waiting on tag %0d, expected %0d",
+           waiting[hold_tag].size(),
+           hold_tag,
+           expect_held
+           ));
+    end
+
+    // Write the held record
+    hold_writer = 1'b0;
+    repeat (100) @(posedge clk);
+    $display("ledger stall: record written at cycle %0d, %0d frames done from cycle %0d to %0d",
+             held_written_at, held_dones, first_held_done, last_held_done);
+    if (held_written_at < 0) fail("held record never written");
+    if (held_dones != expect_held) begin
+      fail($sformatf(
+           "%0d frames of tag %0d done after the write, expected %0d",
+           held_dones,
+           hold_tag,
+           expect_held
+           ));
+    end else if (last_held_done - first_held_done + 1 != held_dones) begin
+      fail("waiting frames not done in successive cycles");
+    end else if (first_held_done - held_written_at > DONE_BOUND) begin
+      fail($sformatf(
+           "first waiting frame done %0d cycles after the write", first_held_done - held_written_at
+           ));
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (waiting[t].size() != 0)
+        fail($sformatf("%0d ends still waiting on tag %0d", waiting[t].size(), t));
+      if (unresolved[t] != 0) fail($sformatf("%0d points unresolved on tag %0d", unresolved[t], t));
+    end
+    if (ends_seen != STALL_FRAMES || dones_seen != STALL_FRAMES) begin
+      fail($sformatf(
+           "%0d ends and %0d frames done, expected %0d of each", ends_seen, dones_seen, STALL_FRAMES
+           ));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "bank";
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -493,6 +691,7 @@ module tb_sched_directed;
       "frame_end": run_frame_end();
       "frame_end_age": run_frame_end_age();
       "frame_end_armed": run_frame_end_age(8000);
+      "ledger_stall": run_ledger_stall();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     if (errors == 0) $display("TEST PASSED");
