@@ -286,6 +286,17 @@ reach the block whole.
    * - End of frame with points queued
      - ``top_eof_queued``
      - At frame done nothing is unresolved and the producer index counts every record
+   * - Ends of frame waiting on one frame tag behind a record held in the writer, in the
+       scheduler's directed testbench (``tb_sched_directed``). Stream 0 sends 48 frames of
+       300 cycles, and the writer holds the only record of frame 2 until all of them have
+       ended, so twelve ends wait on tag 2. Frames 1, 5, 9 and so on get a point 20 cycles
+       before their end. Only the record's resolve is held, and its slot is released as
+       usual.
+     - ``sched_ledger_stall``
+     - Every frame done has an end waiting on its tag and no unresolved point of that tag.
+       The other tags are done in frame order before the next frame starts. The twelve
+       waiting frames are done in successive cycles, the first within 16 cycles of the
+       write (the testbench's own bound), and ``bs_sched_sva`` reports nothing
    * - Width change while the last points of the old frame drain
      - ``top_width_change``
      - Old and new frames match the model, exact accounting
