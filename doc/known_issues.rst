@@ -313,14 +313,11 @@ Front end:
   front-end testbench, only by ``fe_refuse_disabled`` and ``fe_refuse_reset``.
 - ``fe_tb`` has no ``bs_adm``, so ``fe_one_beat_frame`` moves the threshold after the
   frame that ends on its ``tuser`` beat with the testbench's own copy of the admission
-  loop. ``THRESHOLD`` after such a frame is not read in any unit test.
+  loop. ``THRESHOLD`` after such a frame is read only at the top level
+  (``top_sof_short_line``).
 
 Store and dispatch:
 
-- The checker of the dispatch ledger fails when 16,383 ends of frame wait on one tag,
-  which is the largest count Dispatch specification, Ledger, allows and one that the
-  14-bit count holds. The checker is stricter than the unit by one end. No test comes
-  near this (``sched_ledger_stall`` reaches 12).
 - A point dispatched less than ``FAST_ROWS`` (3) row periods ahead of its deadline can
   lose a row to a cut that comes after its dispatch, and is dropped as ``ROW_LOST``,
   because the scheduler cannot know the cut frame's last row in advance (Design review,

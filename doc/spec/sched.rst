@@ -350,7 +350,7 @@ When several frames of one stream become done together, they pulse in successive
 Frames four apart share a tag. If records of frame f are still held
 (for example by a long write stall) when the end of frame f + 4 arrives, both ends wait
 for the shared count to reach 0 and then pulse in successive cycles, so frame f can
-be reported late but is never lost. Up to 16,383 ends can wait on one tag
+be reported late but is never lost. Up to 16,382 ends can wait on one tag
 (``LEDGER_PEND_W`` = 14), which is a stall of more than 65,000 frames.
 
 ``out_epoch[k]`` starts at 0. After ``q.sof`` with epoch ``p`` it moves to ``p`` in the cycle
