@@ -723,8 +723,9 @@ block bounds only its own part. The compare engine needs at most ``VISIT_MAX`` +
 cycles per query, so once the last record of the older settings has committed and the
 frame done of the frame before it has arrived, and while entries are accepted as soon as
 they are offered, the last entry of the older settings is handed to the writer within that
-many cycles for each query then waiting in the block. The switch follows the response or
-the drop of that entry.
+many cycles for each query then waiting in the block, plus one region clear (2,049 cycles
+at full size) for each frame whose records wait for a region, as they can after a write
+stall. The switch follows the response or the drop of that entry.
 
 Match entry layout
 ^^^^^^^^^^^^^^^^^^

@@ -204,14 +204,11 @@ Tests:
 
 Matching:
 
-- The bound on the switch to new output settings in Interface, Previous-frame matching
-  counts only the compare engine, ``VISIT_MAX`` + 16 cycles per waiting query. After a
-  write stall the records of several frames commit together, and each of those frames
-  waits for a region to be released and cleared (Matcher, Load contract), about 2,049
-  cycles at full size. With ``bvalid`` held low for 32,000 cycles in
-  ``top_match_bvalid_stall``, the switch came 3,933 cycles after the last record of the
-  old settings with two queries waiting. The write stall tests allow one region clear per
-  waiting frame on top of the interface's bound.
+- The bound on the switch to new output settings after a write stall (Interface,
+  Previous-frame matching) is shown only by ``top_match_write_stall`` and
+  ``top_match_bvalid_stall``, which allow one region clear per waiting frame. With
+  ``bvalid`` held low for 32,000 cycles the switch came 3,933 cycles after the last record
+  of the old settings with two queries waiting. No proof covers it.
 - Epochs are compared modulo 4. If a stream is armed four times between two enabled
   frames (on frames of a disabled stream), the second frame is matched against the first
   as if the settings had not changed.
