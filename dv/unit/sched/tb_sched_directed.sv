@@ -480,6 +480,56 @@ module tb_sched_directed;
     end
   endtask
 
+  // STATUS.IDLE as the register file shows it, one flop behind idle. Once it reads 1 with
+  // halt set, idle must stay high and no point may leave until halt falls.
+  bit   watch_idle = 1'b0;
+  logic idle_view;
+  bit   halted_idle;
+  int   halt_starts;
+
+  always @(posedge clk) begin
+    if (!rst_n || !watch_idle) begin
+      idle_view   = 1'b0;
+      halted_idle = 1'b0;
+    end else begin
+      if (!halt) halted_idle = 1'b0;
+      else if (idle_view) halted_idle = 1'b1;
+      if (halted_idle && (!idle || disp_valid != '0)) begin
+        fail($sformatf(
+             "under halt after STATUS.IDLE read 1: idle %0d, dispatch %b", idle, disp_valid));
+        halted_idle = 1'b0;
+      end
+      idle_view = idle;
+    end
+  end
+
+  // One stream, one point at a time, with halt raised from a flop 0 to 15 cycles after each
+  // head appears. One of the offsets lands the halt on the edge that ends a dispatch
+  // decision, which is the case of a HALT write in the decision cycle.
+  task automatic run_halt_idle();
+    localparam int OFFSETS = 16;
+    localparam int HOLD = 80;
+    start('{1, 1, 1, 1}, 1'b0, 2624);
+    watch_idle = 1'b1;
+    single = 4'b0001;
+    active = 4'b0001;
+    halt_starts = 0;
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      @(posedge clk iff admit[0]);
+      repeat (offset) @(posedge clk);
+      halt <= 1'b1;
+      @(negedge clk);
+      if (disp_valid != '0) halt_starts++;
+      repeat (HOLD) @(negedge clk);
+      if (!idle_view) fail($sformatf("idle low %0d cycles into a halt", HOLD));
+      @(posedge clk);
+      halt <= 1'b0;
+    end
+    $display("halt idle: %0d of %0d halts met a dispatch decided in their write cycle",
+             halt_starts, OFFSETS);
+    if (halt_starts == 0) fail("no halt met a dispatch decision");
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", test_case)) test_case = "bank";
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -493,6 +543,7 @@ module tb_sched_directed;
       "frame_end": run_frame_end();
       "frame_end_age": run_frame_end_age();
       "frame_end_armed": run_frame_end_age(8000);
+      "halt_idle": run_halt_idle();
       default: fail($sformatf("unknown case %s", test_case));
     endcase
     if (errors == 0) $display("TEST PASSED");
