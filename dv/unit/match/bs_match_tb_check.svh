@@ -195,6 +195,26 @@
     if (entry.valid && idle) fail("idle high with an entry waiting");
   endtask
 
+  // STATUS.IDLE as the register file shows it, one flop behind idle. Once it reads 1 with
+  // halt set, idle must stay high and no entry may come until halt falls.
+  logic idle_view;
+  bit halted_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_view = 1'b0;
+      halted_idle = 1'b0;
+    end else begin
+      if (!halt) halted_idle = 1'b0;
+      else if (idle_view) halted_idle = 1'b1;
+      if (halted_idle && (!idle || entry.valid)) begin
+        fail($sformatf("under halt after STATUS.IDLE read 1: idle %0d, entry valid %0d", idle,
+                       entry.valid));
+      end
+      idle_view = idle;
+    end
+  end
+
   // Outputs during reset, from its second cycle
   task automatic check_reset_outputs();
     if (idle) fail("idle high in reset");

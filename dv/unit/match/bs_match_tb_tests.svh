@@ -98,6 +98,42 @@
     if (halts > 0 && halts_with_waiting == 0) fail("no halt found queries waiting");
   endtask
 
+  // Halts that rise on the edge after a query starts on an empty compare engine, which is
+  // the case of a HALT write in the start cycle
+  task automatic test_halt_start();
+    int halts = 8;
+    int races = 0;
+    void'($value$plusargs("halts=%d", halts));
+    choose_streams(2);
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      random_epochs(k, 1, 6, 8);
+    end
+    fork
+      begin
+        for (int h = 0; h < halts; h++) begin
+          repeat (urand(20, 200)) @(negedge clk);
+          while (!(dut.q_valid && dut.q_ready && idle_view) && !drained()) @(negedge clk);
+          if (drained()) break;
+          races++;
+          force_ready = 1'b1;
+          halt_request = 1'b1;
+          repeat (HALT_DRAIN + 8) @(negedge clk);
+          if (!idle) fail("idle low while halted after the running query finished");
+          halt_request = 1'b0;
+          force_ready = 1'b0;
+          progress = cycle;
+        end
+      end
+    join_none
+    run_all();
+    $display("%0d halts rose on the edge after a query start", races);
+    if (races == 0) fail("no halt met a query start");
+  endtask
+
   // Halts while queries wait: no entry after the running queries, idle once they are out
   task automatic halt_sequence(input int halts);
     for (int h = 0; h < halts; h++) begin

@@ -199,6 +199,7 @@ module tb_match
       "reset": test_reset();
       "wrap": test_wrap();
       "clear_time": test_clear_time();
+      "halt_start": test_halt_start();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
