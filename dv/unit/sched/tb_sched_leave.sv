@@ -503,9 +503,11 @@ module tb_sched_leave;
         end
       end
 
-      // Idle only with every dispatched point resolved
+      // Idle only with every dispatched point resolved. Idle also drops in the decision
+      // cycle of a dispatch, before its point counts here, so only a low run of more than
+      // IDLE_LATE cycles with nothing unresolved fails.
       if (idle && unresolved != 0) fail($sformatf("idle with %0d points unresolved", unresolved));
-      if (unresolved != 0 || dispatches == 0) idle_due = cycle + IDLE_LATE;
+      if (unresolved != 0 || dispatches == 0 || idle) idle_due = cycle + IDLE_LATE;
       else if (!idle && cycle > idle_due) begin
         fail("not idle with every point resolved");
         idle_due = cycle + 1000;
