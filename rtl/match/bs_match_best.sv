@@ -239,7 +239,9 @@ module bs_match_best
   end
 
   assign room = (32'(reserved) < ENTRY_FIFO_DEPTH);
-  assign idle = rst_n && (reserved == '0);
+  // A query taken in this cycle counts at once, because reserved shows it only from the
+  // next edge and a HALT written in this cycle would otherwise find the engine idle.
+  assign idle = rst_n && (reserved == '0) && !take;
 
   assign entry.valid = (fifo_count != '0);
   assign entry.stream = fifo_mem[fifo_rd].stream;

@@ -8,6 +8,7 @@ bind bs_match bs_match_sva #(
     .clk               (clk),
     .rst_n             (rst_n),
     .halt              (halt),
+    .idle              (idle),
     .beat_valid        (u_capture.beat_valid),
     .beat_stream       (u_capture.beat_stream),
     .beat              (u_capture.beat_num),

@@ -79,7 +79,7 @@ module bs_match_engine_sva
   ));
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !walking && !entry_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !take && !walking && !entry_valid);
 
   // FIFOs: entries, query contexts and buffered heads
   a_entry_overflow :

@@ -15,6 +15,7 @@ module bs_match_sva
     input logic clk,
     input logic rst_n,
     input logic halt,
+    input logic idle,
 
     // The checker looks at the region field of the head addresses and at some fields of
     // the queries and regions only
@@ -250,6 +251,16 @@ module bs_match_sva
   // Queries start after their previous frame's done, never in halt
   a_query_halt :
   assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_ready |-> !halt);
+
+  // STATUS.IDLE shows idle of the cycle before. Once it can read 1 with halt set, idle
+  // stays high and no query walks or entry waits while halt stays set.
+  logic idle_q;
+
+  always_ff @(posedge clk) idle_q <= idle;
+
+  a_halt_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt && idle_q |-> idle && !walking && !entry_valid);
 
   a_query_prev_done :
   assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_ready |-> !frame_older(

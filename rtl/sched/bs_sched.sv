@@ -532,9 +532,15 @@ module bs_sched
       .epoch_count   (epoch_count)
   );
 
-  // Idle when every dispatched point is resolved
+  // Idle when every dispatched point is resolved and the second stage holds no decision.
+  // A dispatch decided in the cycle of the HALT write shows in stream_points only from the
+  // next edge, so the pending decision is counted here. Flops and halt only, for timing.
+  logic decision_pending;
+
+  assign decision_pending = d1_valid && (|d1_has) && !halt;
+
   always_comb begin
-    idle = 1'b1;
+    idle = !decision_pending;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       if (stream_points[k] != '0) begin
         idle = 1'b0;

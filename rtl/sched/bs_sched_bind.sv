@@ -38,5 +38,6 @@ bind bs_sched bs_sched_sva #(
     .epoch_count (epoch_count),
     .eof_pending (u_ledger.eof_pending),
     .match_busy  (match_busy),
-    .out_epoch   (out_epoch)
+    .out_epoch   (out_epoch),
+    .idle        (idle)
 );

@@ -47,7 +47,8 @@ module bs_sched_sva
     input logic        [ NUM_STREAMS-1:0][        NUM_EPOCHS-1:0][LEDGER_W-1:0] epoch_count,
     input logic        [ NUM_STREAMS-1:0][          NUM_TAGS-1:0][         2:0] eof_pending,
     input logic        [ NUM_STREAMS-1:0]                                       match_busy,
-    input logic        [ NUM_STREAMS-1:0][           EPOCH_W-1:0]               out_epoch
+    input logic        [ NUM_STREAMS-1:0][           EPOCH_W-1:0]               out_epoch,
+    input logic                                                                 idle
 );
 
   localparam int HOLD_W = 2;
@@ -343,6 +344,16 @@ module bs_sched_sva
 
   a_halt :
   assert property (@(posedge clk) disable iff (!rst_n) halt |-> !dispatch);
+
+  // STATUS.IDLE shows idle of the cycle before. Once it can read 1 with halt set, idle
+  // stays high and no point leaves while halt stays set.
+  logic idle_q;
+
+  always_ff @(posedge clk) idle_q <= idle;
+
+  a_halt_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt && idle_q |-> idle && (disp_valid == '0));
 
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_match
     a_epoch_waits_for_matcher :
