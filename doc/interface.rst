@@ -595,6 +595,13 @@ Requests that meet
    * - ``STAT_CLEAR`` and counter events
      - Events up to the cycle before the access phase are cleared. Events from the access
        phase on are counted.
+   * - ``HALT`` write and a dispatch or query start in the same cycle
+     - The point or query starts, because ``HALT`` stops dispatch and queries from the
+       cycle after the access phase. It counts as running from its start, so a
+       ``STATUS`` read with its setup phase in the next cycle returns ``IDLE`` = 0, and
+       ``IDLE`` reads 1 only after its record or entry has been written or dropped. Once
+       ``IDLE`` reads 1 with ``HALT`` set, it stays 1 and nothing starts on AXI until
+       ``HALT`` is cleared.
    * - Register access during reset exit
      - ``pready`` is low in the first cycle after ``rst_n`` rises, so a transfer whose
        access phase falls there waits one cycle. No register changes while ``rst_n`` is

@@ -418,8 +418,11 @@ Reset
 Reset empties the pending queues, the query orders, the regions, the compare engine and
 the entry FIFO, and starts the head clearing. Queries that were waiting are lost.
 ``idle`` is low during reset, and high when no query is in the compare engine and no
-entry waits for the writer. Queries held by ``HALT`` or waiting for their previous frame
-do not hold ``idle`` low.
+entry waits for the writer. A query counts from the cycle in which it is taken
+(``q_valid`` and ``q_ready`` both high), one cycle before it reserves its FIFO place, so
+a ``HALT`` that rises on the next edge never finds ``idle`` high with the query still to
+run. Queries held by ``HALT`` or waiting for their previous frame do not hold ``idle``
+low.
 
 Checked properties
 ------------------
@@ -435,6 +438,9 @@ The bound checker states these properties, and a model of the unit must satisfy 
   finished since reset or since its release.
 - A query starts only when its previous frame is complete for matching, never while
   ``halt`` is high.
+- If ``idle`` was high in the previous cycle and ``halt`` is high, ``idle`` is high, no
+  query walks and no entry waits. ``idle`` is never high in a cycle in which a query is
+  taken.
 - The pending queue, the query order and the entry FIFO never overflow or underflow, and
   ``bs_mentry_if.valid`` holds with its data stable until ``ready``.
 - A query of V visits keeps the compare engine at most V + 16 cycles.
@@ -457,7 +463,8 @@ Ports
      - No new query starts while high
    * - ``idle``
      - out
-     - No query in the compare engine and no entry waiting for the writer
+     - No query taken in this cycle or in the compare engine, and no entry waiting for the
+       writer
    * - ``tap``
      - in
      - ``bs_mtap_if.dst``: record beats as they leave on W, commits and discards per

@@ -206,8 +206,12 @@ Global control
 --------------
 
 ``CTRL.HALT`` drives ``halt``. ``STATUS.IDLE`` is ``sched_idle & wr_idle & match_idle``,
-taken through a flop. To reset the block alone, software sets ``HALT``, waits until
-``IDLE`` reads 1, and then resets. ``PARAM2`` reads the build parameter ``MATCH_PTS``.
+taken through a flop, so a read with its setup phase in cycle s returns the terms of cycle
+s - 1. The scheduler and the matcher drop their terms in the cycle in which they decide a
+dispatch or take a query, so a read right after the ``HALT`` write already sees a start
+decided in the write's access phase. To reset the block alone, software sets ``HALT``,
+waits until ``IDLE`` reads 1, and then resets. ``PARAM2`` reads the build parameter
+``MATCH_PTS``.
 
 ``THRESHOLD`` reads the admission threshold of the newest frame live. ``EPOCH`` reads
 ``in_epoch[k]`` and ``out_epoch[k]``.

@@ -364,8 +364,12 @@ not ended, so the wait keeps the old match ring in use until its last entry is w
 dropped. The matcher must raise it no later than the cycle in which the record's resolve
 reaches the ledger, or the old epoch could look drained for a cycle.
 
-``idle`` is high when no dispatched point is unresolved and no dispatch is pending in
-the decision stages.
+``idle`` is high when ``inflight[k]`` is 0 for every stream and the second decision stage
+holds no decision. The second stage holds one when ``halt`` is low and, in the previous
+cycle, the engine under the pointer was open and the first stage found an eligible head
+for it. Every dispatch is decided in such a cycle, so ``idle`` is already low in the cycle
+of the decision, one cycle before the point shows in ``inflight``. With ``halt`` high
+nothing is dispatched, and once ``idle`` is high it stays high until ``halt`` falls.
 
 Checked properties
 ------------------
@@ -381,6 +385,9 @@ model of the unit must also satisfy:
   becoming valid.
 - No dispatch while ``halt`` is high, to an engine that is not open, into a busy record
   slot, or of a stream and scale claimed by another engine.
+- If ``idle`` was high in the previous cycle and ``halt`` is high, ``idle`` is high and no
+  ``disp[e].valid`` is set (simulation only, because the formal harnesses do not check
+  ``idle``).
 - Stream ``k`` loses at most ``n(k, j)`` contested decisions in a row to stream ``j``
   (see Bounded wait).
 - ``out_epoch[k]`` does not change in the cycle after one in which ``match_busy[k]`` is
