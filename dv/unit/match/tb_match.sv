@@ -200,6 +200,7 @@ module tb_match
       "wrap": test_wrap();
       "stall": test_stall();
       "clear_time": test_clear_time();
+      "halt_start": test_halt_start();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
