@@ -194,7 +194,9 @@ order. The output settings (ring, window, weight and the match settings and matc
 change only once every point of the older settings has been written or dropped and every
 match entry of the older settings has been written or dropped. An ``ARM`` written while the previous
 change is still draining is taken at a later start of frame. Each change starts a new
-epoch, which ``EPOCH`` reports.
+epoch, which ``EPOCH`` reports. The record ring and the match ring each have a ring epoch
+of their own, which advances only at a change of the output settings that moves that ring
+or changes its size (Register map).
 
 Every candidate of a frame is compared with one detection threshold. It is ``TH_INIT`` of
 the active set when the frame starts a new epoch, and otherwise the threshold loop's
@@ -548,8 +550,16 @@ ring is full at N. The producer index advances when a record's write responses a
 OKAY, and frame done of a frame is raised only after its last record is counted. When a
 re-arm takes new output settings with the same ring base and size, the indices keep
 running. When the ring moves or changes size, both indices restart at 0, the ring epoch
-becomes the new output epoch, and ``RING_FINAL`` keeps the old ring's last producer index.
-A ``RING_CONS`` write whose epoch is not the current ring epoch is ignored.
+advances by one (modulo 4), and ``RING_FINAL`` keeps the old ring's last producer index and
+epoch. A ``RING_CONS`` write whose epoch is not the current ring epoch is ignored.
+
+The ring epoch counts ring changes, not arms. It is 0 after reset, so the first ring gets
+epoch 1, and an arm that keeps the ring keeps its epoch. Two successive rings of a stream
+therefore never share an epoch, whatever the output epoch does. For example, arm 1 places
+ring A with ring epoch 1, arms 2 to 4 keep A, and arm 5 moves the ring to B. The output
+epoch is back at 1, but B gets ring epoch 2, and a ``RING_CONS`` write of A's epoch made
+after the move is ignored. Because the field has two bits, a consumer write must not be
+held back across four ring changes.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^
@@ -564,7 +574,8 @@ Requests that meet
      - Both are kept, and the order is free. The fill level uses both two cycles later.
    * - ``RING_CONS`` write and a ring switch
      - The write is taken only if its epoch equals the ring epoch after the switch. A
-       write of the old epoch is dropped when the ring changes and kept when it does not.
+       write of the old epoch is dropped when the ring changes, because the new ring's
+       epoch differs from the old one, and kept when it does not.
    * - ``ARM`` write and a start of frame taking an earlier arm
      - The earlier arm is taken, and the new write leaves the stream armed for the next
        start of frame.
@@ -675,8 +686,9 @@ stream's window ``[WIN_BASE, WIN_LIMIT)`` is dropped, counted, and sets the stre
 window error as a record does. An error response to an entry halts the stream's output as
 for a record: later records and entries are dropped until the stream is armed again.
 ``MATCH_PROD`` advances, in ring order, when an entry's response returns OKAY. The match
-ring's indices restart at 0 when new output settings move the match ring or change its
-size, as for the record ring, and ``MATCH_CONS`` writes carry the match ring epoch.
+ring's indices restart at 0 and its ring epoch advances by one when new output settings
+move the match ring or change its size, as for the record ring, and ``MATCH_CONS`` writes
+carry the match ring epoch.
 
 ``MATCH_DONE`` is set when the newest frame done that the matcher has taken for the
 stream has every entry of a record committed before it written or dropped. This holds for

@@ -86,9 +86,10 @@ epoch. It is loaded whenever the ring epoch changes, from the producer index of 
 before the change. Its reset value is 0.
 
 ``RING_STATUS`` gives the fill level ``(P - C) mod 2N`` and full flag, computed here from
-the indices and the ring size of the output bank, two cycles behind the indices. Bit 25 is
-set by the first record of the stream dropped for a bus error and cleared when
-``out_epoch[k]`` changes.
+the indices and the ring size of the output bank, two cycles behind the indices. Bit 25
+shows that the output is halted. It is set with ``ERR_STATUS`` bit 4, by a record that ends
+as ``BUS_ERROR`` or by ``mring.drop_bus[k]``, so an error response to a match entry sets it
+as one to a record does. It stays set until ``out_epoch[k]`` changes.
 
 The match ring works the same way through ``bs_mring_if``. ``MATCH_PROD`` and
 ``MATCH_CONS`` read ``mring.prod_idx[k]`` and ``mring.cons_idx[k]`` with

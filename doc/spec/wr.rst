@@ -206,8 +206,8 @@ Each stream has a second ``bs_wr_ring`` for its match ring, with the base
 settings as the record ring. Its indices count modulo 2M, its fill level and full flag
 follow the record ring's rules and timing, and ``MATCH_CONS`` writes arrive on
 ``mring.cons_wr`` with the match ring epoch. At a switch of the output settings the
-match ring keeps or restarts its indices by comparing its own base and size, so a re-arm
-can move one ring and keep the other.
+match ring keeps or restarts its indices, and keeps or advances its ring epoch, by
+comparing its own base and size, so a re-arm can move one ring and keep the other.
 
 The halt is shared. An error response to a record or to an entry halts both rings of the
 stream, and the switch lifts both. The match ring's own halt copy is therefore left
@@ -334,15 +334,16 @@ Switching the output settings
 The writer takes the ring, window and weight of stream k from ``cfg[k][out_epoch[k][0]]``.
 The scheduler changes ``out_epoch[k]`` only when every point of the old epoch has ended
 and the matcher holds no record of the stream, so no record or entry of stream k is in
-the writer when it changes. The ring epoch is the output epoch
-under which the current ring settings took effect. It is 0 after reset.
+the writer when it changes. The ring epoch counts the changes of the ring's base or size.
+It is 0 after reset, and unlike the output epoch it does not move at an arm that keeps the
+ring.
 
 In the cycle ``out_epoch[k]`` changes, the writer compares the new ring base and size with
 those in use:
 
 * If both are unchanged, P, C and the ring epoch are kept. Records simply go on from P, and
   a consumer write of the old epoch is still good.
-* If either changed, P and C become 0 and the ring epoch becomes the new output epoch. The
+* If either changed, P and C become 0 and the ring epoch advances by one, modulo 4. The
   register file keeps the old ring's final P, with the old ring epoch, in ``RING_FINAL``, so
   that software can drain the old ring.
 
@@ -359,8 +360,9 @@ follows the resolve of the 540th record, so the handler reads 540 and not 0. If 
 unchanged the indices keep running, the new frame's records start at 540, and nothing
 unread is overwritten. If the ring moved, ``RING_FINAL`` reads 540 with the old epoch, and
 a consumer write of 540 made after the switch with the old epoch is ignored instead of
-setting the new ring's consumer index. Ring epochs are two bits wide, so a write must not
-be held back across four ring changes. Frames take far longer than that.
+setting the new ring's consumer index. This holds however many arms kept the old ring,
+because only ring changes advance the ring epoch. Ring epochs are two bits wide, so a
+write must not be held back across four ring changes. Frames take far longer than that.
 
 Halt and reset
 --------------
