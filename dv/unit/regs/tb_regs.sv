@@ -1172,6 +1172,70 @@ module tb_regs;
     if (data != 0) fail("IRQ_STATUS not clear at the end");
   endtask
 
+  // RING_STATUS bit 25 is set by the error response of an entry as by that of a record, and
+  // only a change of the output epoch clears it
+  task automatic ring_halted(input int k, input bit value, input string what);
+    logic [31:0] data;
+    rd(sreg(k, 'h58), data);
+    checks++;
+    if (data[25] !== value) begin
+      fail($sformatf("stream %0d RING_STATUS %h %s: halted %0d, expected %0d", k, data, what,
+                     data[25], value));
+    end
+  endtask
+
+  task automatic switch_output(input int k);
+    wr(sreg(k, 'h48), 32'h1);
+    take_arm(k);
+    @(negedge clk);
+    out_epoch[k] = in_epoch[k];
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic test_bus_halt();
+    int k = 1;
+    events_on = 1'b0;
+    repeat (4) @(posedge clk);
+    switch_output(k);
+    wr(sreg(k, 'h68), 32'h1F);
+    ring_halted(k, 1'b0, "after the output epoch changed");
+
+    // Window drops of an entry and of a record do not halt
+    @(negedge clk);
+    man_match[4][k] = 1'b1;
+    man_wr = '{valid: 1'b1, stream: STREAM_W'(k), frame: '0, epoch: '0, reason: RSN_WINDOW};
+    @(negedge clk);
+    man_match = '0;
+    man_wr = '0;
+    ring_halted(k, 1'b0, "after window drops");
+
+    // Error response to an entry
+    @(negedge clk);
+    man_match[5][k] = 1'b1;
+    @(negedge clk);
+    man_match = '0;
+    ring_halted(k, 1'b1, "after an entry's bus error");
+    expect_rd(sreg(k, 'h68), 32'h18, "ERR_STATUS after an entry's bus error");
+    repeat (20) @(posedge clk);
+    ring_halted(k, 1'b1, "20 cycles after an entry's bus error");
+    for (int j = 0; j < NUM_STREAMS; j++) begin
+      if (j != k) ring_halted(j, 1'b0, "of another stream");
+    end
+    switch_output(k);
+    ring_halted(k, 1'b0, "after the switch that lifts an entry's halt");
+
+    // Error response to a record
+    @(negedge clk);
+    man_wr = '{valid: 1'b1, stream: STREAM_W'(k), frame: '0, epoch: '0, reason: RSN_BUS_ERROR};
+    @(negedge clk);
+    man_wr = '0;
+    ring_halted(k, 1'b1, "after a record's bus error");
+    switch_output(k);
+    ring_halted(k, 1'b0, "after the switch that lifts a record's halt");
+    wr(sreg(k, 'h68), 32'h1F);
+    wr(sreg(k, 'h60), 32'hF);
+  endtask
+
   // STAT_CLEAR with match entry events in its setup phase (cleared), its access phase
   // (counted) and the cycle after (counted), then the snapshot of the match counters
   task automatic test_match_clear();
@@ -1317,6 +1381,8 @@ module tb_regs;
     end
     $display("cycle %0d: match_irq", cycle);
     test_match_irq();
+    $display("cycle %0d: bus_halt", cycle);
+    test_bus_halt();
     $display("cycle %0d: stats", cycle);
     test_stats();
     $display("cycle %0d: match_clear", cycle);

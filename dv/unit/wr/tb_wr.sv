@@ -1148,7 +1148,7 @@ module tb_wr
       ref_malloc[k] = 0;
       ref_mprod[k] = 0;
       mcons_model[k] = 0;
-      ref_mring_epoch[k] = int'(out_epoch[k]);
+      ref_mring_epoch[k] = ref_mring_epoch[k] + 1;
     end else begin
       ref_malloc[k] = ref_mprod[k];
     end
@@ -1160,7 +1160,7 @@ module tb_wr
       ref_alloc[k] = 0;
       ref_slot[k]  = 0;
       if (ring_content[k].size() != 0) fail("ring moved with records unread");
-      ref_ring_epoch[k] = int'(out_epoch[k]);
+      ref_ring_epoch[k] = ref_ring_epoch[k] + 1;
     end else begin
       ref_slot[k] = (ref_alloc[k] >= n) ? ref_alloc[k] - n : ref_alloc[k];
     end
@@ -1647,10 +1647,10 @@ module tb_wr
       ref_mslot[2] = 0;
       ref_mprod[2] = 0;
       mcons_model[2] = 0;
-      ref_mring_epoch[2] = int'(out_epoch[2]);
+      ref_mring_epoch[2] = ref_mring_epoch[2] + 1;
       frame_tag[2] = frame_tag[2] + 1'b1;
       run_cycles(3);
-      if (mring.prod_idx[2] != 0 || mring.cons_idx[2] != 0 || mring.ring_epoch[2] != out_epoch[2]
+      if (mring.prod_idx[2] != 0 || mring.cons_idx[2] != 0 || mring.ring_epoch[2] != old_epoch + 1'b1
           || ring_epoch[2] != old_ring_epoch || int'(prod_idx[2]) != ref_alloc[2]) begin
         fail($sformatf("moved match ring: producer %0d consumer %0d epoch %0d, record ring epoch %0d producer %0d",
                        mring.prod_idx[2], mring.cons_idx[2], mring.ring_epoch[2], ring_epoch[2],
@@ -1905,10 +1905,10 @@ module tb_wr
       // The old ring's 40 unread records stay where they were
       for (int i = 560; i < 600; i++) check_at(2, base, n, i);
       if (ring_content[2].size() != 0) fail("old ring has records beyond its producer index");
-      ref_ring_epoch[2] = int'(out_epoch[2]);
+      ref_ring_epoch[2] = ref_ring_epoch[2] + 1;
       ref_halted[2] = 1'b0;
       run_cycles(3);
-      if (prod_idx[2] != 0 || cons_idx[2] != 0 || ring_epoch[2] != out_epoch[2]) begin
+      if (prod_idx[2] != 0 || cons_idx[2] != 0 || ring_epoch[2] != old_epoch + 1'b1) begin
         fail($sformatf(
              "moved ring: producer %0d consumer %0d epoch %0d",
              prod_idx[2],
@@ -1934,6 +1934,99 @@ module tb_wr
       fail($sformatf("fill %0d of the moved ring", credit.ring_fill[2]));
     consume_all();
     check_counts("moved ring");
+  endtask
+
+  // Five output switches of stream 1. The first places ring A, the next three keep it and
+  // the fifth moves both rings, which brings the 2-bit output epoch back to the one that
+  // placed A. The new rings must still get epochs that differ from A's.
+  task automatic test_ring_epoch();
+    logic [ADDR_W-1:0] base = 40'h6_0000_0000;
+    logic [ADDR_W-1:0] moved = 40'h6_0010_0000;
+    logic [ADDR_W-1:0] mbase;
+    logic [EPOCH_W-1:0] placed_out_epoch;
+    logic [EPOCH_W-1:0] epoch_a;
+    logic [EPOCH_W-1:0] match_epoch_a;
+    int n = 40;
+    int m = 16;
+    dispatch_pct = 100;
+
+    // Ring A takes 12 records and 5 entries, all read
+    mbase = match_below(1, base, m);
+    switch_output(1, base, n, mbase, base + ADDR_W'(n * REC_BYTES), 1);
+    run_cycles(3);
+    placed_out_epoch = out_epoch[1];
+    epoch_a = ring_epoch[1];
+    match_epoch_a = mring.ring_epoch[1];
+    dispatch_on[1] = 1'b1;
+    wait (next_id == 12);
+    dispatch_on[1] = 1'b0;
+    wait (in_flight[1] == 0);
+    offer_entries(1, 5);
+    run_cycles(10);
+    consume_all();
+    if (cons_idx[1] != 12 || mring.cons_idx[1] != 5) begin
+      fail($sformatf("ring A consumer %0d, match consumer %0d", cons_idx[1], mring.cons_idx[1]));
+    end
+    check_counts("ring A");
+
+    // Arms 2 to 4 keep both rings
+    for (int arm = 2; arm <= 4; arm++) begin
+      switch_output(1, base, n, mbase, base + ADDR_W'(n * REC_BYTES), 1);
+      run_cycles(3);
+      if (ring_epoch[1] != epoch_a || mring.ring_epoch[1] != match_epoch_a
+          || cons_idx[1] != 12 || mring.cons_idx[1] != 5) begin
+        fail($sformatf("arm %0d kept the rings but shows ring epochs %0d/%0d, consumers %0d/%0d",
+                       arm, ring_epoch[1], mring.ring_epoch[1], cons_idx[1], mring.cons_idx[1]));
+      end
+    end
+
+    // Arm 5 moves both rings
+    mbase = match_below(1, moved, m);
+    switch_output(1, moved, n, mbase, moved + ADDR_W'(n * REC_BYTES), 1);
+    run_cycles(3);
+    if (out_epoch[1] != placed_out_epoch) fail("output epoch not back at the one of ring A");
+    if (ring_epoch[1] == epoch_a) begin
+      fail($sformatf("ring B has ring epoch %0d, the same as ring A", ring_epoch[1]));
+    end
+    if (mring.ring_epoch[1] == match_epoch_a) begin
+      fail($sformatf("match ring B has ring epoch %0d, the same as match ring A",
+                     mring.ring_epoch[1]));
+    end
+
+    // Consumer writes of A's epochs after the move are dropped
+    @(negedge clk);
+    man_wr[1] = 1'b1;
+    man_idx[1] = 16'd12;
+    man_epoch[1] = epoch_a;
+    mcons_wr[1] = 1'b1;
+    mcons_idx[1] = 16'd5;
+    mcons_epoch[1] = match_epoch_a;
+    @(negedge clk);
+    man_wr[1] = 1'b0;
+    mcons_wr[1] = 1'b0;
+    run_cycles(3);
+    if (cons_idx[1] != 0) begin
+      fail($sformatf("consumer write of ring A's epoch taken by ring B, consumer %0d",
+                     cons_idx[1]));
+    end
+    if (mring.cons_idx[1] != 0) begin
+      fail($sformatf("consumer write of match ring A's epoch taken by match ring B, consumer %0d",
+                     mring.cons_idx[1]));
+    end
+
+    // Ring B fills from 0
+    dispatch_on[1] = 1'b1;
+    wait (next_id == 22);
+    dispatch_on[1] = 1'b0;
+    wait (in_flight[1] == 0);
+    offer_entries(1, 5);
+    run_cycles(10);
+    if (credit.ring_fill[1] != 10 || mring.fill[1] != 5) begin
+      fail($sformatf("ring B fill %0d, match ring B fill %0d", credit.ring_fill[1],
+                     mring.fill[1]));
+    end
+    consume_all();
+    check_counts("ring B");
   endtask
 
   // A record's last beat and the abort of the next point of the same engine in one cycle.
@@ -2091,6 +2184,7 @@ module tb_wr
     case (test_name)
       "random": test_random();
       "switch": test_switch();
+      "ring_epoch": test_ring_epoch();
       "reset":  test_reset();
       "halt":   test_halt();
       "small":  test_small();
