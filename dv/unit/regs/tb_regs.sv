@@ -1184,6 +1184,12 @@ module tb_regs;
     end
   endtask
 
+  task automatic read_halted(input int k, output bit value);
+    logic [31:0] data;
+    rd(sreg(k, 'h58), data);
+    value = data[25];
+  endtask
+
   task automatic switch_output(input int k);
     wr(sreg(k, 'h48), 32'h1);
     take_arm(k);
@@ -1194,6 +1200,7 @@ module tb_regs;
 
   task automatic test_bus_halt();
     int k = 1;
+    bit others[NUM_STREAMS];
     events_on = 1'b0;
     repeat (4) @(posedge clk);
     switch_output(k);
@@ -1210,6 +1217,7 @@ module tb_regs;
     ring_halted(k, 1'b0, "after window drops");
 
     // Error response to an entry
+    for (int j = 0; j < NUM_STREAMS; j++) read_halted(j, others[j]);
     @(negedge clk);
     man_match[5][k] = 1'b1;
     @(negedge clk);
@@ -1219,7 +1227,7 @@ module tb_regs;
     repeat (20) @(posedge clk);
     ring_halted(k, 1'b1, "20 cycles after an entry's bus error");
     for (int j = 0; j < NUM_STREAMS; j++) begin
-      if (j != k) ring_halted(j, 1'b0, "of another stream");
+      if (j != k) ring_halted(j, others[j], "of another stream");
     end
     switch_output(k);
     ring_halted(k, 1'b0, "after the switch that lifts an entry's halt");
