@@ -303,7 +303,7 @@ module bs_regs_stream
       out_epoch_q <= out_epoch;
       if (out_epoch != out_epoch_q) begin
         bus_halted <= 1'b0;
-      end else if (wr_bus_error) begin
+      end else if (wr_bus_error || match_drop_bus) begin
         bus_halted <= 1'b1;
       end
 

@@ -1,6 +1,7 @@
 // Ring indices of one stream. Indices count records modulo 2N and the slot of an index is
 // tracked alongside it, so no unit ever divides by the ring size. The ring settings are
-// copied when the output epoch changes, and the indices only restart if the ring moved.
+// copied when the output epoch changes, and the indices restart and the ring epoch steps
+// only if the ring moved.
 module bs_wr_ring
   import bs_pkg::*;
 (
@@ -60,7 +61,7 @@ module bs_wr_ring
   // Output epoch switch
   assign switching = (out_epoch != epoch_seen);
   assign ring_moved = switching && ((cfg_base != ring_base) || (cfg_records != ring_size));
-  assign ring_epoch_next = ring_moved ? out_epoch : ring_epoch;
+  assign ring_epoch_next = ring_moved ? ring_epoch + 1'b1 : ring_epoch;
   assign cons_take = cons_wr && (cons_wr_epoch == ring_epoch_next);
 
   // Index steps, wrapping at 2N and N
