@@ -65,6 +65,9 @@ class bs_tb_regs;
   // Set once a test uses matching: configurations then write the match registers, and
   // statistics snapshots include the match counters
   bit match_regs;
+  // Match ring base and size as the shadow registers hold them
+  longint unsigned match_base[4];
+  int unsigned match_size[4];
 
   function new(bs_tb_apb apb);
     this.apb = apb;
@@ -73,6 +76,13 @@ class bs_tb_regs;
 
   function void reset_totals();
     foreach (cleared[k]) cleared[k] = null;
+  endfunction
+
+  function void reset_shadow();
+    foreach (match_base[k]) begin
+      match_base[k] = 0;
+      match_size[k] = 0;
+    end
   endfunction
 
   task read(int addr, output logic [31:0] data);
@@ -143,6 +153,8 @@ class bs_tb_regs;
     swrite(stream, SREG_MATCH_BASE_LO, cfg.match_base[31:0]);
     swrite(stream, SREG_MATCH_BASE_HI, 32'(cfg.match_base[39:32]));
     swrite(stream, SREG_MATCH_SIZE, 32'(cfg.match_size));
+    match_base[stream] = 64'(cfg.match_base) & ~64'hF;
+    match_size[stream] = cfg.match_size & 32'hFFFF;
   endtask
 
   // bs_stream_arm: shadow registers latch at the next start of frame

@@ -160,6 +160,7 @@ class bs_tb_env;
     if (with_interconnect) mem.reset();
     resets++;
     regs.reset_totals();
+    regs.reset_shadow();
     scoreboard.reset();
     ring_monitor.reset();
     model.reset();
@@ -215,6 +216,8 @@ class bs_tb_env;
     int generation = resets;
     int start = arm_start[stream][arm];
     int epoch = (start + 1) % 4;
+    longint unsigned match_base = regs.match_base[stream];
+    int unsigned match_size = regs.match_size[stream];
     forever begin
       wait_cycles(64);
       if (sys.rst_n !== 1'b1 || resets != generation) return;
@@ -226,9 +229,9 @@ class bs_tb_env;
       end
     end
     if (arm + 1 < arm_start[stream].size() && arm_start[stream][arm+1] == start) return;
-    ring_monitor.epoch_cfg[stream][epoch] = armed;
+    ring_monitor.arm_taken(stream, armed);
     scoreboard.halted[stream] = 1'b0;
-    match.arm_taken(stream, epoch, armed);
+    match.arm_taken(stream, armed, match_base, match_size);
     ring_monitor.enabled[stream] = armed.enable;
     bs_tb_log::debug($sformatf("stream %0d arm taken, epoch %0d", stream, epoch));
   endtask

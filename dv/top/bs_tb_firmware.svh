@@ -478,9 +478,10 @@ endtask
 
 // Four arms of stream 0, one frame each: a ring of 12, the same base at size 8, the same
 // ring again, and size 8 at a new base. A change of size alone must restart the indices
-// like a move, and an arm that keeps base and size must keep them running.
+// like a move and step the ring epoch, and an arm that keeps base and size must keep both.
 static task automatic test_ring_resize(bs_tb_env env);
   int sizes[4] = '{12, 8, 8, 8};
+  int ring_epochs[4] = '{1, 2, 2, 3};
   int emitted = 0;
   int produced[4];
   int out_epoch[4];
@@ -509,28 +510,31 @@ static task automatic test_ring_resize(bs_tb_env env);
                                  produced[arm]));
     case (arm)
       0: begin
-        expect_ring(env, 0, SREG_RING_PROD, out_epoch[0], produced[0] % 24, "after the first ring");
+        expect_ring(env, 0, SREG_RING_PROD, ring_epochs[0], produced[0] % 24,
+                    "after the first ring");
         expect_ring(env, 0, SREG_RING_FINAL, 0, 0, "after the first ring");
       end
       1: begin
-        expect_ring(env, 0, SREG_RING_PROD, out_epoch[1], produced[1] % 16, "after the size change");
-        expect_ring(env, 0, SREG_RING_FINAL, out_epoch[0], produced[0] % 24, "after the size change");
+        expect_ring(env, 0, SREG_RING_PROD, ring_epochs[1], produced[1] % 16,
+                    "after the size change");
+        expect_ring(env, 0, SREG_RING_FINAL, ring_epochs[0], produced[0] % 24,
+                    "after the size change");
 
         // A consumer write of the old ring epoch is ignored
         env.regs.sread(0, SREG_RING_CONS, consumer);
-        env.regs.swrite(0, SREG_RING_CONS, {14'h0, 2'(out_epoch[0]), 16'(consumer[15:0] ^ 16'h1)});
+        env.regs.swrite(0, SREG_RING_CONS, {14'h0, 2'(ring_epochs[0]), 16'(consumer[15:0] ^ 16'h1)});
         env.wait_cycles(4);
         expect_sreg(env, 0, SREG_RING_CONS, consumer, "after a write of the old ring epoch");
       end
       2: begin
-        expect_ring(env, 0, SREG_RING_PROD, out_epoch[1], (produced[1] + produced[2]) % 16,
+        expect_ring(env, 0, SREG_RING_PROD, ring_epochs[2], (produced[1] + produced[2]) % 16,
                     "after an arm that keeps the ring");
-        expect_ring(env, 0, SREG_RING_FINAL, out_epoch[0], produced[0] % 24,
+        expect_ring(env, 0, SREG_RING_FINAL, ring_epochs[0], produced[0] % 24,
                     "after an arm that keeps the ring");
       end
       default: begin
-        expect_ring(env, 0, SREG_RING_PROD, out_epoch[3], produced[3] % 16, "after the move");
-        expect_ring(env, 0, SREG_RING_FINAL, out_epoch[1], (produced[1] + produced[2]) % 16,
+        expect_ring(env, 0, SREG_RING_PROD, ring_epochs[3], produced[3] % 16, "after the move");
+        expect_ring(env, 0, SREG_RING_FINAL, ring_epochs[2], (produced[1] + produced[2]) % 16,
                     "after the move");
       end
     endcase

@@ -133,8 +133,12 @@ class bs_tb_match_scoreboard;
   int match_order[4][$];
   int record_order[4][$];
   int configured;
-  // Settings of each ring epoch, learnt when an arm is taken
+  // Settings of each match ring epoch, learnt when an arm is taken. The epoch steps only
+  // when an arm moves the match ring or changes its size.
   bs_tb_stream_cfg epoch_cfg[4][4];
+  longint unsigned placed_base[4];
+  int unsigned placed_size[4];
+  int placed_epoch[4];
   bs_tb_match_ring_count match_ring[4];
   bs_tb_match_entry slots[longint unsigned];
   bs_tb_match_entry burst_entry[bs_tb_axi_burst];
@@ -203,6 +207,9 @@ class bs_tb_match_scoreboard;
       frames_seen[k] = 0;
       expected[k].delete();
       expected_not_stored[k] = 0;
+      placed_base[k] = 0;
+      placed_size[k] = 0;
+      placed_epoch[k] = 0;
     end
     slots.delete();
     burst_entry.delete();
@@ -245,9 +252,16 @@ class bs_tb_match_scoreboard;
   endfunction
 
   // An arm taken lifts a bus error halt, and the producer index goes on from the entries
-  // that were acknowledged
-  function void arm_taken(int stream, int epoch, bs_tb_stream_cfg armed);
-    epoch_cfg[stream][epoch] = armed;
+  // that were acknowledged. The match ring is the one in the shadow registers at the arm,
+  // which a set with matching off leaves as an earlier set wrote it.
+  function void arm_taken(int stream, bs_tb_stream_cfg armed, longint unsigned match_base,
+                          int unsigned match_size);
+    if (match_base != placed_base[stream] || match_size != placed_size[stream]) begin
+      placed_base[stream]  = match_base;
+      placed_size[stream]  = match_size;
+      placed_epoch[stream] = (placed_epoch[stream] + 1) % 4;
+    end
+    epoch_cfg[stream][placed_epoch[stream]] = armed;
     if (!halted_seen[stream]) return;
     halted_seen[stream] = 1'b0;
     if (match_ring[stream] != null) match_ring[stream].issued = match_ring[stream].acked;

@@ -7,8 +7,12 @@ class bs_tb_ring_monitor;
   virtual bs_tb_sys_if sys;
   int num_streams;
 
-  // Ring settings by ring epoch, learnt when an arm is taken
+  // Ring settings by ring epoch, learnt when an arm is taken. The ring epoch steps only when
+  // an arm moves the ring or changes its size, and the block starts with no ring at epoch 0.
   bs_tb_stream_cfg epoch_cfg[4][4];
+  longint unsigned placed_base[4];
+  int unsigned placed_size[4];
+  int placed_epoch[4];
   bit enabled[4];
   bit drain[4];
   bit known[4];
@@ -33,6 +37,23 @@ class bs_tb_ring_monitor;
     generation++;
     foreach (known[k]) known[k] = 1'b0;
     foreach (epoch_cfg[k, e]) epoch_cfg[k][e] = null;
+    foreach (placed_epoch[k]) begin
+      placed_base[k]  = 0;
+      placed_size[k]  = 0;
+      placed_epoch[k] = 0;
+    end
+  endfunction
+
+  // Base and size as the shadow registers hold them
+  function void arm_taken(int stream, bs_tb_stream_cfg armed);
+    longint unsigned base = 64'(armed.ring_base) & ~64'hF;
+    int unsigned size = armed.ring_size & 32'hFFFF;
+    if (base != placed_base[stream] || size != placed_size[stream]) begin
+      placed_base[stream]  = base;
+      placed_size[stream]  = size;
+      placed_epoch[stream] = (placed_epoch[stream] + 1) % 4;
+    end
+    epoch_cfg[stream][placed_epoch[stream]] = armed;
   endfunction
 
   task run();

@@ -184,8 +184,9 @@ static task automatic test_rearm_discarded(bs_tb_env env);
 endtask
 
 // Four arms with ENABLE = 0 in a row, each moving the ring, so that the 2-bit epoch and the
-// ring epoch come back to where they started. Firmware keeps reading the ring while the
-// stream is stopped, so that it sees every ring change and drains each old ring.
+// ring epoch, which steps at every move, come back to where they started. Firmware keeps
+// reading the ring while the stream is stopped, so that it sees every ring change and
+// drains each old ring.
 static task automatic test_rearm_wrap(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg last;
@@ -196,6 +197,7 @@ static task automatic test_rearm_wrap(bs_tb_env env);
   logic [31:0] threshold;
   logic [31:0] ring_prod;
   int start;
+  int first_ring = 1;
   env.reset_dut();
 
   first = std_cfg(env, 0, 128, 64, 1);
@@ -208,6 +210,9 @@ static task automatic test_rearm_wrap(bs_tb_env env);
   start = int'(epoch[1:0]);
   env.regs.sread(0, SREG_THRESHOLD, threshold);
   env.regs.sread(0, SREG_RING_PROD, ring_prod);
+  if (int'(ring_prod[17:16]) != first_ring)
+    bs_tb_log::error($sformatf("RING_PROD %h: the first ring after reset has no ring epoch 1",
+                               ring_prod));
   env.regs.bs_stream_stats(0, running);
   if (epoch[9:8] != epoch[1:0])
     bs_tb_log::error($sformatf("EPOCH %h: output epoch behind after the first frame", epoch));
@@ -229,7 +234,7 @@ static task automatic test_rearm_wrap(bs_tb_env env);
                $sformatf("EPOCH after disabled frame %0d", n));
     expect_reg(env, stream_reg(0, SREG_THRESHOLD), threshold,
                $sformatf("THRESHOLD after disabled frame %0d", n));
-    ring_prod = {14'h0, 2'(start + n), 16'h0};
+    ring_prod = {14'h0, 2'(first_ring + n), 16'h0};
     expect_reg(env, stream_reg(0, SREG_RING_PROD), ring_prod,
                $sformatf("RING_PROD after disabled frame %0d", n));
     expect_reg(env, stream_reg(0, SREG_RING_FINAL), previous,
@@ -257,8 +262,9 @@ static task automatic test_rearm_wrap(bs_tb_env env);
   expect_reg(env, stream_reg(0, SREG_RING_FINAL), ring_prod, "RING_FINAL after the enabled frames");
   env.regs.bs_stream_stats(0, restarted);
   env.regs.sread(0, SREG_RING_PROD, ring_prod);
-  if (int'(ring_prod[17:16]) != (start + 5) % 4)
-    bs_tb_log::error($sformatf("RING_PROD %h: ring epoch not the new output epoch", ring_prod));
+  if (int'(ring_prod[17:16]) != (first_ring + 5) % 4)
+    bs_tb_log::error($sformatf("RING_PROD %h: ring epoch not five moves on from the first ring",
+                               ring_prod));
   if (restarted.emitted <= running.emitted)
     bs_tb_log::error($sformatf("no record after the stream was started again: %s",
                                restarted.sprint()));
