@@ -222,6 +222,9 @@ class bs_tb_env;
       wait_cycles(64);
       if (sys.rst_n !== 1'b1 || resets != generation) return;
       regs.sread(stream, SREG_EPOCH, value);
+      // A read that waited out a block reset returns the epoch after reset, which is not
+      // this arm being taken
+      if (resets != generation) return;
       if (int'(value[1:0]) != start) break;
       if (sys.cycle > deadline) begin
         bs_tb_log::error($sformatf("stream %0d arm never taken", stream));
