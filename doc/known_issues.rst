@@ -9,23 +9,7 @@ is a known limit or weakness of the block.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Reason
-   * - ``top_match_random_3029``
-     - The ring epoch is the 2-bit output epoch, so a ring move that comes four arms after
-       the arm that placed the old ring gets the old ring's epoch. Stream 0 arms at frames
-       0, 1, 2, 5 and 6 and moves its ring only at frame 6, so both rings have ring epoch
-       1. ``RING_PROD`` restarts at 0 at the move with an unchanged epoch. The testbench's
-       ring reader takes a new ring epoch as a new ring, as the interface describes, so it
-       keeps the old ring's consumer index 16 and reports a fill of 28 in a ring of 22 at
-       cycle 2,080,690. For the same reason a ``RING_CONS`` write of the old ring would
-       be taken after the move, where Interface, Requests that meet, says it is dropped.
-       The match ring's epoch follows the same rule. The interface has to change (a ring
-       epoch that advances only when the ring moves, or a wider one) before the block can.
+No test is known to fail.
 
 Missed targets and missing features
 -----------------------------------
@@ -510,6 +494,7 @@ Testbench:
   match that is found is rarely a true one. Full record rings with matching on are
   reached by ``top_match_random_full`` and ``_full_2`` only, where points wait for
   software and none is dropped as ``RING_FULL``.
-- The ring reader learns each ring's epoch from ``EPOCH`` read before and after each
-  arm. The drain time-out that these reads avoid was reproduced only on a build with
-  another engine latency, so no test of the current build exercises it.
+- The ring reader learns when each arm is taken from ``EPOCH`` read before and after it,
+  and gives the arm's ring the next ring epoch when the arm moves the ring. The drain
+  time-out that these reads avoid was reproduced only on a build with another engine
+  latency, so no test of the current build exercises it.

@@ -595,10 +595,11 @@ reach the block whole.
        ring of 12, the same base at size 8, the same ring again, and size 8 at a new
        base. Every frame wraps its ring.
      - ``top_ring_resize``
-     - The size change and the move restart the producer index with the new output epoch
-       as ring epoch, and ``RING_FINAL`` keeps the old ring's last index and epoch. The arm
-       that keeps base and size keeps the indices and the ring epoch. A ``RING_CONS`` write
-       of the old ring epoch after the size change is ignored. Records match the model.
+     - The size change and the move restart the producer index and advance the ring
+       epoch by one (1, 2, 2, 3 over the four arms), and ``RING_FINAL`` keeps the old
+       ring's last index and epoch. The arm that keeps base and size keeps the indices and
+       the ring epoch. A ``RING_CONS`` write of the old ring epoch after the size change is
+       ignored. Records match the model.
    * - Recovery from a ring that software has stalled: with every stream in traffic,
        ``RING_CONS`` of one stream is moved back by a whole ring, so that its finished
        records find no room, then ``HALT`` is set, and once ``IDLE`` reads 1 the block is
@@ -1603,6 +1604,19 @@ record ahead (or in the first idle cycle of their engine), half of them refilled
 and ``wready`` low half the time. At ``+seed=10`` it aborted 835 points, 5 of them on a
 last beat, and refilled 426 slots at once among 2,390 records, with the bus error and the
 window violations of the random test.
+
+``wr_ring_epoch`` (``+test=ring_epoch``) arms stream 1 five times. The first arm places
+a record ring and a match ring, which take 12 records and 5 entries, the next three keep
+both, and the fifth moves both while the output epoch is back at the first arm's. Both
+new rings must get ring epochs that differ from the old ones, and a ``RING_CONS`` and a
+``MATCH_CONS`` write with the old epochs after the move must leave the new consumer
+indices at 0. The writer's reference advances the ring epochs by one at every move in
+all ``wr_*`` tests.
+
+The bus halt step of ``tb_regs`` (in every ``regs_*`` test) drops an entry for a bus
+error on stream 1 and expects ``RING_STATUS`` bit 25 at once, still 20 cycles later, and
+clear after the next output epoch change. A record ending as ``BUS_ERROR`` must set it in
+the same way, and window drops of an entry and of a record must not.
 
 The statistics and interrupts are not part of either unit. ``bs_regs`` counts every
 resolve of ``sched_resolve``, ``eng_resolve`` and ``wr_resolve`` by its stream field, and
