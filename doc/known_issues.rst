@@ -387,10 +387,8 @@ Store and dispatch:
   write stall across four 32-line frames shares its count with a later frame, and the
   two frames report done together. ``top_ledger_stall`` holds ``wready`` low for six
   frame times over nine 32-line frames and passes. The testbench's own ledger counts by
-  frame number. Up to six frame ends can wait on one tag, so a record held for more than
-  about 24 frame times of its stream overflows that count, ``bs_sched_sva`` fires, and a
-  later frame done would be lost. AXI4 puts no bound on a write stall, so this is a limit
-  of the block that no test reaches.
+  frame number. Up to 16,382 frame ends can wait on one tag (``sched_ledger_stall``
+  reaches 12), which is a stall of more than 65,000 frames.
 
 Engines and writer:
 

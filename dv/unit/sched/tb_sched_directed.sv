@@ -676,6 +676,8 @@ module tb_sched_directed;
            "%0d ends and %0d frames done, expected %0d of each", ends_seen, dones_seen, STALL_FRAMES
            ));
     end
+  endtask
+
   // STATUS.IDLE as the register file shows it, one flop behind idle. Once it reads 1 with
   // halt set, idle must stay high and no point may leave until halt falls.
   bit   watch_idle = 1'b0;
