@@ -430,7 +430,7 @@ the run times are long.
    ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
    ``bs_det_glue`` | ``bs_det`` | ``02a3c75`` | 9,667 | 0 | 45,959 | +1,267.9 | +1,425.9 | +21.2 | +10.5 | 0 | 0:33 h | 3.9 GB | Passes, in a die of 218.7 um square for its 7,831 port bits
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
-   ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``bb0e158`` | 34,458 | 0 | 12,404 | +31.2 | +871.6 | +28.8 | +9.0 | 0 | 1:40 h | 6.4 GB | Passes
+   ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``73cf453`` | 34,382 | 0 | 12,404 | +39.5 | +887.4 | +29.8 | +7.8 | 0 | 0:52 h | 6.4 GB | Passes with the port drive and load
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes
    ``bs_nms_rows`` | ``bs_nms_rows`` | ``3a5702f`` | 50,088 | 48 | 74,115 | +394.8 | +865.6 | +20.7 | +7.5 | 0 | 0:57 h | 14.9 GB | Passes, with 15 ps more hold margin on input port paths (below)
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
@@ -448,7 +448,7 @@ the run times are long.
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
    ``bs_ori_haar`` | ``bs_ori_haar`` | ``02a3c75`` | 15,488 | 0 | 6,934 | +641.3 | +1,150.7 | +43.0 | +15.4 | 0 | 0:27 h | 4.6 GB | Passes
-   ``bs_ori_sector`` | ``bs_ori_sector`` | ``8dbe521`` | 28,160 | 0 | 11,496 | +29.4 | +794.9 | +48.5 | +14.0 | 0 | 1:09 h | 6.2 GB | Passes
+   ``bs_ori_sector`` | ``bs_ori_sector`` | ``73cf453`` | 28,148 | 0 | 11,496 | +13.3 | +775.0 | +48.0 | +12.2 | 0 | 1:08 h | 6.3 GB | Passes with the port drive and load
    ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
    ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | ``8dbe521`` | 36,604 | 0 | 12,817 | +298.5 | +990.1 | +36.8 | +10.1 | 0 | 0:49 h | 6.6 GB | Passes
    ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes

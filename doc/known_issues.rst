@@ -65,23 +65,31 @@ Missed targets and missing features
        single read port of a store, so the scheduler cannot give the third engine to the
        overloaded stream.
    * - Layout and gate level of release 1.1
-     - Two layout runs of ``bs_match`` do not finish, its glue run and its entry RAM run
-       (54 macros). Both stop in detailed routing for lack of memory, at 9.5 GB and at
-       7.5 GB and still growing, the glue run on its second attempt (Implementation,
-       Layout runs). Their best figures are those after global routing, +75.6 ps of
-       setup and +15.1 ps of hold for the glue and +34.3 ps and +15.4 ps for the entry
-       RAM. The distance pipeline and the pending queue RAM of the matcher pass every
-       sign-off check at the current RTL, and so do the new layouts of ``bs_wr``,
-       ``bs_regs`` and the ``bs_sched`` glue run. The head and order RAM runs pass at
-       ``525495e``, before ``bs_ram_1r1w_late`` gave the macro arrays of the entry, head
-       and order RAMs ``ADDR_REG`` and one more level (``u_ram``) in their instance
-       paths, and have not been run again. ``tb_match_gate`` passes on the synthesis
-       of the matcher from before frame dones were taken by frame number, and no matcher
-       netlist has been made since. ``make gate-top``
-       passes on the layout build with the matcher synthesized at ``525495e`` (898,935
-       cells), which predates those RAMs and the fix in ``bs_match_frames``, and the
-       layout build has not been synthesized again since (Implementation, Top-level
-       netlist).
+     - Every input of a run is now driven by a ``BUFx2`` and every output drives 10 fF
+       (Implementation, Constraints). The runs laid out again with them are those of
+       ``bs_iig``, ``bs_wr``, ``bs_regs`` and the ``bs_sched`` glue, whose RTL changed,
+       and ``bs_ori_sector`` and ``bs_nms_solve_cof``, whose thin setup margins were on
+       port paths (Implementation, Layout runs). The other passing runs were timed with
+       an ideal input edge and no load, and their layouts were not kept, so they have not
+       been timed again. Their thinnest margins are on port paths (1.4 ps of hold on
+       ``bs_nms_fifo``, about 35 ps of setup on ``bs_nms_solve_quot``), and the
+       ``bs_ori_sector`` run lost 16 ps of setup with the new constraints, so some may
+       fail until they are laid out again. Two layout runs of ``bs_match`` have never
+       finished, its glue run and its entry RAM run (54 macros). Both stopped in detailed
+       routing for lack of memory, at 9.5 GB and at 7.5 GB and still growing (best figures
+       after global routing: +75.6 ps of setup and +15.1 ps of hold for the glue, +34.3 ps
+       and +15.4 ps for the entry RAM). The glue has changed since, for the idle term and
+       for frame dones taken by frame number, and was not laid out again. The head and
+       order RAM runs pass at ``525495e``, before ``bs_ram_1r1w_late``, and have not been
+       run again. ``tb_match_gate`` passes on a matcher synthesis that predates the
+       frame-done and idle changes, and ``make gate-top`` passes on the layout build
+       synthesized at ``525495e``. Neither netlist has been made again since
+       (Implementation, Top-level netlist).
+   * - Paths between layout runs
+     - A pin cut between two runs has the budget of a block port on each side, 30 % of
+       the period outside it. A path that crosses from one run into another is therefore
+       timed only in halves, whose sum may reach 140 % of the period, and no run times the
+       wire between them. The assembled block is not shown to meet 425 MHz on such paths.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
@@ -264,10 +272,9 @@ Matching:
 
 Layout:
 
-- The thinnest margins of the finished layouts are 1.4 ps of hold at BC on
-  ``bs_nms_fifo``, 3.5 ps on ``bs_match_pend_ram`` and 7.5 ps on ``bs_nms_rows``, all on
-  paths from an input port, and about 30 ps of setup at WC on both halves of the solve
-  and on ``bs_ori_sector``, also from their input ports. ``bs_nms_rows`` needs 15 ps more
+- The thinnest margins of the runs timed without port drive and load are 1.4 ps of hold
+  at BC on ``bs_nms_fifo``, 3.5 ps on ``bs_match_pend_ram`` and 7.5 ps on
+  ``bs_nms_rows``, all on paths from an input port. ``bs_nms_rows`` needs 15 ps more
   hold margin on its input ports in the repair (``HOLD_PORT_MARGIN``), and its detailed
   route peaks at 14.9 GB, so it and the store scales must run with no other large layout
   beside them.
