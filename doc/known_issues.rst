@@ -94,9 +94,11 @@ Missed targets and missing features
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
        layout runs and simulations that shared those cores (Top-level test plan,
-       Continuous integration). At ``d713628`` the compiles and tests took 8,301
-       processor seconds, about 70 minutes on two cores, so a full two-core run is
-       estimated at 80 minutes, under the 90 minutes that CI allows but not the aim.
+       Continuous integration). At ``f5f214c`` a full run on four cores beside four layout
+       runs took 43.1 minutes, and its compiles and tests took 8,613 processor seconds
+       (8,301 at ``d713628``), the mutants 877 and the proofs 220, about 82 minutes of
+       work for two cores. A full two-core run is estimated at 80 to 90 minutes, under the
+       90 minutes that CI allows but not the aim.
    * - Gate level, ``make gate``
      - Every run passes at the current RTL, all of them on a finished layout except the
        whole units ``bs_sched`` and ``bs_nms``, which pass on a synthesis
