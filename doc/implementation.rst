@@ -443,7 +443,7 @@ the run times are long.
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
    ``bs_sched_eval2`` | ``bs_sched_eval`` | ``415b7e2`` | 4,410 | 0 | 2,258 | +658.7 | +796.9 | +27.9 | +14.6 | 0 | 0:27 h | 1.7 GB | Passes
    ``bs_sched_eval3`` | ``bs_sched_eval`` | ``415b7e2`` | 5,878 | 0 | 2,258 | +214.9 | +794.7 | +31.1 | +13.0 | 0 | 0:32 h | 1.9 GB | Passes
-   ``bs_sched_glue`` | ``bs_sched`` | ``525495e`` | 12,234 | 0 | 20,017 | +98.1 | +506.7 | +45.7 | +23.1 | 0 | 1:19 h | 3.9 GB | Passes, in a die of 145.8 um square for its 5,582 pins
+   ``bs_sched_glue`` | ``bs_sched`` | ``53fc8fd`` | 12,933 | 0 | 20,017 | +55.1 | +478.4 | +75.1 | +24.8 | 0 | 0:45 h | 4.1 GB | Passes, in a die of 145.8 um square for its 5,582 pins
    ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
@@ -530,11 +530,12 @@ port endpoints under the margin (worst -22.9 ps), and one more went in after glo
 routing. Its thinnest hold slack, 9.4 ps at BC, is on a path from the input port
 ``rd_addr[5]`` to a macro.
 
-The ``bs_sched`` glue passes at ``525495e``, with the ledger of previous-frame matching.
-Its worst setup path at WC (+98.1 ps) runs from one evaluator's ``stale`` to another's
-``pop``, as after floorplan, where both port budgets of 706 ps apply. The repair after
-clock tree synthesis inserted 157 hold buffers for 49 port endpoints under the margin
-(worst -27.2 ps).
+The ``bs_sched`` glue passes at ``53fc8fd``, with the idle term that counts a dispatch
+decided in its own cycle and the wider count of waiting frame ends. Its worst setup path
+at WC (+55.1 ps) runs from one evaluator's ``stale`` to another's ``pop``, as after
+floorplan, where both port budgets of 706 ps apply, and through the port drive and load.
+After clock tree synthesis 26 port endpoints were under the hold margin (worst
+-20.4 ps).
 
 ``bs_match_head_ram`` ran at ``4e5259c``, before ``HOLD_BUFFER_PERCENT``. Its hold repair
 stayed under the old limit, but a new run would not repeat its figures exactly.
