@@ -419,7 +419,7 @@ the run times are long.
    :delim: |
 
    ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
-   ``bs_wr`` | ``bs_wr`` | ``525495e`` | 28,391 | 2 | 11,094 | +160.6 | +902.3 | +31.0 | +7.4 | 0 | 1:27 h | 6.2 GB | Passes, with its detailed route started twice (below)
+   ``bs_wr`` | ``bs_wr`` | ``53fc8fd`` | 28,344 | 2 | 11,043 | +177.9 | +877.2 | +39.9 | +11.5 | 0 | 1:07 h | 5.9 GB | Passes with the port drive and load
    ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
    ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
@@ -454,7 +454,7 @@ the run times are long.
    ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes
    ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
-   ``bs_iig`` | ``bs_iig`` | ``f14b57a`` | 35,543 | 79 | 55,813 | +482.4 | +787.2 | +29.6 | +10.8 | 0 | 0:29 h | 10.8 GB | Passes, on its seventh attempt
+   ``bs_iig`` | ``bs_iig`` | ``2ba9c5a`` | 34,879 | 79 | 55,813 | +249.7 | +645.1 | +39.7 | +4.1 | 0 | 1:20 h | 10.0 GB | Passes with the port drive and load
    ``bs_regs`` | ``bs_regs`` | ``525495e`` | 33,767 | 0 | 13,013 | +410.4 | +784.7 | +26.1 | +11.0 | 0 | 2:10 h | 7.4 GB | Passes
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
    ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
@@ -501,20 +501,11 @@ rest of the matcher is not yet laid out:
   different floorplan or a smaller piece of the array before it can pass. It was not
   tried again.
 
-``bs_wr`` and ``bs_regs`` pass at ``525495e`` with the writer and the statistics of
-previous-frame matching. Their runs at ``474dfab`` did not finish. The detailed route of
-``bs_wr`` was stopped once, after 53 minutes at the start of its second pass, because the
-machine was running out of memory beside the ``bs_match`` glue run, and started again
-from the global route, which gave the same 6,635 violations after the first pass. Its run
-time in the table leaves those 53 minutes out. The detailed route of ``bs_regs`` was
-stopped 9 s after its start for the same reason and started again 20 minutes later. The
-worst setup path of ``bs_wr`` at WC (+160.6 ps) is the reset, from ``rst_n`` into the
-record slots under its ``set_max_delay`` of one period, and its thinnest hold slack (7.4
-ps at BC) is on a path from the input port ``rec[0].beat[3]`` to a slot macro. ``bs_wr``
-grew from 18,299 to 28,391 cells against its run at ``0f82eaa``. The worst setup path of
-``bs_regs`` at WC (+410.4 ps) runs from ``paddr[6]`` to a held statistics register, and
-its thinnest hold slack (11.0 ps at BC) from the input port ``frame_done[1]`` to a
-pending statistics register.
+``bs_wr`` passes at ``53fc8fd``, with ring epochs that step at a ring move. Its worst
+setup path at WC (+177.9 ps) runs from the input port ``out_epoch[0]`` to a register of
+the first slot stage (``s1_tag``), and its thinnest hold slack (11.5 ps at BC) is on a
+path from the input port ``rec[0].data[71]`` to a slot macro. After clock tree synthesis
+264 port endpoints were under the hold margin (worst -41.0 ps). BS_REGS_TEXT
 
 ``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
 in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
@@ -600,9 +591,13 @@ ends at +7.5 ps. The detailed route took 35 minutes in four passes (8,064 violat
 after the first), with a peak of 14.9 GB, the most of any run. Its first two starts
 were stopped for memory and time beside other runs.
 
-``bs_iig`` passes at ``f14b57a`` on its seventh attempt, with its macros in columns and
-the sparse rail vias. Its earlier attempts ran out of memory or time beside other
-runs. Alone, its detailed route needed 10.8 GB.
+``bs_iig`` passes at ``2ba9c5a``, with the end token of a frame that ends on its
+``tuser`` beat sent one cycle late, on its first attempt with its macros in columns and
+the sparse rail vias. Its detailed route peaked at 10.0 GB beside three other runs. Its
+worst setup path at WC (+249.7 ps) runs from ``s_axis_tvalid`` to the line period count
+(``since_start``), and its thinnest hold slack (4.1 ps at BC) from a line buffer write
+data register to a bank macro. After clock tree synthesis 4,132 register endpoints were
+under the hold margin (worst -156.6 ps), nearly all at macro pins.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
