@@ -396,7 +396,8 @@ rows marked M are that review's findings, and each changed the plan.
      - The plan said records never wait, but new output settings wait for the old
        settings' entries.
      - Minor
-     - Stated in the interface specification, with the bound: ``VISIT_MAX`` + 16 cycles
-       for each query waiting when the old settings' last record commits, plus the
-       write of the last entry.
-     - ``top_match_width_change``, ``match_epochs``
+     - Stated in the interface specification. The wait has no bound in cycles, because
+       entries are writes that the interconnect may stall. The block's own part is
+       ``VISIT_MAX`` + 16 cycles for each query waiting when the old settings' last
+       record commits, plus one region clear for each frame waiting for a region.
+     - ``top_match_width_change``, ``match_epochs``, ``top_match_write_stall``
