@@ -81,9 +81,9 @@ Missed targets and missing features
        and +15.4 ps for the entry RAM). The glue has changed since, for the idle term and
        for frame dones taken by frame number, and was not laid out again. The head and
        order RAM runs pass at ``525495e``, before ``bs_ram_1r1w_late``, and have not been
-       run again. ``tb_match_gate`` passes on a matcher synthesis that predates the
-       frame-done and idle changes, and ``make gate-top`` passes on the layout build
-       synthesized at ``525495e``. Neither netlist has been made again since
+       run again. ``tb_match_gate`` and ``tb_sched_gate`` pass on the syntheses of
+       ``bs_match`` and ``bs_sched`` at ``53fc8fd``. ``make gate-top`` passes on the layout
+       build synthesized at ``525495e``, and that netlist has not been made again since
        (Implementation, Top-level netlist).
    * - Paths between layout runs
      - A pin cut between two runs has the budget of a block port on each side, 30 % of
@@ -100,9 +100,12 @@ Missed targets and missing features
        work for two cores. A full two-core run is estimated at 80 to 90 minutes, under the
        90 minutes that CI allows but not the aim.
    * - Gate level, ``make gate``
-     - Every run passes at the current RTL, all of them on a finished layout except the
-       whole units ``bs_sched`` and ``bs_nms``, which pass on a synthesis
-       (Implementation, Gate-level simulation).
+     - Every run passed at its own commit, all of them on a finished layout except the
+       whole units ``bs_sched``, ``bs_nms`` and ``bs_match``, which pass on a synthesis
+       (Implementation, Gate-level simulation). Of the units changed at ``53fc8fd``,
+       ``bs_wr`` and ``bs_iig`` pass on their new layouts and ``bs_sched`` and
+       ``bs_match`` on their syntheses at that commit. ``bs_sched_e3`` (three engines)
+       was not synthesized again and has not run on the current RTL. REGS_GATE
        ``tb_nms_gate`` sends a single frame with one peak, so the ``bs_nms`` netlist is
        not run with more than one stream, a threshold or a reset in mid-traffic. The glue
        runs have no testbench of their own. The sub-unit testbenches compare the netlist
