@@ -455,7 +455,7 @@ the run times are long.
    ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
    ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
    ``bs_iig`` | ``bs_iig`` | ``2ba9c5a`` | 34,879 | 79 | 55,813 | +249.7 | +645.1 | +39.7 | +4.1 | 0 | 1:20 h | 10.0 GB | Passes with the port drive and load
-   ``bs_regs`` | ``bs_regs`` | ``525495e`` | 33,767 | 0 | 13,013 | +410.4 | +784.7 | +26.1 | +11.0 | 0 | 2:10 h | 7.4 GB | Passes
+   ``bs_regs`` | ``bs_regs`` | ``53fc8fd`` | 33,679 | 0 | 13,007 | +338.2 | +740.4 | +37.7 | +16.5 | 0 | 1:51 h | 7.2 GB | Passes with the port drive and load
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
    ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
    ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
@@ -505,7 +505,13 @@ rest of the matcher is not yet laid out:
 setup path at WC (+177.9 ps) runs from the input port ``out_epoch[0]`` to a register of
 the first slot stage (``s1_tag``), and its thinnest hold slack (11.5 ps at BC) is on a
 path from the input port ``rec[0].data[71]`` to a slot macro. After clock tree synthesis
-264 port endpoints were under the hold margin (worst -41.0 ps). BS_REGS_TEXT
+264 port endpoints were under the hold margin (worst -41.0 ps).
+``bs_regs`` passes at ``53fc8fd``, with the strobes of ``IRQ_ENABLE`` and the halt bit set
+by an entry's bus error. Its worst setup path at WC (+338.2 ps) runs from ``paddr[5]``
+to the read data register, and its thinnest hold slack (16.5 ps at BC) from the input
+port ``adm_evt[1]`` to a pending statistics register. Its detailed route was paused twice,
+for about 20 minutes in all, to keep the machine's memory free for ``bs_iig``, and its
+run time includes those pauses.
 
 ``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
 in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port

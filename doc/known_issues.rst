@@ -103,9 +103,9 @@ Missed targets and missing features
      - Every run passed at its own commit, all of them on a finished layout except the
        whole units ``bs_sched``, ``bs_nms`` and ``bs_match``, which pass on a synthesis
        (Implementation, Gate-level simulation). Of the units changed at ``53fc8fd``,
-       ``bs_wr`` and ``bs_iig`` pass on their new layouts and ``bs_sched`` and
-       ``bs_match`` on their syntheses at that commit. ``bs_sched_e3`` (three engines)
-       was not synthesized again and has not run on the current RTL. REGS_GATE
+       ``bs_wr``, ``bs_regs`` and ``bs_iig`` pass on their new layouts and ``bs_sched``
+       and ``bs_match`` on their syntheses at that commit. ``bs_sched_e3`` (three engines)
+       was not synthesized again and has not run on the current RTL.
        ``tb_nms_gate`` sends a single frame with one peak, so the ``bs_nms`` netlist is
        not run with more than one stream, a threshold or a reset in mid-traffic. The glue
        runs have no testbench of their own. The sub-unit testbenches compare the netlist

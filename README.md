@@ -164,7 +164,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 99.96 % of lines and 99.8 % of branches over 266 tests, every unit at least 99.4 % of lines and 98.5 % of branches, every file of the matcher, the writer and the registers fully covered, every cover point reached | `make coverage` | `6770106` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
-| Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: `bs_iig` at `2ba9c5a`, `bs_wr` and the `bs_sched` glue at `53fc8fd`, `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453` REGS_CELL. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again. The matcher's glue and entry RAM runs have never finished, and its head and order RAM runs predate its RAM change (Known issues) | `make pnr` | per run, Implementation, Layout runs |
+| Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: `bs_iig` at `2ba9c5a`, `bs_wr`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again. The matcher's glue and entry RAM runs have never finished, and its head and order RAM runs predate its RAM change (Known issues) | `make pnr` | per run, Implementation, Layout runs |
 | Matcher netlist against the RTL, reset from X | every cycle equal, control outputs known | passes on the synthesis of the layout build at `53fc8fd` (76,389 cells, 143 macros), and on `bs_match_dist` at `474dfab` | `make gate`, `tb_match_gate`, `tb_match_dist_gate` | `53fc8fd` |
 | Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 and `top_match_streams` seed 65 pass on 898,935 cells with 755 macros, every record and entry equal to the models. The netlist predates the RTL changes made since then (Known issues) | `make gate-top GATE_TOP_MEM_KB=12000000`, Verilator step | `525495e` |
 | Synthesized layout build, reset from X with every control output known | every control output known | passes on the same netlist | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `525495e` |
