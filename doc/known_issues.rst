@@ -94,11 +94,11 @@ Missed targets and missing features
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
        layout runs and simulations that shared those cores (Top-level test plan,
-       Continuous integration). At ``f5f214c`` a full run on four cores beside four layout
-       runs took 43.1 minutes, and its compiles and tests took 8,613 processor seconds
-       (8,301 at ``d713628``), the mutants 877 and the proofs 220, about 82 minutes of
-       work for two cores. A full two-core run is estimated at 80 to 90 minutes, under the
-       90 minutes that CI allows but not the aim.
+       Continuous integration). At ``5540b3d`` a full run on six cores beside two layout
+       runs took 28.0 minutes. Its compiles and tests took 7,558 processor seconds
+       (8,301 at ``d713628``), the mutants 988 and the proofs 213, about 73 minutes of
+       work for two cores, so a full two-core run is estimated at 75 to 80 minutes, under
+       the 90 minutes that CI allows but not the aim.
    * - Gate level, ``make gate``
      - Every run passed at its own commit, all of them on a finished layout except the
        whole units ``bs_sched``, ``bs_nms`` and ``bs_match``, which pass on a synthesis
