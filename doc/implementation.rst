@@ -462,7 +462,7 @@ the run times are long.
    ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 21,268 after global routing | 54 | 62,402 | | | | | | | | Stopped in detailed routing for memory (below)
    ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 1,408 | 3 | 3,468 | +1,090.2 | +1,294.3 | +66.4 | +3.5 | 0 | 0:11 h | 1.3 GB | Passes, on its second attempt (below)
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
-   ``bs_match_glue`` | ``bs_match`` | ``525495e`` | 40,526 after global routing | 0 | 26,595 | | | | | | | | Stopped by the kernel in detailed routing for lack of memory (below)
+   ``bs_match_glue`` | ``bs_match`` | ``53fc8fd`` | 37,177 after global routing | 0 | 26,595 | | | | | | | | -11.2 ps of setup after global routing, detailed routing not finished (below)
 
 The RTL of every passing run is that of the current design, except the head and order
 RAM runs of ``bs_match``. They were made before ``bs_ram_1r1w_late`` (Full-size
@@ -491,6 +491,16 @@ rest of the matcher is not yet laid out:
   ``bs_match_entry_ram`` and simulation jobs. It was not started again, because its
   detailed route alone needs about 10 GB and more than those 1:19 h. It must be routed
   with no other large job on the machine.
+  A third attempt at ``53fc8fd``, with the matcher's new idle term, frame dones by frame
+  number and the port drive and load, had 37,177 cells and -11.2 ps of setup and
+  +15.0 ps of hold slack over both corners after global routing. The failing path runs
+  through the glue from one cut pin to another, from the head RAM's read data to the
+  entry RAM's read address, with the 706 ps budget of a port at each end. After clock
+  tree synthesis 221 port and 94 register endpoints were under the hold margin (worst
+  -41.2 ps). The detailed router ended its first pass with 5,030 violations at 8.7 GB
+  and was stopped in its second pass, because the working session ended. The path must
+  be shortened in the RTL or the budgets of those cut pins changed before the run can
+  pass.
 - ``bs_match_entry_ram`` finished global routing at ``525495e`` with +34.3 ps of setup
   and +15.4 ps of hold slack over both corners, no overflow and 21,268 cells. Its 573-bit
   words took 1,171 hold buffers after clock tree synthesis (338 port endpoints under the

@@ -78,8 +78,11 @@ Missed targets and missing features
        finished, its glue run and its entry RAM run (54 macros). Both stopped in detailed
        routing for lack of memory, at 9.5 GB and at 7.5 GB and still growing (best figures
        after global routing: +75.6 ps of setup and +15.1 ps of hold for the glue, +34.3 ps
-       and +15.4 ps for the entry RAM). The glue has changed since, for the idle term and
-       for frame dones taken by frame number, and was not laid out again. The head and
+       and +15.4 ps for the entry RAM). A third attempt of the glue at ``53fc8fd``, with
+       the idle term, frame dones taken by frame number and the port drive and load, had
+       -11.2 ps of setup after global routing, on a path through the glue from the head
+       RAM's read data to the entry RAM's read address, and was stopped in detailed
+       routing when the working session ended. It is a missed layout. The head and
        order RAM runs pass at ``525495e``, before ``bs_ram_1r1w_late``, and have not been
        run again. ``tb_match_gate`` and ``tb_sched_gate`` pass on the syntheses of
        ``bs_match`` and ``bs_sched`` at ``53fc8fd``. ``make gate-top`` passes on the layout
