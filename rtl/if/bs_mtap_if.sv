@@ -1,8 +1,13 @@
 // Record beats from bs_wr to bs_match as they leave on the W channel, and the end of every
-// record that left, per stream in ring order, with frame done behind the commits.
-// No backpressure.
+// record that left, per stream in ring order, with frame done behind the commits. The
+// writer picks a record only while the matcher has a pending place for it (room), and
+// reserves that place when the record is issued.
 interface bs_mtap_if;
   import bs_pkg::*;
+
+  // Pending places: a record issued past the address check, and room for one more
+  logic [MAX_STREAMS-1:0]                   issue;
+  logic [MAX_STREAMS-1:0]                   room;
 
   // Record beats, beat 0 (header) to beat 8, in the order they are sent
   logic                                     beat_valid;
@@ -21,10 +26,14 @@ interface bs_mtap_if;
   logic [MAX_STREAMS-1:0][FTAG_W-1:0]       done_tag;
 
   modport src(
+      input room,
+      output issue,
       output beat_valid, beat_stream, beat_epoch, beat, beat_data,
       output commit, commit_idx, discard, done, done_tag
   );
   modport dst(
+      output room,
+      input issue,
       input beat_valid, beat_stream, beat_epoch, beat, beat_data,
       input commit, commit_idx, discard, done, done_tag
   );
