@@ -63,8 +63,9 @@ model needs only the cycle of each record's beat 8.
 Between streams, the writer runs a weighted round robin over the streams with a complete
 record. The stream being served keeps the turn for up to ``WEIGHT`` records (a weight of 0
 counts as 1), while it has complete records, and then the turn passes to the next stream in
-increasing stream order, wrapping at the last stream. The first turn after reset belongs to
-stream 0.
+increasing stream order, wrapping at the last stream. When the turn passes, a stream with
+a record in the issue pipeline or in its two cycles after an issue is passed over for that
+turn. The first turn after reset belongs to stream 0.
 
 A record is picked only while its stream's ring has room for it, counting the records of
 the stream already issued and not yet resolved. In normal operation there is always room,
