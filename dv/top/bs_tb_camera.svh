@@ -48,6 +48,8 @@ class bs_tb_camera;
   bs_tb_camera_job current;
   int frames_started;
   int pending;
+  // Frames sent to a disabled stream, which the block discards without a frame number
+  int disabled_frames;
   bit busy;
   bit sof_sent;
   longint unsigned last_line_start;
@@ -70,6 +72,7 @@ class bs_tb_camera;
   // Frame numbering restarts with the block reset
   function void reset_count();
     frames_started  = 0;
+    disabled_frames = 0;
     last_line_start = 0;
   endfunction
 

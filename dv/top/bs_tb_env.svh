@@ -257,9 +257,12 @@ class bs_tb_env;
     if (cfg[stream].enable) begin
       // A frame in progress counts in frames_started and is still pending
       int number = cameras[stream].frames_started + cameras[stream].pending -
-          model.refused[stream] - ((cameras[stream].busy && cameras[stream].sof_sent) ? 1 : 0);
+          model.refused[stream] - cameras[stream].disabled_frames -
+          ((cameras[stream].busy && cameras[stream].sof_sent) ? 1 : 0);
       match.note_frame(stream, number, cfg[stream]);
       if (job.early_tuser_row >= 0) match.note_frame(stream, number + 1, cfg[stream]);
+    end else begin
+      cameras[stream].disabled_frames++;
     end
     if (cfg[stream].enable && frames_expected[stream] >= 0) begin
       frames_expected[stream] += (job.early_tuser_row >= 0) ? 2 : 1;

@@ -435,6 +435,8 @@ class bs_tb_match_scoreboard;
       bs_tlm_match_pkg::bs_tlm_match model = new(build.match_pts);
       int last_frame = -1;
       int last_of[int];
+      int setting = 0;
+      int last_generation = -1;
       foreach (committed[stream][i]) last_of[committed[stream][i].record.frame_num()] = i;
       foreach (frame_order[stream][f])
         if (frame_order[stream][f].frame_num > last_frame)
@@ -450,7 +452,15 @@ class bs_tb_match_scoreboard;
           rec.y = item.record.y();
           rec.lap = item.record.flags() & 1;
           for (int c = 0; c < 64; c++) rec.desc[c] = shortint'(item.record.descriptor(c));
-          rec.epoch = item.generation % 4;
+          // The model compares epochs modulo 4, so it gets a count of the settings changes
+          // in ring order instead of the arm count. Records of two settings never
+          // interleave in the ring, so frames n - 1 and n get the same count exactly when no
+          // arm was taken between them, however many arms that was.
+          if (item.generation != last_generation) begin
+            setting++;
+            last_generation = item.generation;
+          end
+          rec.epoch = setting;
           rec.set.enable = item.cfg.match_en;
           rec.set.sign = item.cfg.match_sign;
           rec.set.shift = item.cfg.match_shift;
