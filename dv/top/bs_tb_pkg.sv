@@ -58,6 +58,7 @@ package bs_tb_pkg;
     `include "bs_tb_edge.svh"
     `include "bs_tb_firmware.svh"
     `include "bs_tb_match_tests.svh"
+    `include "bs_tb_match_arm_tests.svh"
     `include "bs_tb_regs_tests.svh"
     `include "bs_tb_halt_stall_tests.svh"
     `include "bs_tb_run.svh"

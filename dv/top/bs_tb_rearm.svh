@@ -4,6 +4,24 @@ static function automatic logic [31:0] epoch_value(int ingest, int output_epoch)
   return {22'h0, 2'(output_epoch), 6'h0, 2'(ingest)};
 endfunction
 
+// A frame that takes an arm. THRESHOLD is read halfway down the frame, once its start
+// token has reached admission, and must be TH_INIT of the new set.
+static task automatic send_new_epoch_frame(bs_tb_env env, int stream, bs_tb_frame frame);
+  bs_tb_stream_cfg cfg = env.cfg[stream];
+  bs_tb_camera_job job = env.make_job(stream, frame);
+  logic [31:0] value;
+  job.gap_before = frame_gap(cfg);
+  env.send(stream, job);
+  while (job.first_line_cycle == 0) env.wait_cycles(50);
+  env.wait_cycles(cfg.height / 2 * cfg.line_period);
+  env.regs.sread(stream, SREG_THRESHOLD, value);
+  bs_tb_log::info($sformatf("stream %0d THRESHOLD %h halfway down the first frame of an arm",
+                            stream, value));
+  if (value != cfg.th_init)
+    bs_tb_log::error($sformatf("stream %0d THRESHOLD %h in the first frame of new settings, TH_INIT %h",
+                               stream, value, cfg.th_init));
+endtask
+
 static task automatic test_rearm_disabled(bs_tb_env env);
   bs_tb_stream_cfg first;
   bs_tb_stream_cfg stopped;
@@ -251,11 +269,17 @@ static task automatic test_rearm_wrap(bs_tb_env env);
                        ));
   end
 
-  // Started again on a fifth ring
+  // Started again on a fifth ring, with a threshold of its own that the first enabled
+  // frame must take
   last = first.copy();
   last.place(0, 5);
+  last.th_init = first.th_init - 32'h8000;
+  last.th_min = last.th_init;
+  last.th_max = last.th_init;
   env.configure(0, last);
-  send_generated(env, 0, "mixed", 70, 2);
+  send_new_epoch_frame(env, 0, bs_tb_frame::generate_frame(env.build_dir, "mixed", last.width,
+                                                           last.height, 70));
+  send_generated(env, 0, "mixed", 71);
   env.finish_checks();
   expect_reg(env, stream_reg(0, SREG_EPOCH), epoch_value(start + 5, start + 5),
              "EPOCH after the enabled frames");
