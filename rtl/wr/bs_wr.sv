@@ -97,6 +97,7 @@ module bs_wr
   logic       [NUM_STREAMS-1:0][  RING_IDX_W:0] ring_fill;
   logic       [MAX_STREAMS-1:0]                 room;
   logic       [MAX_STREAMS-1:0]                 halted;
+  logic       [MAX_STREAMS-1:0]                 out_room;
 
   // Match rings
   logic       [NUM_STREAMS-1:0]                 match_issue;
@@ -343,6 +344,9 @@ module bs_wr
     assign unbuilt_cons[k]      = mring.cons_wr[k] ^ (|mring.cons_wr_idx[k]) ^ (|mring.cons_wr_epoch[k]);
   end
 
+  // Ring room and a pending place in the matcher
+  assign out_room = room & tap.room;
+
   // Next record
   bs_wr_arb #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -353,7 +357,7 @@ module bs_wr
       .slot_meta  (slot_meta),
       .older      (older),
       .weight     (weight),
-      .room       (room),
+      .room       (out_room),
       .halted     (halted),
       .halt       (halt),
       .ring_issue (ring_issue),
@@ -396,7 +400,7 @@ module bs_wr
           slot: pick_slot[SLOT_W-1:0],
           frame: slot_meta[pick_slot].frame,
           epoch: slot_meta[pick_slot].epoch,
-          no_room: !room[pick_stream]
+          no_room: !out_room[pick_stream]
       };
       s1_slot <= alloc_slot[pick_stream];
 
@@ -694,6 +698,7 @@ module bs_wr
       .beat_epoch    (w_beat_epoch),
       .beat_num      (w_beat_num),
       .beat_data     (wdata),
+      .ring_issue    (ring_issue[NUM_STREAMS-1:0]),
       .ring_commit   (ring_commit),
       .prod_idx      (prod_idx),
       .rec_discard   (rec_discard),

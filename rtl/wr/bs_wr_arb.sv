@@ -1,7 +1,8 @@
 // Pick of the next record to issue. Streams take turns by weighted round robin, a turn
 // lasting up to the stream's weight in records, and within a stream the oldest complete
-// record goes first. A stream has at most one record in the issue path, and waits two
-// more cycles after its ring index advances so that its room is up to date.
+// record goes first. A stream's record waits until the ring and the matcher both have room
+// for it, unless HALT or a bus error halt lets it through to be dropped. A stream has at
+// most one record in the issue path, and waits two more cycles after issuing one.
 module bs_wr_arb
   import bs_pkg::*;
   import bs_wr_pkg::*;
@@ -104,7 +105,9 @@ module bs_wr_arb
     end
   end
 
-  // One record per stream in the issue path, and two more cycles for its room to settle
+  // One record per stream in the issue path, and two more cycles for its room to settle.
+  // The matcher counts an issue pulse in its room from the third cycle after it at the
+  // latest, and the settle count keeps the stream's next pick from coming sooner.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_issue <= '0;

@@ -1,5 +1,6 @@
 // Checker of the record writer: AXI write manager rules, record buffer, pick and resolve,
-// the release of every accepted record exactly once, match entries and the matcher tap.
+// the release of every accepted record exactly once, match entries, the matcher tap and
+// its pending places.
 module bs_wr_sva
   import bs_pkg::*;
 #(
@@ -37,7 +38,11 @@ module bs_wr_sva
     input logic        [  NUM_SLOTS-1:0]                complete,
     input logic        [  NUM_SLOTS-1:0]                slot_free,
     input logic                                         pick_valid,
+    input logic        [   STREAM_W-1:0]                pick_stream,
     input logic        [  NUM_SLOTS-1:0]                pick_onehot,
+    input logic                                         s1_no_room,
+    input logic                                         halt,
+    input logic        [MAX_STREAMS-1:0]                halted,
     input logic        [MAX_STREAMS-1:0][NUM_SLOTS-1:0] candidate,
     input logic        [MAX_STREAMS-1:0]                in_issue,
     input logic        [MAX_STREAMS-1:0]                b_empty,
@@ -73,6 +78,8 @@ module bs_wr_sva
     input logic                                         entry_push,
 
     // Matcher tap and frame done
+    input logic        [  MAX_STREAMS-1:0]              mtap_room,
+    input logic        [  MAX_STREAMS-1:0]              mtap_issue,
     input logic                                         mtap_beat_valid,
     input logic        [     STREAM_W-1:0]              mtap_beat_stream,
     input logic        [      EPOCH_W-1:0]              mtap_beat_epoch,
@@ -381,7 +388,8 @@ module bs_wr_sva
     a_entry_none :
     assert property (@(posedge clk) disable iff (!rst_n)
         !mentry_ended[k] && !mring_written[k] && !mring_found[k] && !mring_drop_full[k] && !mring_drop_window[k]
-        && !mring_drop_bus[k] && !mtap_commit[k] && !mtap_discard[k] && !mtap_done[k]);
+        && !mring_drop_bus[k] && !mtap_commit[k] && !mtap_discard[k] && !mtap_done[k]
+        && !mtap_issue[k]);
   end
 
   a_idle_entries :
@@ -526,6 +534,49 @@ module bs_wr_sva
         frame_done[k] |=> mtap_done[k] && mtap_done_tag[k] == $past(frame_done_tag[k]));
   end
 
+  // Pending places in the matcher. A pick needs one unless a halt lets the record through
+  // to be dropped, and the tag then marks the record to be dropped. An issued record was
+  // picked with a place, and the stream's next pick comes at least three cycles after the
+  // issue pulse, by which time the matcher counts the place as reserved.
+  a_pick_match_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && !mtap_room[pick_stream] |-> halt || halted[pick_stream])
+  else $error("stream %0d record picked without a pending place in the matcher", pick_stream);
+
+  a_pick_no_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && !mtap_room[pick_stream] |=> s1_no_room);
+
+  a_issue_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(mtap_issue) && mtap_issue[NUM_STREAMS-1:0] == ring_issue);
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_place
+    logic       picked_with_room;
+    logic [1:0] issue_recent;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        picked_with_room <= 1'b0;
+        issue_recent     <= '0;
+      end else begin
+        if (pick_valid && 32'(pick_stream) == k) begin
+          picked_with_room <= mtap_room[k];
+        end
+        issue_recent <= {issue_recent[0], mtap_issue[k]};
+      end
+    end
+
+    a_issue_room :
+    assert property (@(posedge clk) disable iff (!rst_n) mtap_issue[k] |-> picked_with_room)
+    else $error("stream %0d record issued without a pending place in the matcher", k);
+
+    a_issue_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pick_valid && 32'(pick_stream) == k |-> !mtap_issue[k] && issue_recent == '0)
+    else $error("stream %0d picked within three cycles of its issue pulse", k);
+  end
+
   a_idle_tap :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> issued_wr == issued_rd && beats_out == '0)
@@ -563,7 +614,11 @@ bind bs_wr bs_wr_sva #(
     .complete   (complete),
     .slot_free  (slot_free),
     .pick_valid (pick_valid),
+    .pick_stream(pick_stream),
     .pick_onehot(pick_onehot),
+    .s1_no_room (s1_tag.no_room),
+    .halt       (halt),
+    .halted     (halted),
     .candidate  (candidate),
     .in_issue   (in_issue),
     .b_empty    (b_empty),
@@ -594,6 +649,8 @@ bind bs_wr bs_wr_sva #(
     .rec_hold   (rec_hold),
     .entry_req  (entry_req),
     .entry_push (entry_push),
+    .mtap_room  (tap.room),
+    .mtap_issue (tap.issue),
     .mtap_beat_valid(tap.beat_valid),
     .mtap_beat_stream(tap.beat_stream),
     .mtap_beat_epoch(tap.beat_epoch),

@@ -1,4 +1,4 @@
-// Matcher tap of the record writer, with every output from a flop.
+// Matcher tap of the record writer, with every output but the issue pulse from a flop.
 module bs_wr_tap
   import bs_pkg::*;
 #(
@@ -14,7 +14,8 @@ module bs_wr_tap
     input logic [    BEAT_W-1:0] beat_num,
     input logic [AXI_DATA_W-1:0] beat_data,
 
-    // Record ends and frame done
+    // Record issued, and record ends and frame done
+    input logic [NUM_STREAMS-1:0]                 ring_issue,
     input logic [NUM_STREAMS-1:0]                 ring_commit,
     input logic [NUM_STREAMS-1:0][RING_IDX_W-1:0] prod_idx,
     input logic [NUM_STREAMS-1:0]                 rec_discard,
@@ -78,6 +79,10 @@ module bs_wr_tap
       end
     end
   end
+
+  // The issue pulse leaves in the cycle of the decision, unregistered, because the pick
+  // spacing of the arbiter gives the matcher three cycles from that cycle to count it.
+  assign tap.issue = MAX_STREAMS'(ring_issue);
 
   assign tap.beat_valid = tap_beat_valid;
   assign tap.beat_stream = tap_beat_stream;
