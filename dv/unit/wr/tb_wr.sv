@@ -1,6 +1,7 @@
 // Record writer testbench: engine models, a scheduler that keeps ring space, an AXI
-// memory with backpressure, late and failing responses, and a consumer that checks every
-// record it takes from a ring against a reference written from the writer specification.
+// memory with backpressure, late and failing responses, the matcher's pending places, and
+// a consumer that checks every record it takes from a ring against a reference written
+// from the writer specification.
 module tb_wr
   import bs_pkg::*;
 #(
@@ -190,6 +191,7 @@ module tb_wr
   int ref_bus_error[NUM_STREAMS];
   int ref_ring_full[NUM_STREAMS];
   int ring_full_expected[NUM_STREAMS];
+  int ref_places_left[NUM_STREAMS];
   bit overcommit[NUM_STREAMS];
   int ring_content[NUM_STREAMS][int];  // index -> record id
   int ref_epoch[NUM_STREAMS];
@@ -226,8 +228,8 @@ module tb_wr
       ref_bus_error[k]++;
       return;
     end
-    if (ring_full_expected[k] > 0) begin
-      ring_full_expected[k]--;
+    if (ring_full_expected[k] > 0 || ref_places_left[k] == 0) begin
+      if (ring_full_expected[k] > 0) ring_full_expected[k]--;
       ref_ring_full[k]++;
       records[id].ref_reason = RSN_RING_FULL;
       return;
@@ -248,6 +250,7 @@ module tb_wr
     records[id].ref_index = ref_alloc[k];
     records[id].ref_reason = RSN_EMITTED;
     ref_emitted[k]++;
+    if (ref_places_left[k] > 0) ref_places_left[k]--;
     ref_alloc[k] = (ref_alloc[k] + 1 == 2 * ring_n(k)) ? 0 : ref_alloc[k] + 1;
     ref_slot[k]  = (ref_slot[k] + 1 == ring_n(k)) ? 0 : ref_slot[k] + 1;
   endfunction
@@ -1077,6 +1080,96 @@ module tb_wr
     end
   end
 
+  // Matcher pending places. An issue pulse reserves a place, the record's beat 0 takes
+  // it, and it is freed some cycles after the record's commit or discard, in order, as the
+  // matcher's queue pops. Room counts a reservation only from the third cycle after its
+  // pulse, the latest the writer allows. Hold spans stop the pops for a while, as a frame
+  // waiting for its region does. The choices come from a generator of their own.
+  localparam int MATCH_PLACES = 16;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  logic [31:0] place_rng;
+
+  function automatic int prand(input int lo, input int hi);
+    place_rng = place_rng ^ (place_rng << 13);
+    place_rng = place_rng ^ (place_rng >> 17);
+    place_rng = place_rng ^ (place_rng << 5);
+    return lo + int'(place_rng % 32'(hi - lo + 1));
+  endfunction
+
+  logic [NUM_STREAMS-1:0] match_room;
+  logic [NUM_STREAMS-1:0] issue_age1;
+  logic [NUM_STREAMS-1:0] issue_age2;
+  int place_reserved[NUM_STREAMS];
+  int place_taken[NUM_STREAMS];
+  longint pop_due[NUM_STREAMS][$];
+  longint last_pop_due[NUM_STREAMS];
+  longint hold_until[NUM_STREAMS];
+  int pop_delay_max;
+  int room_hold_pm;
+  int issues;
+  int room_waits;
+  int room_holds;
+
+  assign tap.room = MAX_STREAMS'(match_room);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      match_room <= '1;
+      issue_age1 = '0;
+      issue_age2 = '0;
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        place_reserved[k] = 0;
+        place_taken[k] = 0;
+        pop_due[k].delete();
+        last_pop_due[k] = 0;
+      end
+    end else begin
+      for (int k = NUM_STREAMS; k < MAX_STREAMS; k++) begin
+        if (tap.issue[k]) fail($sformatf("issue pulse of stream %0d, which is not built", k));
+      end
+      if (tap.beat_valid && tap.beat == '0) begin
+        int k;
+        k = int'(tap.beat_stream);
+        if (place_reserved[k] == 0) fail($sformatf("stream %0d beat 0 without an issue pulse", k));
+        place_reserved[k]--;
+        place_taken[k]++;
+      end
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (tap.issue[k]) begin
+          if (place_reserved[k] + place_taken[k] >= MATCH_PLACES) begin
+            fail($sformatf("stream %0d record issued with all %0d pending places in use", k,
+                           MATCH_PLACES));
+          end
+          place_reserved[k]++;
+          issues++;
+        end
+        if (tap.commit[k] || tap.discard[k]) begin
+          longint due;
+          due = cycle + longint'(prand(0, pop_delay_max));
+          if (due < last_pop_due[k]) due = last_pop_due[k];
+          last_pop_due[k] = due;
+          pop_due[k].push_back(due);
+        end
+        if (room_hold_pm > 0 && hold_until[k] <= cycle && prand(0, 999) < room_hold_pm) begin
+          hold_until[k] = cycle + longint'(prand(1000, 5000));
+          room_holds++;
+        end
+        if (pop_due[k].size() != 0 && pop_due[k][0] <= cycle && hold_until[k] <= cycle) begin
+          void'(pop_due[k].pop_front());
+          place_taken[k]--;
+        end
+        if (!halt && !match_room[k] && dut.candidate[k] != '0) room_waits++;
+      end
+      issue_age2 = issue_age1;
+      issue_age1 = tap.issue[NUM_STREAMS-1:0];
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        match_room[k] <= place_reserved[k] + place_taken[k] - int'(issue_age1[k])
+            - int'(issue_age2[k]) < MATCH_PLACES;
+      end
+    end
+  end
+
   // Frame done: random pulses carry a tag that no record in flight has, and frame_done_now
   // raises the done of a drained frame as the ledger would
   int done_pct;
@@ -1835,6 +1928,77 @@ module tb_wr
     check_counts("halt");
   endtask
 
+  // Stream 0's matcher stops popping, so its 16 pending places fill and its later records
+  // wait in the writer while stream 1 goes on. Under HALT the waiting records are dropped
+  // as RING_FULL and the writer drains. Afterwards the places free and stream 0 goes on.
+  task automatic test_match_halt();
+    logic [ADDR_W-1:0] base[2];
+    int n = 100;
+    int waiting = 2 * NUM_ENGINES;
+    int emitted_before;
+    int t = 0;
+    base[0] = 40'h6_0000_0F80;
+    base[1] = 40'h6_1000_0000;
+    for (int k = 0; k < 2; k++) begin
+      switch_output(k, base[k], n, base[k], base[k] + ADDR_W'(n * REC_BYTES), 2);
+      consume_on[k] = 1'b1;
+    end
+    dispatch_pct = 100;
+
+    // 16 records take every place and the next ones wait
+    hold_until[0] = NEVER;
+    ref_places_left[0] = MATCH_PLACES;
+    dispatch_on[0] = 1'b1;
+    wait (next_id == MATCH_PLACES + waiting);
+    dispatch_on[0] = 1'b0;
+    run_cycles(2000);
+    if (in_flight[0] != waiting || got_emitted[0] != MATCH_PLACES || got_ring_full[0] != 0
+        || match_room[0] || idle) begin
+      fail($sformatf("stream 0 without places: %0d in flight, %0d emitted, %0d ring full, room %0d",
+                     in_flight[0], got_emitted[0], got_ring_full[0], match_room[0]));
+    end
+
+    // Stream 1 is not held up
+    emitted_before = got_emitted[1];
+    dispatch_on[1] = 1'b1;
+    run_cycles(3000);
+    dispatch_on[1] = 1'b0;
+    wait (in_flight[1] == 0);
+    run_cycles(10);
+    if (got_emitted[1] - emitted_before < 50 || in_flight[0] != waiting) begin
+      fail($sformatf("stream 1 emitted %0d while stream 0 waited, stream 0 in flight %0d",
+                     got_emitted[1] - emitted_before, in_flight[0]));
+    end
+
+    // HALT drops the waiting records
+    @(negedge clk);
+    halt = 1'b1;
+    while (!idle) begin
+      @(posedge clk);
+      t++;
+      if (t > 300) fail("writer not idle under HALT with records waiting for pending places");
+    end
+    if (in_flight[0] != 0 || got_ring_full[0] != waiting) begin
+      fail($sformatf("under HALT %0d records dropped as ring full, %0d still in flight",
+                     got_ring_full[0], in_flight[0]));
+    end
+    @(negedge clk);
+    halt = 1'b0;
+    consume_all();
+    check_counts("halt without places");
+
+    // The matcher pops again
+    hold_until[0] = 0;
+    ref_places_left[0] = -1;
+    consume_on[0] = 1'b1;
+    dispatch_pct = 10;
+    dispatch_on[0] = 1'b1;
+    run_cycles(3000);
+    drain_all();
+    consume_all();
+    check_counts("places free again");
+  endtask
+
   // Re-arm at the end of a frame, with the old frame's last records still unread
   task automatic test_switch();
     logic [ADDR_W-1:0] base = 40'h8_4000_0000;
@@ -2128,6 +2292,12 @@ module tb_wr
     if (!$value$plusargs("abort=%d", abort_pct)) abort_pct = 0;
     if (!$value$plusargs("entries=%d", entry_pct)) entry_pct = 0;
     if (!$value$plusargs("frame_done=%d", done_pct)) done_pct = 0;
+    if (!$value$plusargs("match_pop=%d", pop_delay_max)) pop_delay_max = 8;
+    if (!$value$plusargs("room_hold=%d", room_hold_pm)) room_hold_pm = 0;
+    place_rng = 32'h6A09_E667 ^ seed;
+    issues = 0;
+    room_waits = 0;
+    room_holds = 0;
     entry_rng = 32'h9E37_79B9 ^ seed;
     next_entry = 0;
     entry_bursts = 0;
@@ -2168,6 +2338,8 @@ module tb_wr
       ref_ring_full[k] = 0;
       got_ring_full[k] = 0;
       ring_full_expected[k] = 0;
+      ref_places_left[k] = -1;
+      hold_until[k] = 0;
       overcommit[k] = 1'b0;
       mbase_cfg[k] = '0;
       msize_cfg[k] = 0;
@@ -2193,6 +2365,7 @@ module tb_wr
       "entry_full": test_entry_full();
       "entry_error": test_entry_error();
       "entry_switch": test_entry_switch();
+      "match_halt": test_match_halt();
       default:  fail({"unknown test ", test_name});
     endcase
 
@@ -2203,10 +2376,16 @@ module tb_wr
     for (int k = 0; k < NUM_STREAMS; k++) begin
       if (match_content[k].size() != 0) fail($sformatf("stream %0d has unread match entries", k));
       if (tap_waiting[k].size() != 0) fail($sformatf("stream %0d has records without a tap end", k));
+      if (place_reserved[k] != 0) fail($sformatf("stream %0d has issue pulses without beats", k));
     end
     $display("records %0d, cycles %0d, W beats %0d, split bursts %0d, failed bursts %0d", next_id,
              cycle, w_beats, split_bursts, error_bursts);
     $display("tap commits %0d, discards %0d, frame dones %0d", tap_commits, tap_discards, tap_dones);
+    $display("issue pulses %0d, hold spans %0d, cycles a record waited for a pending place %0d",
+             issues, room_holds, room_waits);
+    if ((room_hold_pm > 0 || test_name == "match_halt") && room_waits == 0) begin
+      fail("no record waited for a pending place");
+    end
     if (next_entry > 0) begin
       $display("entries %0d, taken %0d, bursts %0d, read back %0d", next_entry, entries_taken,
                entry_bursts, entries_consumed);
