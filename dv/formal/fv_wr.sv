@@ -23,6 +23,9 @@ module fv_wr
     input logic    [1:0][RING_IDX_W-1:0] cons_wr_idx,
     input logic    [1:0][   EPOCH_W-1:0] cons_wr_epoch,
 
+    // Matcher
+    input logic [1:0] match_room,
+
     // Memory
     input logic       awready,
     input logic       wready,
@@ -58,10 +61,12 @@ module fv_wr
   bs_credit_if credit_if ();
 
   // Match entries, their ring and frame done are tied off, so the proof covers the record
-  // path as it was before matching
+  // path as it was before matching. The matcher's pending places come and go freely.
   bs_mtap_if mtap_if ();
   bs_mentry_if mentry_if ();
   bs_mring_if mring_if ();
+
+  assign mtap_if.room = MAX_STREAMS'(match_room);
 
   assign mentry_if.valid = 1'b0;
   assign mentry_if.stream = '0;
@@ -341,6 +346,40 @@ module fv_wr
       if (w_done) begin
         assert (burst_wr != burst_rd);
       end
+    end
+  end
+
+  // Pending places in the matcher. A record is picked only with a place, unless a halt
+  // lets it through, and is then marked to be dropped. The stream's next pick comes at
+  // least three cycles after its issue pulse.
+  logic [NS-1:0] issue_age1;
+  logic [NS-1:0] issue_age2;
+  logic          picked_no_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_age1     <= '0;
+      issue_age2     <= '0;
+      picked_no_room <= 1'b0;
+    end else begin
+      issue_age1     <= mtap_if.issue[NS-1:0];
+      issue_age2     <= issue_age1;
+      picked_no_room <= u_wr.pick_valid && !match_room[u_wr.pick_stream[0]];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (u_wr.pick_valid) begin
+        assert (u_wr.pick_stream < STREAM_W'(NS));
+        assert (match_room[u_wr.pick_stream[0]] || halt || u_wr.halted[u_wr.pick_stream]);
+        assert (!mtap_if.issue[u_wr.pick_stream] && !issue_age1[u_wr.pick_stream[0]] &&
+                !issue_age2[u_wr.pick_stream[0]]);
+      end
+      if (picked_no_room) begin
+        assert (u_wr.s1_valid && u_wr.s1_tag.no_room);
+      end
+      assert (mtap_if.issue[MAX_STREAMS-1:NS] == '0);
     end
   end
 
@@ -657,6 +696,20 @@ module fv_wr
           assert (stage_tag[i].engine < ENGINE_W'(NE));
           assert (stage_tag[i].stream < STREAM_W'(NS));
         end
+      end
+
+      // One record per stream in the issue path, and the settle count after an issue
+      for (int i = 0; i < 5; i++) begin
+        if (stage_valid[i]) begin
+          assert (u_wr.in_issue[stage_tag[i].stream]);
+          for (int j = 0; j < i; j++) begin
+            if (stage_valid[j]) assert (stage_tag[j].stream != stage_tag[i].stream);
+          end
+        end
+      end
+      for (int k = 0; k < NS; k++) begin
+        if (issue_age1[k]) assert (u_wr.u_arb.settle[k] == 2'd2 && !u_wr.in_issue[k]);
+        if (issue_age2[k]) assert (u_wr.u_arb.settle[k] == 2'd1 && !u_wr.in_issue[k]);
       end
       for (int i = 0; i < AW_DEPTH; i++) begin
         if (aw_live[i]) begin

@@ -1,4 +1,5 @@
-# Exactly once through bs_wr, two streams, one engine (prove2, reset2: two), record data left out
+# Exactly once through bs_wr and picks only with a pending place in the matcher, two streams,
+# one engine (prove2, reset2: two), record data left out
 [tasks]
 prove
 prove2
