@@ -64,8 +64,9 @@ module tb_wr_gate;
   logic       [               1:0]                  bid;
   logic       [               1:0]                  bresp;
 
-  // Matcher tap and match rings. Entries and consumer writes are tied off, and the control
-  // outputs are checked for known values.
+  // Matcher tap and match rings. Entries and consumer writes are tied off, the matcher
+  // always has room, and the control outputs are checked for known values.
+  logic       [MAX_STREAMS-1:0]                     tap_issue;
   logic                                             tap_beat_valid;
   logic       [MAX_STREAMS-1:0]                     tap_commit;
   logic       [MAX_STREAMS*RING_IDX_W-1:0]          tap_commit_idx;
@@ -136,6 +137,8 @@ module tb_wr_gate;
       .out_error               (out_error),
       .frame_done              ('0),
       .frame_done_tag          ('0),
+      .\tap.room               ('1),
+      .\tap.issue              (tap_issue),
       .\tap.beat_valid         (tap_beat_valid),
       .\tap.beat_stream        (),
       .\tap.beat_epoch         (),
@@ -210,6 +213,7 @@ module tb_wr_gate;
     if ($isunknown(ring_full_evt)) names = {names, " ring_full_evt"};
     if ($isunknown(ring_thresh)) names = {names, " ring_thresh"};
     if ($isunknown(out_error)) names = {names, " out_error"};
+    if ($isunknown(tap_issue)) names = {names, " tap.issue"};
     if ($isunknown(tap_beat_valid)) names = {names, " tap.beat_valid"};
     if ($isunknown(tap_commit)) names = {names, " tap.commit"};
     if ($isunknown(tap_commit_idx)) names = {names, " tap.commit_idx"};
@@ -308,6 +312,7 @@ module tb_wr_gate;
   // Resolves, slot releases and the tap
   int emitted = 0;
   int released = 0;
+  int tap_issues = 0;
   int tap_beats = 0;
   int tap_commits = 0;
 
@@ -321,6 +326,9 @@ module tb_wr_gate;
       end
       if (release_valid != '0) begin
         released <= released + $countones(release_valid);
+      end
+      if (tap_issue != '0) begin
+        tap_issues <= tap_issues + $countones(tap_issue);
       end
       if (tap_beat_valid) begin
         tap_beats <= tap_beats + 1;
@@ -406,9 +414,9 @@ module tb_wr_gate;
     if (emitted != 2 || released != 2) begin
       fail($sformatf("%0d resolves and %0d releases, expected 2 each", emitted, released));
     end
-    if (tap_beats != 18 || tap_commits != 2) begin
-      fail($sformatf("%0d tap beats and %0d tap commits, expected 18 and 2", tap_beats,
-                     tap_commits));
+    if (tap_issues != 2 || tap_beats != 18 || tap_commits != 2) begin
+      fail($sformatf("%0d tap issues, %0d beats and %0d commits, expected 2, 18 and 2",
+                     tap_issues, tap_beats, tap_commits));
     end
     if (ring_fill[STREAM] !== 17'd2) begin
       fail($sformatf("ring fill %0d, expected 2", ring_fill[STREAM]));

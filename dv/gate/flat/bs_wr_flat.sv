@@ -32,6 +32,8 @@ module bs_wr_flat
     output logic        [      1:0]                       out_error,
     input  logic        [      1:0]                       frame_done,
     input  logic        [      1:0][          FTAG_W-1:0] frame_done_tag,
+    input  logic        [      MAX_STREAMS-1:0]           \tap.room ,
+    output logic        [      MAX_STREAMS-1:0]           \tap.issue ,
     output logic                                          \tap.beat_valid ,
     output logic        [         STREAM_W-1:0]           \tap.beat_stream ,
     output logic        [          EPOCH_W-1:0]           \tap.beat_epoch ,
@@ -99,6 +101,8 @@ module bs_wr_flat
   assign \credit.release_slot = credit.release_slot;
   assign \credit.ring_fill = credit.ring_fill;
   assign \credit.out_halted = credit.out_halted;
+  assign tap.room = \tap.room ;
+  assign \tap.issue = tap.issue;
   assign \tap.beat_valid = tap.beat_valid;
   assign \tap.beat_stream = tap.beat_stream;
   assign \tap.beat_epoch = tap.beat_epoch;
