@@ -270,7 +270,8 @@ no way to abandon a burst, so a reset while bursts are outstanding is legal only
 together with a reset of the interconnect. To reset the block alone, software sets
 ``CTRL.HALT``: dispatch stops, the points in the engines finish, every accepted burst
 completes with all its beats and responses, the running match query finishes and its
-entry is written, and ``STATUS.IDLE`` reads 1. The block may then be reset alone.
+entry is written, and ``STATUS.IDLE`` reads 1. Records that wait for room in their ring
+or for the matcher are dropped as ``RING_FULL``. The block may then be reset alone.
 Match queries that ``HALT`` held, or that wait for their previous frame, do not keep
 ``IDLE`` low, and the reset loses them. The first cycle after reset ends accepts APB accesses and pixels.
 
@@ -697,8 +698,13 @@ For every record of frame n of a stream whose output settings have ``MATCH_EN`` 
 block looks up the keypoints of frame n - 1 of the same stream within ``RADIUS`` pixels
 of the record's position and writes one 16-byte entry into the stream's match ring. The
 entry names the record by its ring index and the best match by the ring index of its
-record in frame n - 1, so software finds both keypoints in the record ring. Records never
-wait for the matcher, and the record ring behaves as it does with matching off.
+record in frame n - 1, so software finds both keypoints in the record ring. The record
+ring's contents and order follow the same rules as with matching off. Records wait for
+the matcher only after a write stall that lets the records of several frames commit back
+to back, while a frame's keypoints wait for the region of an older frame to be released
+and cleared (matcher unit specification, Load contract). No committed keypoint is lost in
+that wait, and the points behind the held records wait, or miss their deadline, as they
+would behind a slow interconnect.
 
 Descriptors are compared in int8: each int16 component is shifted right by 7 with
 rounding half up and saturated to [-128, 127]. The distance of two keypoints is the sum

@@ -53,24 +53,29 @@ matching and every query of that frame has finished its walk. Releasing a region
 bucket heads, which takes ``2^(BX_W + BY_W)`` cycles. A frame whose first record finds its
 region still held or still clearing waits in the stream's pending queue (below).
 
+A region also belongs to the output settings under which its frame took it. When the
+stream's output epoch moves (``out_epoch`` of the scheduler's ledger), every region of the
+stream is marked as one of older settings. The ledger moves the output epoch one step per
+arm and only while the matcher holds no record of the stream (``match_busy``), so no
+record or query of the older settings is left when the mark is made.
+
 Which frame is the previous one
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Frame n of a stream is matched against the keypoints stored for frame n - 1 (frame
-numbers modulo 65536) when frame n - 1 holds a region whose epoch equals frame n's
-epoch. Otherwise the entries of frame n have ``NO_PREV`` set, ``PREV_CUT`` clear, and no walk is
-made. This
-covers:
+numbers modulo 65536) when frame n - 1 holds a region of the current output settings.
+Otherwise the entries of frame n have ``NO_PREV`` set, ``PREV_CUT`` clear, and no walk is
+made. This covers:
 
 - the first frame after reset (frame 0, whose frame n - 1 = 65535 holds no region),
-- the first frame of new output settings (the epoch differs),
+- the first frame of new output settings, after any number of arms,
 - a frame whose previous frame had no committed record.
 
 A frame that the front end refuses gets no frame number, so the frames before and after
 it are consecutive here, and a frame of a disabled stream always comes with new settings.
-Epochs are compared modulo 4, so four arms taken between two enabled frames, on frames of
-a disabled stream, would make them look like one setting. That case is a limit of the
-block.
+For example, a stream armed once, then three times with ``ENABLE`` = 0 and once more with
+the first settings has the same 2-bit epoch on its frames before and after, and the first
+frame after the fifth arm still has ``NO_PREV`` set.
 
 When a frame is complete for matching
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -134,11 +139,13 @@ queries. The running query finishes and its entry is handed over.
 
 The queue of keypoints waiting for their insert (the pending queue) has 16 places per
 stream, shared with the records whose beats have left and whose commit has not come
-back. It fills only when a frame waits for its region, which the load contract does not
-allow (see Load contract). When a record's first beat finds the stream's pending queue
-full, the oldest committed keypoint in it is removed and counted as not stored, and so
-is a committed record whose frame is older than the stream's newest stored frame and
-holds no region. These two cases are the only ones in which storage depends on timing.
+back. The writer picks a record of the stream only while the queue has a place for it
+(``tap.room``) and reserves the place when it issues the record (``tap.issue``), so a
+record's first beat always finds one. A frame that waits for its region therefore holds
+the stream's later records in the writer, and no committed keypoint is lost however long
+the wait. A committed record whose frame is older than the stream's newest stored frame
+and holds no region is not stored and counts as not stored. That is the one case in which
+storage depends on timing, and it lies outside the load contract.
 
 The newest stored frame is remembered only while it holds its region, so the frames
 compared are never far apart and the comparison modulo 65536 is exact. For example, a
@@ -222,6 +229,17 @@ which the done marker of frame 2 releases. The done of frame 2 waits only for th
 committed records of frame 2 itself (Insert pipeline), so the records of frames 3 to 6
 never hold it, and the stream goes on however long the stall was.
 
+While frame 4 waits for the release and the clear of its region, the records behind its
+first one fill the stream's pending places, and the writer then holds the stream's next
+records until inserts free places again. With the clears of one stream running one at a
+time, 2,049 cycles each at full size, that hold can last several clears when the records
+of three frames take the three regions at once. The wait never depends on a record held
+behind it. The release needs the done marker of frame 2 and the queries of frame 2, every
+record of frame 2 precedes the first record of frame 4 in the ring (above), and neither
+the queries nor their entries wait for the writer's records. While ``HALT`` is set the
+queries stop, so the writer drops a record without a place instead (Record writer,
+Output order and arbitration).
+
 Timing and throughput
 ---------------------
 
@@ -288,10 +306,10 @@ Structure
      - Widths, table words, queue elements and the query descriptor
    * - ``bs_match_capture``
      - int8 reduction of the W beats, the pending queue in one RAM, commit and discard
-       marks, the full-queue rule, the committed places, ``match_busy``
+       marks, the reserved places and ``tap.room``, the committed places, ``match_busy``
    * - ``bs_match_frames``
-     - Regions per stream (frame, epoch, stored count, cut, state), region take and
-       release, head clearing after reset and at release, frame done processing
+     - Regions per stream (frame, epoch, settings mark, stored count, cut, state), region
+       take and release, head clearing after reset and at release, frame done processing
    * - ``bs_match_insert``
      - One insert at a time: reads the nine words of the pending queue head, writes the
        table entry and the bucket head, pushes the query into the order
@@ -447,9 +465,11 @@ The bound checker states these properties, and a model of the unit must satisfy 
 
 - Every record whose beats were captured ends exactly once: an entry handed over, a
   count of not stored, or a discard.
+- The first beat of a record of a matching epoch always finds a free place in its
+  stream's pending queue, and its epoch is the stream's ``out_epoch``.
 - Entries of a stream leave in the order of their record ring indices.
-- A walk reads only the region of the query's previous frame, and only slots below that
-  region's stored count.
+- A walk reads only the region of the query's previous frame, of the current output
+  settings, and only slots below that region's stored count.
 - No head of a region is read by an insert or a walk before the region's clear has
   finished since reset or since its release.
 - A query starts only when its previous frame is complete for matching, never while
@@ -483,8 +503,12 @@ Ports
        writer
    * - ``tap``
      - in
-     - ``bs_mtap_if.dst``: record beats as they leave on W, commits and discards per
-       stream in ring order, frame done with its tag
+     - ``bs_mtap_if.dst``: the issue of each record, record beats as they leave on W,
+       commits and discards per stream in ring order, frame done with its tag, and
+       ``room[k]`` back to the writer
+   * - ``out_epoch[k]``
+     - in
+     - The scheduler ledger's output epoch of each stream
    * - ``entry``
      - out
      - ``bs_mentry_if.src``: entries to the writer, and the end of each entry back

@@ -68,9 +68,12 @@ a record in the issue pipeline or in its two cycles after an issue is passed ove
 turn. The first turn after reset belongs to stream 0.
 
 A record is picked only while its stream's ring has room for it, counting the records of
-the stream already issued and not yet resolved. In normal operation there is always room,
-because the scheduler reserves ring space at dispatch. If software moves C backwards the
-stream's records wait, and while ``HALT`` is set such a record is picked anyway and dropped
+the stream already issued and not yet resolved, and while the matcher has a place for it
+in the stream's pending queue (``tap.room[k]``). In normal operation there is always room,
+because the scheduler reserves ring space at dispatch and the matcher inserts keypoints
+as fast as records leave. If software moves C backwards, or a frame's keypoints wait for
+their region after a write stall (matcher unit specification, Load contract), the
+stream's records wait. While ``HALT`` is set such a record is picked anyway and dropped
 with reason ``RING_FULL``, so that the writer can always drain. Records of a stream halted
 by a bus error are picked without room too, and dropped at the address check.
 
@@ -232,13 +235,18 @@ Matcher tap
 -----------
 
 The matcher reads the records off the W channel instead of having a port of its own.
-Every tap output is registered.
+Every tap output is registered except ``tap.issue``, which the matcher registers itself.
 
 .. list-table::
    :header-rows: 1
 
    * - Output
      - Meaning
+   * - ``tap.issue[k]``
+     - In the cycle in which a record of stream k passes the decision and goes into the AW
+       queue, the cycle in which the ring's next index advances. That is at least five
+       cycles after the pick, and the record's beat 0 follows at least six cycles later.
+       A record dropped at the decision sends none.
    * - ``tap.beat_valid``, ``tap.beat_stream``, ``tap.beat_epoch``, ``tap.beat``,
        ``tap.beat_data``
      - A record beat, one cycle after its W handshake, with the record's stream, output
@@ -256,6 +264,11 @@ Every tap output is registered.
 A record whose bursts were issued gets exactly one commit or one discard, after its beat
 8 and in the order of its stream's records. A record dropped at the address check sends
 no beat and gets neither.
+
+The one input of the tap is ``tap.room[k]``, which the matcher holds high while it has a
+pending place for another record of stream k. It must count an issue pulse of cycle d as
+a reserved place from cycle d + 3 on. The settle count gives exactly that spacing, because
+a stream's next pick comes no earlier than three cycles after its issue pulse.
 
 A frame's done must reach the matcher after the commits of its records. The ledger counts
 a record's resolve one cycle after it and raises frame done from the counts in the cycle
@@ -371,7 +384,7 @@ Halt and reset
 ``HALT`` does not stop the writer. It finishes every record in its buffer, every record that
 engines still deliver for points dispatched before the halt, every entry the matcher still
 hands over and every accepted burst, and ``idle`` then rises. The only change under ``HALT`` is the ``RING_FULL`` drop above, which
-keeps a stalled ring from holding the writer busy.
+keeps a stalled ring or a waiting matcher from holding the writer busy.
 
 AXI4 cannot abandon a burst. A reset of the block while bursts are outstanding is
 therefore only legal when the interconnect is reset with it. To reset the block alone,
@@ -405,7 +418,8 @@ address check and the AW queue, and instantiates the rest.
    * - ``bs_wr_entry``
      - Entry path, entry decision, turns at the AW queue, entry ends
    * - ``bs_wr_tap``
-     - Registered record beats, commits, discards and frame done for the matcher
+     - Issue pulses, and registered record beats, commits, discards and frame done for the
+       matcher
    * - ``bs_wr_wch``
      - W channel: burst commands, RAM reads ahead of the W handshake, entry data FIFO,
        slot release at the last beat
