@@ -60,6 +60,7 @@ package bs_tb_pkg;
     `include "bs_tb_match_tests.svh"
     `include "bs_tb_regs_tests.svh"
     `include "bs_tb_halt_stall_tests.svh"
+    `include "bs_tb_backlog_tests.svh"
     `include "bs_tb_run.svh"
   endclass
 
