@@ -78,6 +78,10 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_write_stall": test_match_write_stall(env);
     "top_match_four_arms": test_match_four_arms(env);
     "top_match_eight_arms": test_match_eight_arms(env);
+    "top_match_stall_backlog": test_match_stall_backlog(env);
+    "top_match_stall_backlog_random": test_match_stall_backlog_random(env);
+    "top_match_stall_backlog_halt": test_match_stall_backlog_halt(env);
+    "top_match_stall_backlog_streams": test_match_stall_backlog_streams(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
