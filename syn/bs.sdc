@@ -24,6 +24,12 @@ set_input_delay -clock clk_io -min $io_min $data_inputs
 set_output_delay -clock clk_io -max $io_max [all_outputs]
 set_output_delay -clock clk_io -min $io_min [all_outputs]
 
+# The cut pins between the matcher glue and its RAM runs instead get two budgets that add
+# up to one period, from syn/cut_budgets.tcl, which syn/post_cts.tcl applies again. This
+# file is read from a copy in the run's results, so the path comes from SDC_FILE.
+source [file join [file dirname $::env(SDC_FILE)] cut_budgets.tcl]
+set_match_cut_budgets [list -clock clk_io]
+
 # The reset comes from the SoC's reset synchronizer and fans out unbuffered until the
 # clock tree and repair steps buffer it, so it gets its own, looser budget.
 set_input_delay -clock clk_io -max [expr {$clk_period * 0.1}] [get_ports rst_n]

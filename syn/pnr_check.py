@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check a finished layout run against the sign-off rules and print its figures."""
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -97,11 +98,75 @@ if not final_sdc.exists():
 sdc_text = final_sdc.read_text(errors="replace")
 port_model = int("set_driving_cell" in sdc_text) + int("set_load" in sdc_text)
 
+
+
+def cut_budget_misses(sdc, name):
+    """Cut pins of a matcher RAM or glue run without their budget of syn/cut_budgets.tcl,
+    as (pins, misses), or None for any other run."""
+    text = (Path(__file__).parent / "cut_budgets.tcl").read_text()
+    table = re.search(r"^set ::match_cut_parts \{(.*?)^\}", text, re.M | re.S).group(1)
+    parts = {ram: dict(zip(("read", "addr", "write"), map(float, values.split())))
+             for ram, values in re.findall(r"(\w+)\s+\{([^}]*)\}", table)}
+    period = float(re.search(r"create_clock -name clk -period (\S+)", sdc).group(1))
+    design = re.search(r"^current_design (\S+)", sdc, re.M).group(1)
+    kinds = {"rd_data": "read", "rd_addr": "addr", "wr_addr": "addr",
+             "wr_data": "write", "wr_en": "write", "rd_en": "write"}
+
+    # Every port named in the constraints, and the maximum delays
+    ports = set()
+    delays = {}
+    for line in sdc.split("\n"):
+        found = re.search(r"\[get_ports (?:\{([^}]*)\}|(\S+?))\]", line)
+        if not found:
+            continue
+        names = [n.replace("\\", "") for n in (found.group(1) or found.group(2)).split()]
+        ports.update(names)
+        delay = re.match(r"set_(input|output)_delay (\S+) .*-max ", line)
+        if delay:
+            for port in names:
+                delays[port] = (delay.group(1), float(delay.group(2)))
+
+    # Budget of each cut pin as the direction and maximum delay seen by this run
+    cut = {}
+    ram_run = re.match(r"bs_match_(\w+)_ram$", name)
+    if design == "bs_ram_1r1w_macro":
+        if not ram_run or ram_run.group(1) not in parts:
+            return 0, 0
+        own = parts[ram_run.group(1)]
+        for port in ports:
+            kind = kinds.get(port.split("[")[0])
+            if kind:
+                cut[port] = ("output" if kind == "read" else "input",
+                             period * (1 - own[kind]))
+    elif design == "bs_match" and name == "bs_match_glue":
+        for port in ports:
+            found = re.search(r"u_(\w+?)_ram\..*u_macro\.(\w+)", port)
+            if ".g_macro.u_macro." not in port:
+                continue
+            if not found or found.group(1) not in parts or found.group(2) not in kinds:
+                return 0, 0
+            kind = kinds[found.group(2)]
+            cut[port] = ("input" if kind == "read" else "output",
+                         period * parts[found.group(1)][kind])
+    else:
+        return None
+    misses = [p for p, budget in cut.items()
+              if p not in delays or delays[p][0] != budget[0]
+              or abs(delays[p][1] - budget[1]) > 0.01]
+    return len(cut), len(misses)
+
+
+cut_budgets = cut_budget_misses(sdc_text, name)
+if cut_budgets is not None:
+    print(f"matcher cut pins {cut_budgets[0]}, without their budget {cut_budgets[1]}")
+
 checks = [
     ("RAM arrays over 4,096 bits in flops", len(big_rams(mem_json)), lambda v: v == 0),
     ("setup worst slack, WC and BC (ps)", metric("finish__timing__setup__ws"), lambda v: v >= 0),
     ("hold worst slack, WC and BC (ps)", metric("finish__timing__hold__ws"), lambda v: v >= 0),
     ("port drive and load in final SDC", port_model, lambda v: v == 2),
+    ("matcher cut pins without their budget", "n/a" if cut_budgets is None else cut_budgets[1],
+     lambda v: v == "n/a" or (v == 0 and cut_budgets[0] > 0)),
     ("corners in final timing", " ".join(corners) or "none", lambda v: v == "WC BC"),
     ("setup worst slack, WC (ps)", corner_slack["WC"][0], lambda v: v >= 0),
     ("setup worst slack, BC (ps)", corner_slack["BC"][0], lambda v: v >= 0),

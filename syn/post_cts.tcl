@@ -6,7 +6,8 @@
 # at WC and 440 ps at BC on bs_iig), so a fixed figure gives every port a hold miss at
 # one corner or the other. The far side of every port sits on the same balanced tree,
 # so we time the ports against the clock at one of our own registers, the one whose
-# latency is closest to the mean at WC. The budgets are those of syn/bs.sdc.
+# latency is closest to the mean at WC. The budgets are those of syn/bs.sdc and, at the
+# matcher's cut pins, syn/cut_budgets.tcl.
 set clock_pins [all_registers -clock_pins]
 set latency_sum 0.0
 foreach pin $clock_pins {
@@ -34,6 +35,8 @@ set_input_delay {*}$port_clock -max $io_max $data_inputs
 set_input_delay {*}$port_clock -min $io_min $data_inputs
 set_output_delay {*}$port_clock -max $io_max [all_outputs]
 set_output_delay {*}$port_clock -min $io_min [all_outputs]
+source [file join [file dirname [info script]] cut_budgets.tcl]
+set_match_cut_budgets $port_clock
 set_input_delay {*}$port_clock -max [expr {$clk_period * 0.1}] [get_ports rst_n]
 set_input_delay {*}$port_clock -min $io_min [get_ports rst_n]
 # Port drive and load of syn/bs.sdc, set again in case a stage's SDC dropped them
