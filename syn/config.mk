@@ -66,6 +66,18 @@ export MACRO_PLACEMENT_TCL = $(BS_ROOT)/syn/macro_columns.tcl
 export MACRO_COLUMN_HEIGHT = 6
 export MACRO_CHANNEL       = 13.824
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+else ifeq ($(BS_NICKNAME),bs_match_entry_ram)
+# The entry RAM of bs_match (six macro rows of nine macros) had the same trouble. Its
+# columns are taken in word slice order (g_col), so the six macros of one slice stand
+# in one column and the read multiplexer and the write data of a bit stay in its channel.
+export DIE_AREA            = 0 0 164.16 241.38
+export CORE_AREA           = 2.16 2.16 162.0 239.22
+export MACRO_PLACEMENT_TCL = $(BS_ROOT)/syn/macro_columns.tcl
+export MACRO_COLUMN_HEIGHT = 6
+export MACRO_COLUMN_KEY    = g_col
+export MACRO_CHANNEL       = 13.824
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+export HOLD_BUFFER_PERCENT = 100
 else ifneq ($(filter bs_msr_scale bs_nms_rows bs_ram_1r1w_macro,$(BS_TOP)),)
 # The macro clock tree of a store scale reaches its 63 macros between 441 and 729 ps at
 # WC, against 495 to 610 ps at the registers (bs_msr_scale2), so clock tree synthesis

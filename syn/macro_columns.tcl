@@ -2,7 +2,9 @@
 # edge. Each pair of columns faces a shared channel of standard cells, the left column
 # mirrored so that its pins are on its right edge, and the backs of neighbouring pairs
 # meet across a narrow gap. The die is sized to fit (DIE_AREA and CORE_AREA in
-# syn/config.mk), and MACRO_COLUMN_HEIGHT and MACRO_CHANNEL set the shape.
+# syn/config.mk), and MACRO_COLUMN_HEIGHT and MACRO_CHANNEL set the shape. With
+# MACRO_COLUMN_KEY set to a generate block name (g_col), the macros are ordered by that
+# block's index first.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set per_column $::env(MACRO_COLUMN_HEIGHT)
@@ -25,6 +27,19 @@ foreach inst [$block getInsts] {
   }
 }
 set names [lsort -dictionary $names]
+if { [info exists ::env(MACRO_COLUMN_KEY)] && $::env(MACRO_COLUMN_KEY) ne "" } {
+  set keyed {}
+  foreach name $names {
+    if { ![regexp "$::env(MACRO_COLUMN_KEY)\\\\?\\\[(\\d+)" $name _ key] } {
+      error "Macro $name has no index of $::env(MACRO_COLUMN_KEY)"
+    }
+    lappend keyed [list $key $name]
+  }
+  set names {}
+  foreach pair [lsort -integer -index 0 $keyed] {
+    lappend names [lindex $pair 1]
+  }
+}
 
 set x [snap_up [expr { [$core xMin] + $gap_back }] $grid_x]
 set y0 [snap_up [expr { [$core yMin] + $gap_y * 4 }] $grid_y]
