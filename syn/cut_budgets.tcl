@@ -2,16 +2,16 @@
 #
 # Every cut pin is split between the two runs that meet at it, and the two parts add up
 # to exactly one period. The RAM run keeps its own part of each pin below, as a fraction
-# of the period, and the glue gets the rest. The parts are those that the global routes
-# of the RAM runs needed, with about 100 ps of margin.
+# of the period, and the glue gets the rest.
 #   read  from the macro clock or rd_row_q through the read multiplexer to rd_data
 #   addr  from rd_addr and wr_addr to the address registers (macro pins in pend)
 #   write from wr_data, wr_en and rd_en to the macro pins across the whole array
-# The head RAM's read data and the entry RAM's read address meet in the walker's
-# two-cycle loop, so those two parts are kept as small as the RAM runs allow.
+# Each part is what the global route of that RAM run needed plus at least 50 ps. The
+# head RAM's read data and the entry RAM's read address meet in the walker's two-cycle
+# loop, which needs about 1 ns in the glue, so those two parts have the least to spare.
 set ::match_cut_parts {
-  entry {0.40 0.18 0.30}
-  head  {0.35 0.18 0.30}
+  entry {0.40 0.17 0.30}
+  head  {0.34 0.18 0.30}
   order {0.35 0.18 0.30}
   pend  {0.35 0.18 0.30}
 }
