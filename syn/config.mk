@@ -99,6 +99,14 @@ endif
 else ifeq ($(strip $(DIE_AREA)),)
 export CORE_UTILIZATION = 35
 endif
+# A RAM run of bs_match is repaired only as far as its cut budget (syn/cut_budgets.tcl),
+# and the entry RAM's global route ended at +3.8 ps on the select of its read
+# multiplexer. The RAM runs are repaired to 20 ps of setup slack to leave room for the
+# detailed route.
+ifeq ($(BS_TOP),bs_ram_1r1w_macro)
+export SETUP_SLACK_MARGIN = 20
+endif
+
 export GDS_ALLOW_EMPTY  = fake.*
 export ADDER_MAP_FILE  :=
 export TNS_END_PERCENT  = 100
