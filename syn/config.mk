@@ -90,6 +90,10 @@ else ifneq ($(filter bs_msr_scale bs_nms_rows bs_ram_1r1w_macro,$(BS_TOP)),)
 ifeq ($(BS_TOP),bs_ram_1r1w_macro)
 export HOLD_BUFFER_PERCENT = 100
 endif
+# The matcher's head RAM ended at -1.1 ps of hold at BC from wr_data to a macro
+ifeq ($(BS_NICKNAME),bs_match_head_ram)
+export HOLD_PORT_MARGIN = 15
+endif
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 4 4
 # A port path of bs_nms_rows lost 20 ps of hold in detailed routing (syn/post_cts.tcl)
