@@ -27,7 +27,7 @@ module bs_cov_match
     // Insert stage
     input logic [NUM_STREAMS-1:0]               judged,
     input logic [NUM_STREAMS-1:0][ACTION_W-1:0] action,
-    input logic [NUM_STREAMS-1:0]               drop_evt,
+    input logic [NUM_STREAMS-1:0]               room,
     input logic                                 ns_valid,
     input logic [   STREAM_W-1:0]               ns_stream,
     input logic [FRAME_NUM_W-1:0]               ns_frame,
@@ -127,7 +127,7 @@ module bs_cov_match
   cover property (@(posedge clk) disable iff (!rst_n) wait_clear != '0);
 
   cp_match_pend_full :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_evt != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) (~room & $past(room)) != '0);
 
   cp_match_done_empty :
   cover property (@(posedge clk) disable iff (!rst_n) (match_done & empty_armed) != '0);
@@ -161,7 +161,7 @@ bind bs_match bs_cov_match #(
     .next_region   (next_region),
     .judged        (u_insert.judged),
     .action        (u_insert.action),
-    .drop_evt      (drop_evt),
+    .room          (u_capture.room),
     .ns_valid      (ns_valid),
     .ns_stream     (ns_stream),
     .ns_frame      (ns_frame),

@@ -33,8 +33,6 @@ module bs_match
 
   // Capture and pending queue
   pend_head_t [ NUM_STREAMS-1:0]                                     pend_head;
-  logic       [ NUM_STREAMS-1:0]                                     full_hit;
-  logic       [ NUM_STREAMS-1:0]                                     popped;
   logic       [ NUM_STREAMS-1:0]                                     pop;
   logic       [ NUM_STREAMS-1:0]                                     ins_not_stored;
   logic                                                              pend_rd_en;
@@ -42,8 +40,6 @@ module bs_match
   logic       [PEND_PLACE_W-1:0]                                     pend_rd_place;
   logic       [      BEAT_W-1:0]                                     pend_rd_word;
   logic       [ PEND_WORD_W-1:0]                                     pend_rd_data;
-  logic       [ NUM_STREAMS-1:0]                                     drop_evt;
-  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  drop_frame;
   logic       [ NUM_STREAMS-1:0]                                     done_evt;
   logic       [ NUM_STREAMS-1:0][       FTAG_W-1:0]                  done_tag;
 
@@ -127,8 +123,6 @@ module bs_match
       .tap           (tap),
       .ended         (entry.ended),
       .head          (pend_head),
-      .full_hit      (full_hit),
-      .popped        (popped),
       .pop           (pop),
       .ins_not_stored(ins_not_stored),
       .rd_en         (pend_rd_en),
@@ -138,8 +132,6 @@ module bs_match
       .rd_data       (pend_rd_data),
       .queued        (queued),
       .queued_frame  (queued_frame),
-      .drop_evt      (drop_evt),
-      .drop_frame    (drop_frame),
       .done_evt      (done_evt),
       .done_tag      (done_tag),
       .match_busy    (match_busy),
@@ -155,8 +147,6 @@ module bs_match
       .rst_n         (rst_n),
       .queued        (queued),
       .queued_frame  (queued_frame),
-      .drop_evt      (drop_evt),
-      .drop_frame    (drop_frame),
       .done_evt      (done_evt),
       .done_tag      (done_tag),
       .rsv_valid     (rsv_valid),
@@ -198,8 +188,6 @@ module bs_match
       .rst_n         (rst_n),
       .cfg           (cfg),
       .head          (pend_head),
-      .full_hit      (full_hit),
-      .popped        (popped),
       .pop           (pop),
       .not_stored    (ins_not_stored),
       .pend_rd_en    (pend_rd_en),

@@ -1,8 +1,8 @@
 // Capture of the record beats into the pending queue. Each record of a matching epoch
 // takes a place of its stream's queue at beat 0 and writes nine 64-bit words into one
 // RAM, the header and the components reduced to int8. Commits and discards mark the
-// oldest unmarked place of the stream, and a beat 0 that finds the queue full removes the
-// oldest marked place so that the new record always has one.
+// oldest unmarked place of the stream. The writer sends a record only while its stream
+// has room, and its issue pulse reserves the place that its beat 0 then takes.
 module bs_match_capture
   import bs_pkg::*;
   import bs_match_pkg::*;
@@ -18,8 +18,6 @@ module bs_match_capture
 
     // Pending heads towards the insert stage
     output pend_head_t [ NUM_STREAMS-1:0] head,
-    output logic       [ NUM_STREAMS-1:0] full_hit,
-    output logic       [ NUM_STREAMS-1:0] popped,
     input  logic       [ NUM_STREAMS-1:0] pop,
     input  logic       [ NUM_STREAMS-1:0] ins_not_stored,
     input  logic                          rd_en,
@@ -28,13 +26,11 @@ module bs_match_capture
     input  logic       [      BEAT_W-1:0] rd_word,
     output logic       [ PEND_WORD_W-1:0] rd_data,
 
-    // Committed keypoints still queued, removals and frame dones towards the frames module
-    output logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0]                  queued,
-    output logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
-    output logic [NUM_STREAMS-1:0]                                   drop_evt,
-    output logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]                  drop_frame,
-    output logic [NUM_STREAMS-1:0]                                   done_evt,
-    output logic [NUM_STREAMS-1:0][     FTAG_W-1:0]                  done_tag,
+    // Committed keypoints still queued and frame dones towards the frames module
+    output logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0]                  queued,
+    output logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
+    output logic [NUM_STREAMS-1:0]                                  done_evt,
+    output logic [NUM_STREAMS-1:0][    FTAG_W-1:0]                  done_tag,
 
     output logic [NUM_STREAMS-1:0] match_busy,
     output logic [NUM_STREAMS-1:0] not_stored
@@ -49,6 +45,7 @@ module bs_match_capture
   logic        [     EPOCH_W-1:0]                                    beat_epoch;
   logic        [      BEAT_W-1:0]                                    beat_num;
   logic        [  AXI_DATA_W-1:0]                                    beat_data;
+  logic        [ NUM_STREAMS-1:0]                                    issue_in;
   logic        [ NUM_STREAMS-1:0]                                    commit_in;
   logic        [ NUM_STREAMS-1:0][  RING_IDX_W-1:0]                  commit_idx_in;
   logic        [ NUM_STREAMS-1:0]                                    discard_in;
@@ -67,6 +64,11 @@ module bs_match_capture
   logic        [ NUM_STREAMS-1:0][  PEND_DEPTH-1:0]                  place_discarded;
   logic        [ NUM_STREAMS-1:0][      BUSY_W-1:0]                  busy_count;
 
+  // Places taken or reserved, and room for one more record
+  logic        [ NUM_STREAMS-1:0][       PTR_W-1:0]                  places;
+  logic        [ NUM_STREAMS-1:0][       PTR_W-1:0]                  places_next;
+  logic        [ NUM_STREAMS-1:0]                                    room;
+
   // Record in progress
   logic                                                              rec_active;
   logic        [    STREAM_W-1:0]                                    rec_stream;
@@ -75,12 +77,7 @@ module bs_match_capture
   // Beat 0 decision
   logic                                                              first_beat;
   logic                                                              enabled;
-  logic        [       PTR_W-1:0]                                    fill;
-  logic                                                              queue_full;
-  logic                                                              head_marked;
   logic                                                              take_place;
-  logic                                                              make_room;
-  logic                                                              room_drop;
 
   // Marks
   logic        [ NUM_STREAMS-1:0]                                    end_valid;
@@ -104,7 +101,9 @@ module bs_match_capture
   // Builds with fewer streams than the interfaces carry leave the upper lanes open
   logic                                                              lanes_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign lanes_unused = ^{tap.commit, tap.commit_idx, tap.discard, tap.done, tap.done_tag, ended};
+  assign lanes_unused = ^{
+    tap.issue, tap.commit, tap.commit_idx, tap.discard, tap.done, tap.done_tag, ended
+  };
 
   function automatic logic [MATCH_DESC_W-1:0] reduce(input logic [DESC_OUT_W-1:0] value);
     logic signed [DESC_OUT_W:0] rounded;
@@ -129,12 +128,14 @@ module bs_match_capture
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_valid <= 1'b0;
+      issue_in   <= '0;
       commit_in  <= '0;
       discard_in <= '0;
       done_evt   <= '0;
       ended_in   <= '0;
     end else begin
       beat_valid <= tap.beat_valid;
+      issue_in   <= tap.issue[NUM_STREAMS-1:0];
       commit_in  <= tap.commit[NUM_STREAMS-1:0];
       discard_in <= tap.discard[NUM_STREAMS-1:0];
       done_evt   <= tap.done[NUM_STREAMS-1:0];
@@ -151,32 +152,38 @@ module bs_match_capture
     done_tag      <= tap.done_tag[NUM_STREAMS-1:0];
   end
 
-  // Beat 0: take a place, making room when the queue is full
+  // Beat 0 of a matching record takes the place that its issue reserved
   always_comb begin
-    first_beat  = beat_valid && (beat_num == '0);
-    enabled     = cfg[beat_stream][beat_epoch[0]].match_enable;
-    fill        = wr_ptr[beat_stream] - rd_ptr[beat_stream];
-    queue_full  = (32'(fill) == PEND_DEPTH);
-    head_marked = (rd_ptr[beat_stream] != mark_ptr[beat_stream]);
-    take_place  = first_beat && enabled && (!queue_full || head_marked);
-    make_room   = take_place && queue_full;
-    room_drop   = make_room && !place_discarded[beat_stream][rd_ptr[beat_stream][PEND_PLACE_W-1:0]];
+    first_beat = beat_valid && (beat_num == '0);
+    enabled    = cfg[beat_stream][beat_epoch[0]].match_enable;
+    take_place = first_beat && enabled;
   end
 
-  // A beat 0 about to find its queue full, from the tap a cycle ahead, keeps the insert
-  // stage off that queue's head. Nothing fills a queue in between, so this is never late.
+  // Places per stream: an issue reserves one, a beat 0 without matching gives it back and
+  // a pop frees a taken one. Room is registered from the next count, so an issue pulse on
+  // the tap in cycle i counts from cycle i + 2, a cycle before the writer may next pick
+  // the stream.
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      logic returned;
+      returned = first_beat && !enabled && (32'(beat_stream) == k);
+      places_next[k] = places[k] + PTR_W'(issue_in[k]) - PTR_W'(returned) - PTR_W'(pop[k]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      full_hit <= '0;
+      places <= '0;
+      room   <= '0;
     end else begin
+      places <= places_next;
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        logic [PTR_W-1:0] tap_fill;
-        tap_fill = wr_ptr[k] - rd_ptr[k];
-        full_hit[k] <= tap.beat_valid && (tap.beat == '0) && (32'(tap.beat_stream) == k)
-            && cfg[k][tap.beat_epoch[0]].match_enable && (32'(tap_fill) == PEND_DEPTH);
+        room[k] <= (32'(places_next[k]) < PEND_DEPTH);
       end
     end
   end
+
+  assign tap.room = MAX_STREAMS'(room);
 
   // Commit and discard marks
   always_comb begin
@@ -190,12 +197,9 @@ module bs_match_capture
   // Pointer updates
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      logic room_pop;
-      room_pop = make_room && (32'(beat_stream) == k);
-      popped[k] = pop[k] || room_pop;
-      rd_next[k] = rd_ptr[k] + PTR_W'(popped[k]);
+      rd_next[k]   = rd_ptr[k] + PTR_W'(pop[k]);
       mark_next[k] = mark_ptr[k] + PTR_W'(end_valid[k]);
-      wr_next[k] = wr_ptr[k] + PTR_W'(take_place && (32'(beat_stream) == k));
+      wr_next[k]   = wr_ptr[k] + PTR_W'(take_place && (32'(beat_stream) == k));
     end
   end
 
@@ -239,7 +243,7 @@ module bs_match_capture
       queued <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        if (popped[k]) begin
+        if (pop[k]) begin
           queued[k][rd_ptr[k][PEND_PLACE_W-1:0]] <= 1'b0;
         end
         if (commit_evt[k]) begin
@@ -264,7 +268,7 @@ module bs_match_capture
         logic                    ends_now;
         place = rd_ptr[k][PEND_PLACE_W-1:0];
         ends_now = end_valid[k] && (end_place[k] == place);
-        head[k].valid <= (rd_ptr[k] != mark_next[k]) && !popped[k];
+        head[k].valid <= (rd_ptr[k] != mark_next[k]) && !pop[k];
         head[k].place <= place;
         head[k].frame_num <= place_frame[k][place];
         head[k].epoch <= place_epoch[k][place];
@@ -313,14 +317,6 @@ module bs_match_capture
       .rd_data(rd_data)
   );
 
-  // Full-queue removal of a committed keypoint
-  always_comb begin
-    for (int k = 0; k < NUM_STREAMS; k++) begin
-      drop_evt[k]   = room_drop && (32'(beat_stream) == k);
-      drop_frame[k] = place_frame[k][rd_ptr[k][PEND_PLACE_W-1:0]];
-    end
-  end
-
   // Records held and not yet ended
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -333,10 +329,10 @@ module bs_match_capture
         logic [BUSY_W-1:0] count;
         taken = take_place && (32'(beat_stream) == k);
         count = busy_count[k] + BUSY_W'(taken) - BUSY_W'(discard_in[k] && end_valid[k])
-            - BUSY_W'(drop_evt[k]) - BUSY_W'(ins_not_stored[k]) - BUSY_W'(ended_in[k]);
+            - BUSY_W'(ins_not_stored[k]) - BUSY_W'(ended_in[k]);
         busy_count[k] <= count;
         match_busy[k] <= (count != '0);
-        not_stored[k] <= drop_evt[k] || ins_not_stored[k];
+        not_stored[k] <= ins_not_stored[k];
       end
     end
   end

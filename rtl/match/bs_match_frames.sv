@@ -16,13 +16,11 @@ module bs_match_frames
     input logic clk,
     input logic rst_n,
 
-    // Capture: committed keypoints in the pending queue, removals and frame dones
-    input logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0]                  queued,
-    input logic [NUM_STREAMS-1:0][ PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
-    input logic [NUM_STREAMS-1:0]                                   drop_evt,
-    input logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]                  drop_frame,
-    input logic [NUM_STREAMS-1:0]                                   done_evt,
-    input logic [NUM_STREAMS-1:0][     FTAG_W-1:0]                  done_tag,
+    // Capture: committed keypoints in the pending queue and frame dones
+    input logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0]                  queued,
+    input logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
+    input logic [NUM_STREAMS-1:0]                                  done_evt,
+    input logic [NUM_STREAMS-1:0][    FTAG_W-1:0]                  done_tag,
 
     // Insert stage: slot taken, record not stored, insert finished
     input logic                                    rsv_valid,
@@ -192,9 +190,6 @@ module bs_match_frames
           // Records not stored mark their frame cut
           if (held && ns_valid && (32'(ns_stream) == k)
               && (regions[k][r].frame_num == ns_frame)) begin
-            regions[k][r].cut <= 1'b1;
-          end
-          if (held && drop_evt[k] && (regions[k][r].frame_num == drop_frame[k])) begin
             regions[k][r].cut <= 1'b1;
           end
 

@@ -22,8 +22,6 @@ module bs_match_insert
 
     // Pending queue
     input  pend_head_t [ NUM_STREAMS-1:0] head,
-    input  logic       [ NUM_STREAMS-1:0] full_hit,
-    input  logic       [ NUM_STREAMS-1:0] popped,
     output logic       [ NUM_STREAMS-1:0] pop,
     output logic       [ NUM_STREAMS-1:0] not_stored,
     output logic                          pend_rd_en,
@@ -151,7 +149,7 @@ module bs_match_insert
             hit_region = MREGION_W'(r);
           end
         end
-        judged[k] <= head[k].valid && !popped[k];
+        judged[k] <= head[k].valid && !pop[k];
         target_region[k] <= hit ? hit_region : next_region[k];
         target_slot[k] <= hit ? MSLOT_W'(regions[k][hit_region].count) : '0;
         target_addr[k] <= hit ? ER_ADDR_W'(32'(hit_region) * MATCH_PTS
@@ -180,7 +178,7 @@ module bs_match_insert
       logic store;
       quick = (action[k] == INS_SKIP) || (action[k] == INS_NOT_STORED);
       store = (action[k] == INS_STORE) || (action[k] == INS_TAKE);
-      eligible[k] = judged[k] && !full_hit[k] && (quick || (store && store_free && order_room[k]));
+      eligible[k] = judged[k] && (quick || (store && store_free && order_room[k]));
     end
     pick = '0;
     pick_stream = turn;

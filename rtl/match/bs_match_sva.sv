@@ -1,5 +1,5 @@
-// Checker of the matcher's table side: ends of the captured records, entry order, walks in
-// the previous frame's region, head clearing, query gating and the queues.
+// Checker of the matcher's table side: pending places, ends of the captured records, entry
+// order, walks in the previous frame's region, head clearing, query gating and the queues.
 module bs_match_sva
   import bs_pkg::*;
   import bs_match_pkg::*;
@@ -22,6 +22,7 @@ module bs_match_sva
     /* verilator lint_off UNUSEDSIGNAL */
 
     // Tap as registered by the capture, and entries
+    input logic            [NUM_STREAMS-1:0]                 issue,
     input logic                                              beat_valid,
     input logic            [   STREAM_W-1:0]                 beat_stream,
     input logic            [     BEAT_W-1:0]                 beat,
@@ -37,14 +38,14 @@ module bs_match_sva
     // Capture
     input logic                              take_place,
     input logic [NUM_STREAMS-1:0]            end_valid,
-    input logic [NUM_STREAMS-1:0]            drop_evt,
     input logic [NUM_STREAMS-1:0]            ins_not_stored,
     input logic [NUM_STREAMS-1:0]            match_busy,
     input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_rd,
     input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_mark,
     input logic [NUM_STREAMS-1:0][PTR_W-1:0] pend_wr,
+    input logic [NUM_STREAMS-1:0][PTR_W-1:0] places,
+    input logic [NUM_STREAMS-1:0]            room,
     input logic [NUM_STREAMS-1:0]            pop,
-    input logic [NUM_STREAMS-1:0]            full_hit,
 
     // Regions and dones
     input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0]                     regions,
@@ -97,6 +98,53 @@ module bs_match_sva
     assert property (@(posedge clk) disable iff (!rst_n) !(commit[k] && discard[k]));
   end
 
+  // Pending places. Reservations are counted from the registered issue pulses, so room in
+  // cycle t covers every issue on the tap up to cycle t - 2. A beat 0 comes after the issue
+  // of its record, and the writer issues a record only while its stream has room, so a
+  // beat 0 of a matching record always finds a free place.
+  logic [NUM_STREAMS-1:0][PTR_W-1:0] reserved;
+  logic [NUM_STREAMS-1:0]            first_beat;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      first_beat[k] = beat_valid && (beat == '0) && (32'(beat_stream) == k);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        reserved[k] <= reserved[k] + PTR_W'(issue[k]) - PTR_W'(first_beat[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_places
+    logic [PTR_W-1:0] taken_places;
+    logic [  PTR_W:0] used;
+    assign taken_places = pend_wr[k] - pend_rd[k];
+    assign used = (PTR_W + 1)'(taken_places) + (PTR_W + 1)'(reserved[k]);
+
+    a_places :
+    assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(places[k]) == used);
+
+    a_room_free :
+    assert property (@(posedge clk) disable iff (!rst_n) room[k] |-> 32'(used) < PEND_DEPTH);
+
+    a_issue_room :
+    assert property (@(posedge clk) disable iff (!rst_n) issue[k] |-> 32'(used) < PEND_DEPTH);
+
+    a_beat_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_beat[k] |-> reserved[k] != '0 || issue[k]);
+
+    a_beat_place :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_beat[k] && take_place |-> 32'(taken_places) < PEND_DEPTH);
+  end
+
   // Records in flight on one stream are all captured or all left alone
   logic [NUM_STREAMS-1:0][HELD_W-1:0] in_flight;
 
@@ -137,7 +185,7 @@ module bs_match_sva
       held <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        held[k] <= held[k] + HELD_W'(taken[k]) - HELD_W'(discard_end[k]) - HELD_W'(drop_evt[k])
+        held[k] <= held[k] + HELD_W'(taken[k]) - HELD_W'(discard_end[k])
             - HELD_W'(ins_not_stored[k]) - HELD_W'(ended[k]);
       end
     end
@@ -149,7 +197,7 @@ module bs_match_sva
 
     a_end_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(discard_end[k]) + 32'(drop_evt[k]) + 32'(ins_not_stored[k]) + 32'(ended[k])
+        32'(discard_end[k]) + 32'(ins_not_stored[k]) + 32'(ended[k])
             <= 32'(held[k]) + 32'(taken[k]));
   end
 
@@ -295,7 +343,7 @@ module bs_match_sva
     assert property (@(posedge clk) disable iff (!rst_n) marked <= fill);
 
     a_pend_pop :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[k] |-> marked != '0 && !full_hit[k]);
+    assert property (@(posedge clk) disable iff (!rst_n) pop[k] |-> marked != '0);
 
     a_pend_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(fill - marked) < PEND_DEPTH);
