@@ -12,16 +12,17 @@ module bs_match
     parameter int MAX_HEIGHT  = 800,
     parameter int MATCH_PTS   = 2560
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  bs_cfg_t         [NUM_STREAMS-1:0][1:0] cfg,
-    input  logic                                   halt,
-    output logic                                   idle,
-           bs_mtap_if.dst                          tap,
-           bs_mentry_if.src                        entry,
-    output logic            [NUM_STREAMS-1:0]      match_busy,
-    output logic            [NUM_STREAMS-1:0]      not_stored,
-    output logic            [NUM_STREAMS-1:0]      match_done
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  bs_cfg_t         [NUM_STREAMS-1:0][        1:0] cfg,
+    input  logic            [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch,
+    input  logic                                           halt,
+    output logic                                           idle,
+           bs_mtap_if.dst                                  tap,
+           bs_mentry_if.src                                entry,
+    output logic            [NUM_STREAMS-1:0]              match_busy,
+    output logic            [NUM_STREAMS-1:0]              not_stored,
+    output logic            [NUM_STREAMS-1:0]              match_done
 );
 
   localparam int BX_W = bucket_x_w(MAX_WIDTH);
@@ -145,6 +146,7 @@ module bs_match
   ) u_frames (
       .clk           (clk),
       .rst_n         (rst_n),
+      .out_epoch     (out_epoch),
       .queued        (queued),
       .queued_frame  (queued_frame),
       .done_evt      (done_evt),

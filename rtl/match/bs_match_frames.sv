@@ -1,6 +1,7 @@
 // Frame regions of every stream and the frame dones. A frame takes the next region of its
 // stream in turn at its first stored record, and the region goes back to be cleared when
-// the done marker of the frame after it leaves the query order. A frame done is taken in
+// the done marker of the frame after it leaves the query order. After a change of the
+// stream's output epoch none of its regions is current. A frame done is taken in
 // frame order, once no committed record of that frame number is still before or in the
 // insert stage, and becomes a done marker for the query order.
 module bs_match_frames
@@ -15,6 +16,9 @@ module bs_match_frames
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Output epoch of the ledger
+    input logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch,
 
     // Capture: committed keypoints in the pending queue and frame dones
     input logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0]                  queued,
@@ -61,6 +65,8 @@ module bs_match_frames
   localparam int NUM_TAGS = 1 << FTAG_W;
   localparam int PENDING_W = DONE_PENDING_W;
 
+  logic [NUM_STREAMS-1:0][  EPOCH_W-1:0]                epoch_seen;
+  logic [NUM_STREAMS-1:0]                               epoch_moved;
   logic [NUM_STREAMS-1:0]                               frame_waits;
   logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][PENDING_W-1:0] pending_done;
   logic [NUM_STREAMS-1:0]                               can_take;
@@ -169,14 +175,31 @@ module bs_match_frames
     end
   end
 
+  // Output epoch changes. The ledger moves the epoch one step per arm and only while the
+  // matcher holds no record of the stream, so every arm shows here as a change.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_seen <= '0;
+    end else begin
+      epoch_seen <= out_epoch;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      epoch_moved[k] = (out_epoch[k] != epoch_seen[k]);
+    end
+  end
+
   // Region table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         for (int r = 0; r < MATCH_REGIONS; r++) begin
-          regions[k][r].state <= REGION_CLEAR;
-          regions[k][r].cut   <= 1'b0;
-          regions[k][r].count <= '0;
+          regions[k][r].state   <= REGION_CLEAR;
+          regions[k][r].current <= 1'b0;
+          regions[k][r].cut     <= 1'b0;
+          regions[k][r].count   <= '0;
         end
       end
       next_region  <= '0;
@@ -193,12 +216,18 @@ module bs_match_frames
             regions[k][r].cut <= 1'b1;
           end
 
+          // Frames of older settings
+          if (epoch_moved[k]) begin
+            regions[k][r].current <= 1'b0;
+          end
+
           // Slot reserved by the insert stage
           if (rsv_valid && (32'(rsv_stream) == k) && (32'(rsv_region) == r)) begin
             if (rsv_take) begin
               regions[k][r].state     <= REGION_HELD;
               regions[k][r].frame_num <= rsv_frame;
               regions[k][r].epoch     <= rsv_epoch;
+              regions[k][r].current   <= 1'b1;
               regions[k][r].count     <= MCOUNT_W'(1);
               regions[k][r].cut       <= 1'b0;
             end else begin

@@ -1,8 +1,9 @@
 // Query order of every stream in one RAM, with a prefetched head per stream. A query at
 // the head is ready once the done of its previous frame has been taken, and a done
-// marker once the compare engine holds no query. Ready heads are judged a cycle ahead and
-// taken in round robin: a query goes to the engine, a marker releases the older regions
-// of its stream and arms MATCH_DONE.
+// marker once the compare engine holds no query. A query has a previous frame only in a
+// current region of its own epoch. Ready heads are judged a cycle ahead and taken in
+// round robin: a query goes to the engine, a marker releases the older regions of its
+// stream and arms MATCH_DONE.
 module bs_match_order
   import bs_pkg::*;
   import bs_match_pkg::*;
@@ -227,8 +228,10 @@ module bs_match_order
         prev_found = 1'b0;
         prev_region = '0;
         for (int r = 0; r < MATCH_REGIONS; r++) begin
-          if ((regions[k][r].state == REGION_HELD) && (regions[k][r].frame_num == prev_frame)
-              && (regions[k][r].epoch == epoch)) begin
+          logic prev_held;
+          prev_held = (regions[k][r].state == REGION_HELD) && (regions[k][r].frame_num == prev_frame)
+              && (regions[k][r].epoch == epoch);
+          if (prev_held && regions[k][r].current) begin
             prev_found  = 1'b1;
             prev_region = MREGION_W'(r);
           end

@@ -65,7 +65,9 @@ package bs_match_pkg;
     logic                   prev_cut;
   } query_t;
 
-  // Region of a stream's table: free and cleared, waiting for its clear, or holding a frame
+  // Region of a stream's table: free and cleared, waiting for its clear, or holding a frame.
+  // A held region is current while the stream's output settings are those it was taken
+  // under.
   typedef enum logic [1:0] {
     REGION_FREE  = 2'd0,
     REGION_CLEAR = 2'd1,
@@ -76,6 +78,7 @@ package bs_match_pkg;
     region_state_e          state;
     logic [FRAME_NUM_W-1:0] frame_num;
     logic [EPOCH_W-1:0]     epoch;
+    logic                   current;
     logic [MCOUNT_W-1:0]    count;
     logic                   cut;
   } region_t;

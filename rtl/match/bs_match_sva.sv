@@ -12,10 +12,11 @@ module bs_match_sva
     localparam int PTR_W = PEND_PLACE_W + 1,
     localparam int QCOUNT_W = $clog2(QDEPTH + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic halt,
-    input logic idle,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                halt,
+    input logic                                idle,
+    input logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch,
 
     // The checker looks at the region field of the head addresses and at some fields of
     // the queries and regions only
@@ -25,6 +26,7 @@ module bs_match_sva
     input logic            [NUM_STREAMS-1:0]                 issue,
     input logic                                              beat_valid,
     input logic            [   STREAM_W-1:0]                 beat_stream,
+    input logic            [    EPOCH_W-1:0]                 beat_epoch,
     input logic            [     BEAT_W-1:0]                 beat,
     input logic            [NUM_STREAMS-1:0]                 commit,
     input logic            [NUM_STREAMS-1:0][RING_IDX_W-1:0] commit_idx,
@@ -143,6 +145,24 @@ module bs_match_sva
     a_beat_place :
     assert property (@(posedge clk) disable iff (!rst_n)
         first_beat[k] && take_place |-> 32'(taken_places) < PEND_DEPTH);
+  end
+
+  // Output epochs. The ledger moves a stream's epoch one step per arm and only while the
+  // matcher holds none of its records, and the writer sends only records of that epoch.
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_epoch
+    logic [EPOCH_W-1:0] epoch_before;
+
+    always_ff @(posedge clk) epoch_before <= out_epoch[k];
+
+    a_epoch_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_epoch[k] != epoch_before |-> out_epoch[k] == epoch_before + 1'b1);
+
+    a_epoch_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) match_busy[k] |=> $stable(out_epoch[k]));
+
+    a_beat_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n) first_beat[k] |-> beat_epoch == epoch_before);
   end
 
   // Records in flight on one stream are all captured or all left alone
@@ -264,7 +284,7 @@ module bs_match_sva
     region_t prev;
     /* verilator lint_on UNUSEDSIGNAL */
     prev = regions[cur_query.stream][cur_query.p_region];
-    return cur_query.prev_valid && (prev.state == REGION_HELD)
+    return cur_query.prev_valid && (prev.state == REGION_HELD) && prev.current
         && (32'(addr) >= 32'(cur_query.p_region) * MATCH_PTS)
         && (32'(addr) < 32'(cur_query.p_region) * MATCH_PTS + 32'(prev.count));
   endfunction

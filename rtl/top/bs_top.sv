@@ -387,6 +387,7 @@ module bs_top
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
+      .out_epoch  (out_epoch),
       .halt       (halt),
       .idle       (match_idle),
       .tap        (mtap_if),
