@@ -23,7 +23,8 @@
     MATCH_NOT_STORED = 2
   } bs_tlm_match_take_e;
 
-  // Committed record as the matcher sees it
+  // Committed record as the matcher sees it. The epoch counts the changes of the stream's
+  // output settings without wrapping, so two frames match only under the same settings.
   class bs_tlm_match_rec;
     int ring_idx;
     int frame_num;
@@ -149,16 +150,16 @@
         end
         f = new();
         f.number = n;
-        f.epoch = rec.epoch % 4;
+        f.epoch = rec.epoch;
         f.shift = rec.set.shift;
         f.region_order = regions_taken++;
         frames[n] = f;
         newest_region = n;
       end
       f = frames[n];
-      if (f.epoch != rec.epoch % 4) begin
+      if (f.epoch != rec.epoch) begin
         errors.push_back($sformatf("frame %0d has records of epochs %0d and %0d", rec.frame_num,
-                                   f.epoch, rec.epoch % 4));
+                                   f.epoch, rec.epoch));
       end
 
       // MATCH_PTS per frame in ring order
@@ -254,7 +255,7 @@
       o.walked = 0;
 
       prev = frames.exists(q.frame - 1) ? frames[q.frame-1] : null;
-      if (prev == null || prev.epoch != rec.epoch % 4) begin
+      if (prev == null || prev.epoch != rec.epoch) begin
         o.entry.flags[MFLAG_NO_PREV] = 1'b1;
         return o;
       end

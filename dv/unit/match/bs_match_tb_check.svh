@@ -96,8 +96,8 @@
 
   // Records of a stream still in the matcher, for a failure report
   function automatic void dump_stream(input int k);
-    $display("stream %0d at cycle %0d (reset end %0d): pending %0d, open queries %0d, regions %0d", k, cycle, reset_end,
-             pending_estimate(k), open_queries[k], model[k].region_count());
+    $display("stream %0d at cycle %0d (reset end %0d): room %0d, open queries %0d, regions %0d", k,
+             cycle, reset_end, tap.room[k], open_queries[k], model[k].region_count());
     foreach (dones[k][i]) begin
       done_info d = dones[k][i];
       $display("  done of frame %0d at %0d after %0d records, released %0d", d.frame, d.arrival,
@@ -106,9 +106,9 @@
     foreach (taken_list[k][i]) begin
       match_record r = taken_list[k][i];
       if (r.finished >= 0 && r.first_beat < reset_end + 4000) continue;
-      $display("  ring %0d frame %0d beats %0d to %0d end %0d answered %0d free %0d discard %0d",
-               r.ring_idx, r.frame, r.first_beat, r.last_beat, r.end_input, r.answered,
-               free_time(k, r.frame), r.discard);
+      $display("  ring %0d frame %0d issue %0d beats %0d to %0d end %0d answered %0d discard %0d",
+               r.ring_idx, r.frame, r.issued, r.first_beat, r.last_beat, r.end_input, r.answered,
+               r.discard);
     end
   endfunction
 
@@ -258,7 +258,7 @@
 
   // Everything sent has ended and every expected entry came
   function automatic bit drained();
-    if (sending != null) return 1'b0;
+    if (sending != null || issued_records.size() > 0) return 1'b0;
     foreach (active[i]) begin
       int k = active[i];
       if (end_ptr[k] < plan[k].size()) return 1'b0;

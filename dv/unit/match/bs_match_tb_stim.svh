@@ -8,13 +8,15 @@
     bit taken;
     bit discard;
     bit prompt;
+    bit dropped;
     int ring_idx;
     bs_tlm_match_rec model_rec;
     logic [AXI_DATA_W-1:0] beats[REC_BEATS];
     bs_tlm_match_take_e take;
 
-    // Cycles of its first and last beat, its commit or discard, the hand-over of its
-    // entry (or its not-stored pulse) and its end in the matcher
+    // Cycles of its issue pulse, its first and last beat, its commit or discard, the
+    // hand-over of its entry (or its not-stored pulse) and its end in the matcher
+    longint issued = -1;
     longint first_beat = -1;
     longint last_beat = -1;
     longint end_input = -1;
@@ -80,6 +82,9 @@
   int jitter = 48;
   int noise = 200;
   int restrict_parity = -1;
+
+  // Records past the writer's issue decision whose beats have not all left
+  int issue_ahead = 3;
 
   // A record of frame f may start once the dones of the frames before f - frames_ahead have
   // been issued. A long write stall lets records run further ahead than the default.
@@ -221,9 +226,11 @@
     plan[k].push_back(e);
   endfunction
 
+  // Epochs count every change of the stream's output settings. The tap and the banks see
+  // them modulo 4 and 2.
   function automatic void add_epoch(input int k, input bs_tlm_match_set_t set);
     match_event e = new();
-    gen_epoch[k] = (gen_epoch[k] + 1) % 4;
+    gen_epoch[k]++;
     gen_set[k] = set;
     e.kind = EVENT_EPOCH;
     e.epoch = gen_epoch[k];
@@ -235,7 +242,8 @@
   function automatic void start_stream(input int k, input bs_tlm_match_set_t set,
                                        input int ring_start = 0);
     plan[k].delete();
-    gen_epoch[k] = urand(0, 3);
+    gen_epoch[k] = epoch_target[k] + urand(0, 3);
+    epoch_target[k] = gen_epoch[k];
     gen_set[k] = set;
     gen_frame[k] = 0;
     ring_span[k] = 2 * urand(16, 32768);
@@ -365,6 +373,8 @@
 
   bs_tlm_match model[NUM_STREAMS];
   bs_tlm_match_set_t bank_set[NUM_STREAMS][2];
+  int out_gen[NUM_STREAMS];
+  int epoch_target[NUM_STREAMS];
   int beat_ptr[NUM_STREAMS];
   int end_ptr[NUM_STREAMS];
   int cur_epoch[NUM_STREAMS];
@@ -372,10 +382,14 @@
   longint last_end[NUM_STREAMS];
   longint head_due[NUM_STREAMS];
   bit done_held[NUM_STREAMS];
+  match_record issued_records[$];
   match_record sending;
   int send_beat;
   int in_flight;
   int next_stream;
+  longint issue_cycle[NUM_STREAMS];
+  int records_dropped;
+  longint room_waits;
   longint reset_end;
   bit first_after_reset;
   bit barrier_open;
@@ -387,25 +401,14 @@
   match_record taken_list[NUM_STREAMS][$];
   match_record stored_q[NUM_STREAMS][$];
   match_record not_stored_q[NUM_STREAMS][$];
-  match_record pend_q[NUM_STREAMS][$];
   int dones_issued[NUM_STREAMS];
   int taken_ends[NUM_STREAMS];
   int open_queries[NUM_STREAMS];
   done_info dones[NUM_STREAMS][$];
 
-  // Regions as the stimulus estimates them: the turn of each frame since reset and the
-  // cycle at which the region of a frame is released. A record starts only while fewer
-  // than PEND_LIMIT of its stream's records may wait for an insert, because a full pending
-  // queue drops records by timing, which the model does not predict.
-  int frame_turns[NUM_STREAMS];
-  int frame_turn[NUM_STREAMS][longint];
+  // Cycle from which the done marker of a frame has left and its queries have finished
   longint release_time[NUM_STREAMS][longint];
   int release_ptr[NUM_STREAMS];
-
-  localparam int PEND_LIMIT = 10;
-  localparam int INSERT_SLACK = 64;
-  localparam int INSERT_CYCLES = 24;
-  localparam int CLEAR_EST = CLEAR_CYCLES * 5 / 4 + 16;
 
   function automatic void write_bank(input int k, input int bank, input bs_tlm_match_set_t s);
     bs_cfg_t c;
@@ -430,67 +433,16 @@
     cur_epoch[k] = gen_epoch[k];
   endfunction
 
-  // Earliest cycle at which the region of a frame is free for inserts, -1 when unknown. The
-  // specification does not order the clears after reset against the clear of a released
-  // region, so each clear is taken to wait behind up to two others.
-  function automatic longint free_time(input int k, input longint frame);
-    longint t;
-    int turn;
-    if (!frame_turn[k].exists(frame)) return -1;
-    turn = frame_turn[k][frame];
-    t = reset_end + longint'(2 * (turn < 2 ? turn : 2) + 1) * CLEAR_EST;
-    if (frame >= 2) begin
-      if (!release_time[k].exists(frame - 2)) return -1;
-      if (release_time[k][frame-2] + 3 * CLEAR_EST > t) t = release_time[k][frame-2] + 3 * CLEAR_EST;
-    end
-    return t + INSERT_SLACK;
-  endfunction
-
-  // Records of the stream that may sit in its pending queue, which is a FIFO. A waiting
-  // record goes in once its region is free and the records ahead of it are in, taking up
-  // to INSERT_CYCLES per active stream because the insert stage is shared. A discarded
-  // record is taken to keep its place until it reaches the head.
-  function automatic int pending_estimate(input int k);
-    int n = 0;
-    longint inserted = 0;
-    while (pend_q[k].size() > 0) begin
-      match_record r = pend_q[k][0];
-      if (r.discard ? (r.end_input < 0 || r.end_input > cycle) : (r.answered < 0)) break;
-      void'(pend_q[k].pop_front());
-    end
-    foreach (pend_q[k][i]) begin
-      match_record r = pend_q[k][i];
-      longint t;
-      if (r.answered >= 0 && !r.discard) continue;
-      if (r.end_input < 0) begin
-        n++;
-        continue;
-      end
-      if (r.discard) begin
-        if (r.end_input > inserted) inserted = r.end_input;
-        if (cycle < inserted) n++;
-        continue;
-      end
-      t = free_time(k, r.frame);
-      if (t < 0) begin
-        n++;
-        inserted = longint'(1) << 60;
-        continue;
-      end
-      if (r.end_input > t) t = r.end_input;
-      if (inserted > t) t = inserted;
-      inserted = t + INSERT_CYCLES * active.size();
-      if (cycle < inserted) n++;
-    end
-    return n;
-  endfunction
-
+  // Writer rules for a record apart from room: eight records from issue to end, records of
+  // the output epoch only, and a pick no earlier than three cycles after the stream's last
+  // issue pulse
   function automatic bit may_start(input match_record r);
     int k = r.stream;
     if (in_flight >= 8) return 1'b0;
+    if (cycle < issue_cycle[k] + 3) return 1'b0;
+    if (r.epoch != out_gen[k]) return 1'b0;
     if (r.frame > dones_issued[k] + frames_ahead) return 1'b0;
     if (!r.taken) return 1'b1;
-    if (pending_estimate(k) >= PEND_LIMIT) return 1'b0;
     if (open_queries[k] >= 2 * MATCH_PTS - 4) return 1'b0;
     return 1'b1;
   endfunction
@@ -509,34 +461,53 @@
   task automatic note_first_beat(match_record r);
     int k = r.stream;
     r.first_beat = cycle;
-    in_flight++;
     if (!r.taken) return;
     taken_list[k].push_back(r);
     live[k].push_back(r);
-    pend_q[k].push_back(r);
-    if (!r.discard) begin
-      open_queries[k]++;
-      if (!frame_turn[k].exists(r.frame)) frame_turn[k][r.frame] = frame_turns[k]++;
+    if (!r.discard) open_queries[k]++;
+  endtask
+
+  // Issue decision, streams in turn. A record is picked only while the matcher has room
+  // for it, and its issue pulse is on the tap in the next cycle. Under halt a record
+  // without room is dropped as the writer drops it for a full ring, and never sent.
+  task automatic drive_issue();
+    tap.issue <= '0;
+    if (issued_records.size() >= issue_ahead || !(first_after_reset || urand(0, 99) < start_pct)) return;
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      int k = (next_stream + i) % NUM_STREAMS;
+      match_record r = next_record(k);
+      if (r == null || !may_start(r)) continue;
+      if (!tap.room[k] && !halt) begin
+        room_waits++;
+        continue;
+      end
+      beat_ptr[k]++;
+      next_stream = (k + 1) % NUM_STREAMS;
+      if (tap.room[k]) begin
+        tap.issue[k] <= 1'b1;
+        issue_cycle[k] = cycle + 1;
+        r.issued = cycle + 1;
+        issued_records.push_back(r);
+        in_flight++;
+        progress = cycle;
+      end else begin
+        r.dropped = 1'b1;
+        records_dropped++;
+      end
+      break;
     end
   endtask
 
-  // Beats, one record at a time with random gaps
+  // Beats of the issued records in order, one record at a time with random gaps, the
+  // first beat no earlier than the cycle after the issue pulse
   task automatic drive_beats();
     tap.beat_valid <= 1'b0;
-    if (sending == null && (first_after_reset || urand(0, 99) < start_pct)) begin
-      for (int i = 0; i < NUM_STREAMS && sending == null; i++) begin
-        int k = (next_stream + i) % NUM_STREAMS;
-        match_record r = next_record(k);
-        if (r != null && may_start(r)) begin
-          sending = r;
-          send_beat = 0;
-          beat_ptr[k]++;
-          next_stream = (k + 1) % NUM_STREAMS;
-        end
-      end
+    if (sending == null && issued_records.size() > 0 && issued_records[0].issued <= cycle) begin
+      sending = issued_records.pop_front();
+      send_beat = 0;
     end
     first_after_reset = 1'b0;
-    if (sending != null && (send_beat == 0 || urand(0, 99) >= beat_gap_pct)) begin
+    if (sending != null && urand(0, 99) >= beat_gap_pct) begin
       tap.beat_valid <= 1'b1;
       tap.beat_stream <= STREAM_W'(sending.stream);
       tap.beat_epoch <= EPOCH_W'(sending.epoch);
@@ -558,6 +529,15 @@
       fail($sformatf("stream %0d stimulus outside the rules: %s", k, model[k].errors[0]));
     end
   endfunction
+
+  // Output epoch of each stream, one step per cycle towards the epoch of its plan while the
+  // matcher holds none of its records
+  task automatic drive_epochs();
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      if (out_gen[k] < epoch_target[k] && !match_busy[k]) out_gen[k]++;
+      out_epoch[k] <= EPOCH_W'(out_gen[k]);
+    end
+  endtask
 
   task automatic issue_record(input int k, match_record r);
     r.end_input = cycle;
@@ -622,17 +602,19 @@
         case (e.kind)
           EVENT_RECORD: begin
             match_record r = e.record;
-            if (r.last_beat < 0 || r.last_beat >= cycle) break;
-            if (head_due[k] < 0) begin
-              head_due[k] = r.prompt ? cycle : cycle + urand(0, end_delay_max);
+            if (!r.dropped) begin
+              if (r.last_beat < 0 || r.last_beat >= cycle) break;
+              if (head_due[k] < 0) begin
+                head_due[k] = r.prompt ? cycle : cycle + urand(0, end_delay_max);
+              end
+              if (done_issued) begin
+                if (urand(0, 99) >= 30) break;
+              end else if (cycle < head_due[k]) begin
+                break;
+              end
+              issue_record(k, r);
+              issued = 1'b1;
             end
-            if (done_issued) begin
-              if (urand(0, 99) >= 30) break;
-            end else if (cycle < head_due[k]) begin
-              break;
-            end
-            issue_record(k, r);
-            issued = 1'b1;
           end
           EVENT_DONE: begin
             if (done_issued) break;
@@ -660,9 +642,10 @@
             done_issued = 1'b1;
           end
           default: begin
-            if (!stream_quiet(k)) break;
+            if (!stream_quiet(k) || out_gen[k] != epoch_target[k]) break;
             write_bank(k, e.epoch % 2, e.set);
             cur_epoch[k] = e.epoch;
+            epoch_target[k] = e.epoch;
             bank_time[k] = cycle;
             issued = 1'b1;
           end

@@ -20,6 +20,7 @@ module tb_match
 
   bs_cfg_t [NUM_STREAMS-1:0][1:0] cfg;
   bs_cfg_t [NUM_STREAMS-1:0][1:0] cfg_next;
+  logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch;
   logic                           halt;
   logic                           idle;
   logic [NUM_STREAMS-1:0]         match_busy;
@@ -38,6 +39,7 @@ module tb_match
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
+      .out_epoch (out_epoch),
       .halt      (halt),
       .idle      (idle),
       .tap       (tap),
@@ -80,7 +82,6 @@ module tb_match
       taken_list[k].delete();
       stored_q[k].delete();
       not_stored_q[k].delete();
-      pend_q[k].delete();
       dones_issued[k] = 0;
       ended_q[k].delete();
       ended_due[k].delete();
@@ -91,14 +92,18 @@ module tb_match
       done_ready[k] = 0;
       done_pulses[k] = 0;
       done_covered[k] = 0;
-      frame_turns[k] = 0;
-      frame_turn[k].delete();
+      out_gen[k] = 0;
+      epoch_target[k] = 0;
+      issue_cycle[k] = -8;
       release_time[k].delete();
       release_ptr[k] = 0;
       model[k].reset();
     end
+    issued_records.delete();
     sending = null;
     in_flight = 0;
+    out_epoch <= '0;
+    tap.issue <= '0;
     tap.beat_valid <= 1'b0;
     tap.commit <= '0;
     tap.discard <= '0;
@@ -155,6 +160,8 @@ module tb_match
       halt <= halt_request;
       drive_writer();
       drive_ends();
+      drive_epochs();
+      drive_issue();
       drive_beats();
     end
   end
@@ -175,6 +182,8 @@ module tb_match
     halt_request = 1'b0;
     force_ready = 1'b0;
     cfg_next = '0;
+    out_epoch = '0;
+    tap.issue = '0;
     tap.beat_valid = 1'b0;
     tap.commit = '0;
     tap.discard = '0;
@@ -207,7 +216,9 @@ module tb_match
     $display("entries %0d: found %0d, ratio %0d, no previous %0d, previous cut %0d, capped %0d",
              total_entries(), found_seen, ratio_seen, no_prev_seen, prev_cut_seen, capped_seen);
     $display("equal best and second %0d", tie_seen);
-    $display("not stored %0d, records %0d, cycles %0d", total_not_stored(), records_made, cycle);
+    $display("not stored %0d, records %0d, dropped under halt %0d, cycles %0d", total_not_stored(),
+             records_made, records_dropped, cycle);
+    $display("picks held for room %0d", room_waits);
     $display("TEST PASSED");
     $finish;
   end

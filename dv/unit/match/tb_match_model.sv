@@ -180,7 +180,7 @@ module tb_match_model
     commit(5, 2, 1600, 800, 1'b0, 7);
     expect_entry(5, 2, 3, 3, 2, 0, 4);
 
-    // New epoch and an empty frame give NO_PREV, epochs compare modulo 4
+    // New epoch and an empty frame give NO_PREV, also after four epochs
     fresh();
     set = settings(1'b0, 5, 8, 128, 164);
     commit(0, 0, 1600, 800, 1'b0, 5);
@@ -195,7 +195,7 @@ module tb_match_model
     done(2);
     epoch = 5;
     commit(3, 3, 1600, 800, 1'b0, 4);
-    expect_entry(3, 3, 2, 3, 1, 1, -1);
+    expect_entry(3, 3, 0, 4, 0, -1, -1);
     done(3);
     done(4);
     commit(4, 5, 1600, 800, 1'b0, 4);

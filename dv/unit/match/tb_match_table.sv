@@ -1,6 +1,7 @@
 // Directed testbench of the matcher's table side: a writer model that sends record beats,
-// commits, discards and frame dones on the tap, a sink for the entries, and a reference of
-// the matching rules that predicts every entry from the ring order alone.
+// commits, discards and frame dones on the tap and moves the output epochs, a sink for the
+// entries, and a reference of the matching rules that predicts every entry from the ring
+// order alone.
 module tb_match_table
   import bs_pkg::*;
   import bs_match_pkg::*;
@@ -20,6 +21,7 @@ module tb_match_table
   always #1 clk = ~clk;
 
   bs_cfg_t [NUM_STREAMS-1:0][1:0] cfg;
+  logic    [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch;
   logic                           halt;
   logic                           idle;
   logic    [NUM_STREAMS-1:0]      match_busy;
@@ -38,6 +40,7 @@ module tb_match_table
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
+      .out_epoch (out_epoch),
       .halt      (halt),
       .idle      (idle),
       .tap       (tap),
@@ -86,7 +89,8 @@ module tb_match_table
   model_t                                   m;
   int                                       dones_given     [NUM_STREAMS];
 
-  // Writer model: beats, then ends in ring order per stream, then frame dones
+  // Writer model: issue, beats, then ends in ring order per stream, then frame dones
+  logic   [MAX_STREAMS-1:0]                 drv_issue;
   logic                                     drv_beat_valid;
   logic   [   STREAM_W-1:0]                 drv_beat_stream;
   logic   [    EPOCH_W-1:0]                 drv_beat_epoch;
@@ -98,6 +102,7 @@ module tb_match_table
   logic   [MAX_STREAMS-1:0]                 drv_done;
   logic   [MAX_STREAMS-1:0][    FTAG_W-1:0] drv_done_tag;
 
+  assign tap.issue = drv_issue;
   assign tap.beat_valid = drv_beat_valid;
   assign tap.beat_stream = drv_beat_stream;
   assign tap.beat_epoch = drv_beat_epoch;
@@ -117,12 +122,13 @@ module tb_match_table
   int sent_cycle[int];
   int item_pos[NUM_STREAMS];
   int last_end[NUM_STREAMS];
-  int last_epoch[NUM_STREAMS];
+  int out_gen[NUM_STREAMS];
   int got_cycle[NUM_STREAMS][$];
   int ready_at;
   bit paced;
-  bit relaxed;
   int stream_in_flight[NUM_STREAMS];
+  int room_waits;
+  int records_dropped;
 
   // Newest done marker that has left each stream's query order, and when
   int released_frame[NUM_STREAMS];
@@ -158,22 +164,44 @@ module tb_match_table
     return data;
   endfunction
 
+  // A record dropped under halt gets no ring index, so the entries not yet received are
+  // worked out again without it
+  function automatic void drop_record(input int id);
+    m.recs[id].dropped = 1'b1;
+    records_dropped++;
+    m.build_expected();
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      for (int i = 0; i < got[k]; i++) void'(m.expected[k].pop_front());
+    end
+  endfunction
+
   always @(posedge clk) begin
+    if (!rst_n) out_epoch <= '0;
     if (!rst_n || !driving) begin
+      drv_issue <= '0;
       drv_beat_valid <= 1'b0;
       drv_commit <= '0;
       drv_discard <= '0;
       drv_done <= '0;
     end else begin
-      // Beats
+      bit issue_now;
+      issue_now = 1'b0;
+      drv_issue <= '0;
       drv_beat_valid <= 1'b0;
-      // A stream's output settings switch only with no record of it in the writer and
-      // none held by the matcher
+
+      // Issue. A stream's output epoch steps towards that of its next record only with no
+      // record of the stream in the writer and none held by the matcher, and a record is
+      // picked only while the matcher has room for it. Under halt a record without room is
+      // dropped as for a full ring and never sent.
       if (cur_id < 0 && send_pos < m.send_order.size() && in_flight < MAX_IN_FLIGHT) begin
         int id;
         int k;
         id = m.send_order[send_pos];
         k  = m.recs[id].stream;
+        if (m.recs[id].epoch > out_gen[k] && stream_in_flight[k] == 0 && !match_busy[k]) begin
+          out_gen[k] = out_gen[k] + 1;
+        end
+        out_epoch[k] <= EPOCH_W'(out_gen[k]);
         // Within the load contract a frame finds its region released and cleared
         if (paced && m.need_entries[id] > 0) begin
           ready_at = (got[k] < m.need_entries[id]) ? cycle + 1
@@ -187,15 +215,24 @@ module tb_match_table
         end else begin
           ready_at = 0;
         end
-        if ((m.recs[id].epoch == last_epoch[k] || (stream_in_flight[k] == 0 && !match_busy[k]))
-            && cycle >= ready_at) begin
-          cur_id = id;
-          last_epoch[k] = m.recs[id].epoch;
-          send_pos++;
-          cur_beat = 0;
+        if (m.recs[id].epoch == out_gen[k] && cycle >= ready_at) begin
+          if (tap.room[k]) begin
+            cur_id = id;
+            send_pos++;
+            cur_beat = 0;
+            drv_issue[k] <= 1'b1;
+            issue_now = 1'b1;
+          end else if (halt) begin
+            send_pos++;
+            drop_record(id);
+          end else begin
+            room_waits++;
+          end
         end
       end
-      if (cur_id >= 0 && urand(0, 99) >= beat_gap_pct) begin
+
+      // Beats, from the cycle after the issue
+      if (cur_id >= 0 && !issue_now && urand(0, 99) >= beat_gap_pct) begin
         drv_beat_valid <= 1'b1;
         drv_beat_stream <= STREAM_W'(m.recs[cur_id].stream);
         drv_beat_epoch <= EPOCH_W'(m.recs[cur_id].epoch);
@@ -227,6 +264,8 @@ module tb_match_table
               last_end[k] = cycle;
               item_pos[k]++;
             end
+          end else if (m.recs[it.id].dropped) begin
+            item_pos[k]++;
           end else if (sent_cycle.exists(it.id) && cycle >= sent_cycle[it.id] + 1 + it.delay) begin
             if (m.recs[it.id].discard) begin
               drv_discard[k] <= 1'b1;
@@ -268,15 +307,7 @@ module tb_match_table
         int k;
         k = int'(ment.stream);
         if (k >= NUM_STREAMS) fail("entry of a stream that does not exist");
-        // Outside the load contract storage depends on timing, so only the record, its
-        // order and its frame are checked
-        if (relaxed) begin
-          while (m.expected[k].size() > 0 && m.expected[k][0].ring_idx != ment.entry.ring_idx) begin
-            void'(m.expected[k].pop_front());
-          end
-          if (m.expected[k].size() == 0) fail("entry of a record not committed, or out of order");
-          if (m.expected[k][0].frame_num != ment.entry.frame_num) fail("entry with a wrong frame");
-        end else if (m.expected[k].size() == 0) begin
+        if (m.expected[k].size() == 0) begin
           $display("stream %0d: unexpected entry %p", k, ment.entry);
           fail("entry beyond the expected ones");
         end else if (ment.entry !== m.expected[k][0]) begin
@@ -320,7 +351,6 @@ module tb_match_table
   int taken_cycle[NUM_STREAMS];
   int fin_take_min;
   int take_start_min;
-  int held_drops;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -331,14 +361,6 @@ module tb_match_table
       end
       if (dut.u_order.push_valid && measure_start) begin
         push_cycle[int'(dut.u_order.push_stream)].push_back(cycle);
-      end
-      // Keypoints removed by a full pending queue while their frame holds a region
-      for (int k = 0; k < NUM_STREAMS; k++) begin
-        for (int r = 0; r < MATCH_REGIONS; r++) begin
-          if (dut.drop_evt[k] && dut.regions[k][r].state == REGION_HELD
-              && dut.regions[k][r].frame_num == dut.drop_frame[k])
-            held_drops++;
-        end
       end
       // Last head write of a frame, its done taken, the start of a query of the next frame
       if (dut.push_valid) last_fin[int'(dut.push_stream)] = cycle;
@@ -404,8 +426,7 @@ module tb_match_table
         );
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (drv_done[k]) $display("%0d done s%0d tag %0d", cycle, k, drv_done_tag[k]);
-        if (dut.drop_evt[k])
-          $display("%0d full drop s%0d frame %0d", cycle, k, dut.drop_frame[k]);
+        if (drv_issue[k]) $display("%0d issue s%0d", cycle, k);
       end
     end
   end
@@ -424,7 +445,7 @@ module tb_match_table
       done_pulses[k] = 0;
       dones_given[k] = 0;
       last_ended[k] = 0;
-      last_epoch[k] = 0;
+      out_gen[k] = 0;
       got_cycle[k].delete();
       stream_in_flight[k] = 0;
       push_cycle[k].delete();
@@ -458,8 +479,7 @@ module tb_match_table
       all_done = (send_pos == m.send_order.size()) && (cur_id < 0) && (in_flight == 0);
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (item_pos[k] < m.items[k].size() || ended_due[k].size() > 0) all_done = 0;
-        if (relaxed ? (got[k] + ns_seen[k] < m.captured[k]) : (m.expected[k].size() > 0))
-          all_done = 0;
+        if (m.expected[k].size() > 0) all_done = 0;
       end
       if (all_done) break;
       if (cycle - start > limit) begin
@@ -472,12 +492,7 @@ module tb_match_table
     end
     repeat (40) @(posedge clk);
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      if (relaxed && got[k] + ns_seen[k] != m.captured[k]) begin
-        $display("stream %0d: %0d entries and %0d not stored of %0d records", k, got[k],
-                 ns_seen[k], m.captured[k]);
-        fail("records that did not end exactly once");
-      end
-      if (!relaxed && ns_seen[k] != m.exp_not_stored[k]) begin
+      if (ns_seen[k] != m.exp_not_stored[k]) begin
         $display("stream %0d: %0d records not stored, expected %0d", k, ns_seen[k],
                  m.exp_not_stored[k]);
         fail("not-stored count");
@@ -515,14 +530,14 @@ module tb_match_table
     start_latency_max = 0;
     fin_take_min = 1 << 30;
     take_start_min = 1 << 30;
-    held_drops = 0;
+    room_waits = 0;
+    records_dropped = 0;
     foreach (taken_cycle[k]) begin
       taken_cycle[k] = -1;
       last_fin[k] = -1000;
     end
     measure_start = 0;
     paced = 1;
-    relaxed = 0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       cfg[k][0] = match_cfg(1'b1, 5, 24, 128, 164, 1'b1);
       cfg[k][1] = match_cfg(1'b1, 6, 40, 64, 200, 1'b0);
@@ -590,12 +605,15 @@ module tb_match_table
       end
       "epoch": begin
         // Frames 2 and 3 run under settings without matching on stream 0 and with other
-        // matching settings on stream 1, frame 4 on under the first settings again
+        // matching settings on stream 1, frame 4 on under the first settings again. On
+        // streams 2 and 3 four epochs without records pass before frames 2 and 4, so that
+        // their 2-bit epochs and settings banks repeat those of the frames before.
+        int epoch_plan[NUM_STREAMS][3] = '{'{0, 1, 2}, '{0, 1, 2}, '{0, 4, 5}, '{1, 5, 9}};
         cfg[0][1] = match_cfg(1'b0, 6, 40, 64, 200, 1'b0);
         cfg[1][1] = match_cfg(1'b1, 6, 40, 64, 200, 1'b0);
-        for (int k = 0; k < 2; k++) begin
+        for (int k = 0; k < NUM_STREAMS; k++) begin
           for (int f = 0; f < 7; f++) begin
-            m.add_frame(k, (f < 2) ? 0 : (f < 4) ? 1 : 2, f, urand(6, 14), 0, 0);
+            m.add_frame(k, epoch_plan[k][(f < 2) ? 0 : (f < 4) ? 1 : 2], f, urand(6, 14), 0, 0);
             m.frame_ids(k, f, ids);
             m.queue_records(ids);
             m.queue_done(k, f, urand(0, 5));
@@ -676,24 +694,24 @@ module tb_match_table
         end
       end
       "overload": begin
-        // Records back to back with no regard for the load contract
+        // Records back to back with no regard for the load contract. Frames wait for their
+        // regions, the pending queues fill, and the records wait for room.
         paced = 0;
-        relaxed = 1;
         m.end_delay_max = 0;
         ready_pct = 60;
         m.plain_frames(NUM_STREAMS, 6, 20, 32, 5);
       end
       "overload_halt": begin
-        // As overload, with a long halt early on. The queries pile up until the query
-        // order has no room, the pending queues fill behind heads whose frames hold a
-        // region, and new records remove those heads.
+        // As overload, with a long halt once records wait for room. The queries pile up
+        // until the query order has no room, the pending queues stay full, and the
+        // records that find no room under halt are dropped.
         paced = 0;
-        relaxed = 1;
         m.end_delay_max = 0;
         ready_pct = 60;
         m.plain_frames(NUM_STREAMS, 6, 20, 32, 5);
         fork
           begin
+            while (room_waits == 0) @(posedge clk);
             repeat (200) @(posedge clk);
             halt <= 1'b1;
             repeat (4000) @(posedge clk);
@@ -711,10 +729,11 @@ module tb_match_table
       $display("insert push to query start, engine idle: %0d to %0d cycles", start_latency_min,
                start_latency_max);
     end
-    if (test_name == "overload_halt") begin
-      $display("keypoints removed from a full pending queue while their frame held a region: %0d",
-               held_drops);
-      if (held_drops == 0) fail("no keypoint of a frame holding a region was removed");
+    if (test_name == "overload" || test_name == "overload_halt") begin
+      $display("cycles a record waited for room %0d, records dropped under halt %0d", room_waits,
+               records_dropped);
+      if (room_waits == 0) fail("no record waited for room");
+      if (test_name == "overload_halt" && records_dropped == 0) fail("no record dropped under halt");
     end
     if (test_name == "interleave") begin
       $display("last head write of a frame to its done taken: %0d cycles at least", fin_take_min);

@@ -12,6 +12,7 @@ package tb_match_table_pkg;
     bit sign;
     logic [DESC_DIM-1:0][DESC_OUT_W-1:0] desc;
     bit discard;
+    bit dropped;
     int ring_idx;
   } rec_t;
 
@@ -43,9 +44,6 @@ package tb_match_table_pkg;
     // Entries of a stream that must have arrived before a record may be sent, so that the
     // region its frame takes has been released: those of frames two or more before its own
     int need_entries[int];
-    // Committed records of matching epochs, stored or not
-    int captured[NUM_STREAMS];
-    int ring_count[NUM_STREAMS];
 
     // Keypoints of one frame, either fresh or moved copies of the stream's last frame
     rec_t last_frame[NUM_STREAMS][$];
@@ -84,6 +82,7 @@ package tb_match_table_pkg;
         if (r.x > MAX_WIDTH * 16 - 1) r.x = MAX_WIDTH * 16 - 1;
         if (r.y > MAX_HEIGHT * 16 - 1) r.y = MAX_HEIGHT * 16 - 1;
         r.discard = (urand(0, 99) < discard_pct);
+        r.dropped = 1'b0;
         fresh.push_back(r);
       end
       last_frame[stream] = fresh;
@@ -244,22 +243,27 @@ package tb_match_table_pkg;
       return e;
     endfunction
 
-    // Storage follows the ring order: the first MATCH_PTS committed records of a frame
+    // Storage follows the ring order: the first MATCH_PTS committed records of a frame.
+    // Records dropped by the writer get no ring index. Epochs count every change of the
+    // output settings, so frames of different epochs never match, whatever their 2-bit
+    // epochs.
     function void build_expected();
       for (int k = 0; k < NUM_STREAMS; k++) begin
         int stored[int][$];
         int epoch_of[int];
         bit cut[int];
         int order[$];
+        int ring_count;
         expected[k].delete();
         exp_not_stored[k] = 0;
+        ring_count = 0;
         foreach (items[k][i]) begin
           int id;
           if (items[k][i].is_done) continue;
           id = items[k][i].id;
-          if (recs[id].discard) continue;
-          recs[id].ring_idx = ring_count[k] & 16'hFFFF;
-          ring_count[k]++;
+          if (recs[id].discard || recs[id].dropped) continue;
+          recs[id].ring_idx = ring_count & 16'hFFFF;
+          ring_count++;
           if (!cfg[k][recs[id].epoch%2].match_enable) continue;
           if (stored[recs[id].frame].size() < MATCH_PTS) begin
             stored[recs[id].frame].push_back(id);
@@ -277,11 +281,10 @@ package tb_match_table_pkg;
           bit   ok;
           me = recs[order[i]];
           pf = (me.frame - 1) & 16'hFFFF;
-          ok = stored.exists(pf) && (epoch_of[pf] % 4 == me.epoch % 4);
+          ok = stored.exists(pf) && (epoch_of[pf] == me.epoch);
           if (ok) prev = stored[pf];
           expected[k].push_back(predict(me, prev, ok, ok && cut.exists(pf)));
         end
-        captured[k] = order.size() + exp_not_stored[k];
         foreach (items[k][i]) begin
           int id;
           int count;
