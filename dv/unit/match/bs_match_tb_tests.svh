@@ -579,3 +579,94 @@
     end
     run_all();
   endtask
+
+  // A write stall holds the records of frames 0 to 13 of one stream in the writer, and they
+  // leave back to back once every region is clear. Frames 0 to 2 take the three regions,
+  // and frame 3 waits for the region of frame 0, whose clear starts only when the done
+  // marker of frame 1 has left. Every later frame waits for a clear too, so the pending
+  // queue fills and the stream's records wait in the writer for room. No record within
+  // MATCH_PTS may go without its entry.
+  task automatic test_backlog();
+    int region_waits = 0;
+    choose_streams(1);
+    frames_ahead = 16;
+    start_pct = 100;
+    wait_reset_done();
+    repeat (MATCH_REGIONS * (CLEAR_CYCLES + 1) + 100) @(negedge clk);
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, fixed_set(5, 32, 32));
+      gen_width[k] = 64;
+      gen_height[k] = 32;
+      new_scene(k, 8);
+      load_banks(k);
+      for (int f = 0; f < 14; f++) begin
+        for (int j = 0; j < ((f < 8) ? 2 : 8); j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, f, x, y, lap, desc, 1'b0, 1'b1));
+        end
+        add_done(k, f, 0);
+      end
+      gen_frame[k] = 14;
+    end
+    fork
+      forever begin
+        @(negedge clk);
+        foreach (active[i]) begin
+          int k = active[i];
+          if (dut.u_insert.judged[k] && dut.u_insert.action[k] == bs_match_pkg::INS_WAIT) begin
+            region_waits++;
+          end
+        end
+      end
+    join_none
+    run_all();
+    $display("cycles with a committed keypoint waiting for its region %0d", region_waits);
+    if (region_waits == 0) fail("no frame waited for its region");
+    if (room_waits == 0) fail("the pending queue never held a record back");
+    if (total_not_stored() != 0) fail("records within MATCH_PTS not stored");
+  endtask
+
+  // Frames 0 and 1 under one setting, then four or eight arms taken by frames that the
+  // front end refuses, so that no frame number is spent, the last arm with the first
+  // settings again. The 2-bit epoch of frame 2 equals that of frame 1, but frame 2 is the
+  // first frame of new settings and has no previous frame. Frame 3 is matched against 2.
+  task automatic test_arms();
+    int points = 6;
+    choose_streams(NUM_STREAMS);
+    wait_reset_done();
+    foreach (active[i]) begin
+      int k = active[i];
+      int arms = 4 * urand(1, 2);
+      bs_tlm_match_set_t first = fixed_set(5, 32, MATCH_VISIT_MAX);
+      start_stream(k, first);
+      gen_width[k] = 64;
+      gen_height[k] = 48;
+      new_scene(k, points);
+      load_banks(k);
+      for (int f = 0; f < 4; f++) begin
+        if (f == 2) begin
+          for (int a = 1; a < arms; a++) add_epoch(k, random_set(1'(urand(0, 1))));
+          add_epoch(k, first);
+        end
+        for (int j = 0; j < points; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, f, x, y, lap, desc));
+        end
+        add_done(k, f, 0);
+      end
+      gen_frame[k] = 4;
+      $display("stream %0d: %0d arms between frames 1 and 2", k, arms);
+    end
+    run_all();
+    if (no_prev_seen != 2 * points * active.size()) begin
+      fail($sformatf("%0d entries without a previous frame, frames 0 and 2 have %0d", no_prev_seen,
+                     2 * points * active.size()));
+    end
+  endtask

@@ -210,6 +210,8 @@ module tb_match
       "stall": test_stall();
       "clear_time": test_clear_time();
       "halt_start": test_halt_start();
+      "backlog": test_backlog();
+      "arms": test_arms();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
