@@ -10,21 +10,24 @@ module tb_match_gate;
   localparam int RING_IDX_W = 16;
   localparam int FTAG_W = 2;
   localparam int CFG_W = 430;
-  localparam int TAP_W = 1 + STREAM_W + EPOCH_W + BEAT_W + DATA_W + LANES * (3 + RING_IDX_W)
-      + LANES * FTAG_W;
-  localparam int STIM_W = 2 + 2 * NUM_STREAMS * CFG_W + TAP_W + 1 + LANES;
-  localparam int RESULT_W = 1 + STREAM_W + DATA_W + 1 + 3 * NUM_STREAMS;
+  localparam int TAP_W = LANES + 1 + STREAM_W + EPOCH_W + BEAT_W + DATA_W
+      + LANES * (3 + RING_IDX_W) + LANES * FTAG_W;
+  localparam int STIM_W = 2 + 2 * NUM_STREAMS * CFG_W + NUM_STREAMS * EPOCH_W + TAP_W + 1 + LANES;
+  localparam int RESULT_W = 1 + STREAM_W + DATA_W + 1 + 3 * NUM_STREAMS + LANES;
   localparam int CYCLES = 5800;
   localparam logic [RESULT_W-1:0] CONTROL = {1'b1, {(STREAM_W + DATA_W) {1'b0}}, 1'b1,
-                                             {(3 * NUM_STREAMS) {1'b1}}};
+                                             {(3 * NUM_STREAMS + LANES) {1'b1}}};
   localparam logic [RESULT_W-1:0] VALID = {1'b1, {(STREAM_W + DATA_W + 1 + NUM_STREAMS) {1'b0}},
-                                           {(2 * NUM_STREAMS) {1'b1}}};
-  localparam int NUM_FIELDS = 7;
+                                           {(2 * NUM_STREAMS + LANES) {1'b1}}};
+  localparam int NUM_FIELDS = 8;
 
   logic                                     clk;
   logic                                     rst_n;
   logic                                     halt;
   logic [2*NUM_STREAMS*CFG_W-1:0]           cfg;
+  logic [NUM_STREAMS*EPOCH_W-1:0]           out_epoch;
+  logic [        LANES-1:0]                 issue;
+  logic [        LANES-1:0]                 room;
   logic                                     beat_valid;
   logic [     STREAM_W-1:0]                 beat_stream;
   logic [      EPOCH_W-1:0]                 beat_epoch;
@@ -53,8 +56,11 @@ module tb_match_gate;
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
+      .out_epoch        (out_epoch),
       .halt             (halt),
       .idle             (idle),
+      .\tap.issue       (issue),
+      .\tap.room        (room),
       .\tap.beat_valid  (beat_valid),
       .\tap.beat_stream (beat_stream),
       .\tap.beat_epoch  (beat_epoch),
@@ -76,10 +82,11 @@ module tb_match_gate;
   );
 
 `define BS_GATE_BENCH "tb_match_gate"
-`define BS_GATE_INPUTS {rst_n, halt, cfg, beat_valid, beat_stream, beat_epoch, beat, \
-    beat_data, commit, commit_idx, discard, done, done_tag, entry_ready, entry_ended}
+`define BS_GATE_INPUTS {rst_n, halt, cfg, out_epoch, issue, beat_valid, beat_stream, \
+    beat_epoch, beat, beat_data, commit, commit_idx, discard, done, done_tag, entry_ready, \
+    entry_ended}
 `define BS_GATE_OUTPUTS {entry_valid, entry_stream, entry_data, idle, match_busy, \
-    not_stored, match_done}
+    not_stored, match_done, room}
 
   function automatic string field_name(input int field);
     case (field)
@@ -89,7 +96,8 @@ module tb_match_gate;
       3: return "idle";
       4: return "match_busy";
       5: return "not_stored";
-      default: return "match_done";
+      6: return "match_done";
+      default: return "tap.room";
     endcase
   endfunction
 
@@ -98,6 +106,7 @@ module tb_match_gate;
       0, 3: return 1;
       1: return STREAM_W;
       2: return DATA_W;
+      7: return LANES;
       default: return NUM_STREAMS;
     endcase
   endfunction
@@ -110,8 +119,8 @@ module tb_match_gate;
   initial begin
     if (CFG_W != $bits(bs_cfg_t) || DATA_W != AXI_DATA_W || DATA_W != $bits(bs_match_entry_t)
         || LANES != MAX_STREAMS || TAP_W != $bits({
-          beat_valid, beat_stream, beat_epoch, beat, beat_data, commit, commit_idx, discard,
-          done, done_tag
+          issue, beat_valid, beat_stream, beat_epoch, beat, beat_data, commit, commit_idx,
+          discard, done, done_tag
         })) begin
       $fatal(1, "widths differ from bs_pkg");
     end
@@ -217,6 +226,7 @@ module tb_match_gate;
   int flag_count[8];
   int not_stored_count = 0;
   int match_done_count = 0;
+  int room_holds = 0;
 
   function automatic int pick(input int low, input int high);
     return low + int'(random64() % 64'(high - low + 1));
@@ -397,7 +407,7 @@ module tb_match_gate;
   // A frame opens after a gap behind the previous one, and once the region it will take
   // is free. Frame 0 of a run starts before the head clear has finished, so that its
   // first records wait in the pending queue. In the first run they wait long enough to
-  // fill it, and the oldest committed ones are not stored.
+  // fill it, and the later records wait for room.
   task automatic open_frames(input int cycle);
     for (int k = 0; k < NUM_STREAMS; k++) begin
       int epoch;
@@ -429,8 +439,10 @@ module tb_match_gate;
   endtask
 
   // Beats: one record at a time, gaps of one beat in seven, at most eight records from
-  // beat 0 to their end. The first record of a new epoch waits until the stream has no
-  // record in the writer and match_busy is low.
+  // issue to their end. A record is picked only while the matcher has room for it, and its
+  // beats start in the cycle after its issue pulse. The first record of a new epoch waits
+  // until the stream has no record in the writer and match_busy is low, and the output
+  // epoch moves to it then.
   task automatic send_beats(input int cycle);
     if (tap_stream < 0 && in_flight < MAX_IN_FLIGHT && !chance(10)) begin
       int first;
@@ -441,15 +453,21 @@ module tb_match_gate;
         if (!frame_open[k] || rec_next[k] >= rec_count[k]) continue;
         if (frame_epoch[k] != last_epoch[k] && (end_due[k].size() > 0 || quiet[k] < 4
                                                 || match_busy[k])) continue;
+        if (!room[k]) begin
+          room_holds++;
+          continue;
+        end
         if (frame_epoch[k] != last_epoch[k]) ring_index[k] = 0;
         last_epoch[k] = frame_epoch[k];
+        out_epoch[k*EPOCH_W+:EPOCH_W] = EPOCH_W'(frame_epoch[k]);
+        issue[k] = 1'b1;
         tap_stream = k;
         tap_record = rec_next[k];
         tap_beat = 0;
         rec_next[k]++;
         in_flight++;
         outstanding[k][frame_num[k]]++;
-        break;
+        return;
       end
     end
     if (tap_stream < 0 || (tap_beat > 0 && chance(14))) return;
@@ -555,6 +573,7 @@ module tb_match_gate;
         random_wide());
     commit_idx = (LANES * RING_IDX_W)'(random64());
     done_tag = (LANES * FTAG_W)'(random64());
+    issue = '0;
     beat_valid = 1'b0;
     commit = '0;
     discard = '0;
@@ -582,6 +601,7 @@ module tb_match_gate;
     end
     rst_n = !(cycle < 10 || reset_left > 0);
     if (!rst_n) begin
+      out_epoch = '0;
       if (reset_left > 0) begin
         reset_left--;
         if (reset_left == 0) start_run(cycle + 1);
@@ -609,13 +629,14 @@ module tb_match_gate;
   task automatic report();
     $display("%0d records sent, %0d discarded, %0d entries, %0d not stored, %0d MATCH_DONE",
              records_sent, records_discarded, entries, not_stored_count, match_done_count);
+    $display("%0d picks held for room", room_holds);
     $display("flags: %0d found, %0d ratio, %0d no previous frame, %0d previous cut, %0d capped",
              flag_count[MFLAG_FOUND], flag_count[MFLAG_RATIO], flag_count[MFLAG_NO_PREV],
              flag_count[MFLAG_PREV_CUT], flag_count[MFLAG_CAPPED]);
     if (!finished) vec_fail("traffic not finished by the last cycle");
     if (flag_count[MFLAG_FOUND] == 0 || flag_count[MFLAG_RATIO] == flag_count[MFLAG_FOUND]
         || flag_count[MFLAG_NO_PREV] == 0 || flag_count[MFLAG_CAPPED] == 0
-        || not_stored_count == 0 || match_done_count == 0) begin
+        || room_holds == 0 || match_done_count == 0) begin
       vec_fail("the traffic missed one of its cases");
     end
   endtask
@@ -623,7 +644,7 @@ module tb_match_gate;
   // Entries matter while valid, and nothing before reset has been applied
   function automatic logic [RESULT_W-1:0] care();
     if (vec_cycle < 2) return '0;
-    return {1'b1, {(STREAM_W + DATA_W) {entry_valid}}, 1'b1, {(3 * NUM_STREAMS) {1'b1}}};
+    return {1'b1, {(STREAM_W + DATA_W) {entry_valid}}, 1'b1, {(3 * NUM_STREAMS + LANES) {1'b1}}};
   endfunction
 `endif
 

@@ -6,8 +6,11 @@ module bs_match_flat
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  bs_cfg_t [            1:0][          1:0] cfg,
+    input  logic    [            1:0][  EPOCH_W-1:0] out_epoch,
     input  logic                                     halt,
     output logic                                     idle,
+    input  logic    [MAX_STREAMS-1:0]                \tap.issue ,
+    output logic    [MAX_STREAMS-1:0]                \tap.room ,
     input  logic                                     \tap.beat_valid ,
     input  logic    [   STREAM_W-1:0]                \tap.beat_stream ,
     input  logic    [    EPOCH_W-1:0]                \tap.beat_epoch ,
@@ -31,6 +34,8 @@ module bs_match_flat
   bs_mtap_if tap ();
   bs_mentry_if entry ();
 
+  assign tap.issue = \tap.issue ;
+  assign \tap.room = tap.room;
   assign tap.beat_valid = \tap.beat_valid ;
   assign tap.beat_stream = \tap.beat_stream ;
   assign tap.beat_epoch = \tap.beat_epoch ;
@@ -56,6 +61,7 @@ module bs_match_flat
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
+      .out_epoch (out_epoch),
       .halt      (halt),
       .idle      (idle),
       .tap       (tap),
