@@ -266,3 +266,54 @@ static task automatic test_match_write_stall(bs_tb_env env);
   if (dones_after == 0) bs_tb_log::error("no MATCH_DONE after the stall");
   env.end_test();
 endtask
+
+// One blob on a flat frame, a pixel further right in every frame, for one record a frame
+static function automatic bs_tb_frame lone_blob_frame(int width, int height, int frame_num);
+  bs_tb_frame frame = bs_tb_frame::flat(width, height, 90);
+  frame.add_blob(real'(width) / 2.0 + real'(frame_num), real'(height) / 2.0, 2.5, 100.0);
+  frame.finish();
+  return frame;
+endfunction
+
+// A write stall from reset into frame 5 holds the one record each of frames 0 to 2 and nine
+// of frame 3. Frames 0 and 4 share a frame tag, so the frame done of frame 0 also waits for
+// the points of frame 4, which was admitted during the stall. Frame 3 then waits for the
+// region of frame 0 while frame 4 brings more records than its pending queue has places
+// left. Every committed record must still get its entry and the stream must drain.
+static task automatic test_match_stall_tag(bs_tb_env env);
+  bs_tb_stream_cfg cfg;
+  int line_period = 99;
+  int per_frame[int];
+  env.reset_dut();
+  env.allow_drop[0][DROP_DEADLINE] = 1'b1;
+  env.allow_drop[0][DROP_STALE] = 1'b1;
+  cfg = match_cfg(env, 0, 64, 32, 1);
+  cfg.upright = 1'b1;
+  cfg.line_period = line_period;
+  cfg.max_pts = 12;
+  cfg.ring_size = 512;
+  cfg.fit_window();
+  cfg.match_size = 512;
+  bs_tb_match_scoreboard::place(cfg);
+  cfg.match_radius = 32;
+  cfg.match_shift = 5;
+  cfg.match_visit = 32;
+  env.configure(0, cfg);
+
+  // Sparse frames, then dense ones
+  env.mem.stall(64'd100_000_000, 1'b1, 1'b1, 1'b0);
+  for (int f = 0; f < 3; f++) env.send_frame(0, lone_blob_frame(64, 32, f), line_period);
+  for (int f = 3; f < 10; f++) env.send_frame(0, bs_tb_frame::dot_texture(64, 32), line_period);
+
+  // Release six lines into frame 5, once frame 4 has been admitted
+  while (env.cameras[0].frames_started < 6) env.wait_cycles(10);
+  env.wait_cycles(6 * line_period);
+  env.mem.stall(64'd0, 1'b0, 1'b0, 1'b0);
+  bs_tb_log::info($sformatf("STALL of awready and wready released at cycle %0d", env.sys.cycle));
+
+  env.finish_checks();
+  records_per_frame(env, 0, per_frame);
+  foreach (per_frame[f])
+    bs_tb_log::info($sformatf("frame %0d: %0d records committed", f, per_frame[f]));
+  env.end_test();
+endtask

@@ -76,6 +76,7 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_entry_error_halt": test_entry_error_halt(env);
     "top_halt_idle_race": test_halt_idle_race(env);
     "top_match_write_stall": test_match_write_stall(env);
+    "top_match_stall_tag": test_match_stall_tag(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
