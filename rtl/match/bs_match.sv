@@ -44,7 +44,9 @@ module bs_match
   logic       [ NUM_STREAMS-1:0]                                     done_evt;
   logic       [ NUM_STREAMS-1:0][       FTAG_W-1:0]                  done_tag;
 
-  // Committed keypoints not yet inserted, in the queue and in the insert stage
+  // Commits, and committed keypoints not yet inserted, in the queue and in the insert stage
+  logic       [ NUM_STREAMS-1:0]                                     commit_valid;
+  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  commit_frame;
   logic       [ NUM_STREAMS-1:0][   PEND_DEPTH-1:0]                  queued;
   logic       [ NUM_STREAMS-1:0][   PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame;
   logic       [             1:0]                                     flight_valid;
@@ -131,6 +133,8 @@ module bs_match
       .rd_place      (pend_rd_place),
       .rd_word       (pend_rd_word),
       .rd_data       (pend_rd_data),
+      .commit_valid  (commit_valid),
+      .commit_frame  (commit_frame),
       .queued        (queued),
       .queued_frame  (queued_frame),
       .done_evt      (done_evt),
@@ -147,6 +151,8 @@ module bs_match
       .clk           (clk),
       .rst_n         (rst_n),
       .out_epoch     (out_epoch),
+      .commit_valid  (commit_valid),
+      .commit_frame  (commit_frame),
       .queued        (queued),
       .queued_frame  (queued_frame),
       .done_evt      (done_evt),

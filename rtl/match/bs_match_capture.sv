@@ -26,7 +26,9 @@ module bs_match_capture
     input  logic       [      BEAT_W-1:0] rd_word,
     output logic       [ PEND_WORD_W-1:0] rd_data,
 
-    // Committed keypoints still queued and frame dones towards the frames module
+    // Commits, committed keypoints still queued and frame dones towards the frames module
+    output logic [NUM_STREAMS-1:0]                                  commit_valid,
+    output logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]                 commit_frame,
     output logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0]                  queued,
     output logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
     output logic [NUM_STREAMS-1:0]                                  done_evt,
@@ -254,6 +256,13 @@ module bs_match_capture
   end
 
   assign queued_frame = place_frame;
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      commit_valid[k] = commit_evt[k];
+      commit_frame[k] = place_frame[k][end_place[k]];
+    end
+  end
 
   // Head towards the insert stage, with the marks of this cycle. A head that leaves now
   // shows as invalid for a cycle, so that the pop does not feed the place multiplexers.

@@ -3,7 +3,8 @@
 // the done marker of the frame after it leaves the query order. After a change of the
 // stream's output epoch none of its regions is current. A frame done is taken in
 // frame order, once no committed record of that frame number is still before or in the
-// insert stage, and becomes a done marker for the query order.
+// insert stage, and becomes a done marker for the query order. The done comes from the
+// ledger, or from a commit two or more frames later.
 module bs_match_frames
   import bs_pkg::*;
   import bs_match_pkg::*;
@@ -20,7 +21,9 @@ module bs_match_frames
     // Output epoch of the ledger
     input logic [NUM_STREAMS-1:0][EPOCH_W-1:0] out_epoch,
 
-    // Capture: committed keypoints in the pending queue and frame dones
+    // Capture: commits, committed keypoints in the pending queue and frame dones
+    input logic [NUM_STREAMS-1:0]                                  commit_valid,
+    input logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]                 commit_frame,
     input logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0]                  queued,
     input logic [NUM_STREAMS-1:0][PEND_DEPTH-1:0][FRAME_NUM_W-1:0] queued_frame,
     input logic [NUM_STREAMS-1:0]                                  done_evt,
@@ -69,6 +72,9 @@ module bs_match_frames
   logic [NUM_STREAMS-1:0]                               epoch_moved;
   logic [NUM_STREAMS-1:0]                               frame_waits;
   logic [NUM_STREAMS-1:0][ NUM_TAGS-1:0][PENDING_W-1:0] pending_done;
+  logic [NUM_STREAMS-1:0]                               commit_seen;
+  logic [NUM_STREAMS-1:0][FRAME_NUM_W-1:0]              commit_last;
+  logic [NUM_STREAMS-1:0]                               commit_ahead;
   logic [NUM_STREAMS-1:0]                               can_take;
   logic [NUM_STREAMS-1:0]                               take;
   logic [NUM_STREAMS-1:0]                               took;
@@ -108,7 +114,32 @@ module bs_match_frames
     end
   end
 
-  // Frame dones, taken in frame order
+  // Every record of frame n comes before the first record of frame n + 2 (Load contract),
+  // so a commit of frame n + 2 or later shows that frame n is complete. We take its done
+  // then without waiting for the ledger, whose count of frame n also holds the points of
+  // frame n + 4. After a long write stall those can be records that the writer holds back
+  // until this frame's region is released, and waiting for them would never end.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_seen  <= '0;
+      commit_ahead <= '0;
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        logic [FRAME_NUM_W-1:0] gap;
+        if (commit_valid[k]) begin
+          commit_seen[k] <= 1'b1;
+          commit_last[k] <= commit_frame[k];
+        end else if (take[k] && (next_done[k] == commit_last[k])) begin
+          commit_seen[k] <= 1'b0;
+        end
+        gap = commit_last[k] - next_done[k];
+        commit_ahead[k] <= commit_seen[k] && !gap[FRAME_NUM_W-1] && (gap > FRAME_NUM_W'(1));
+      end
+    end
+  end
+
+  // Frame dones, taken in frame order. The count of a tag goes below zero while dones
+  // taken early wait for their own from the ledger.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pending_done <= '0;
@@ -129,8 +160,10 @@ module bs_match_frames
           next_done[k] <= next_done[k] + 1'b1;
         end
 
-        // frame_waits lags next_done by a cycle, so a take also blocks the cycle after it
-        can_take[k] <= !take[k] && !took[k] && (pending_done[k][tag] != '0) && !frame_waits[k];
+        // frame_waits and commit_ahead lag next_done by a cycle, so a take also blocks the
+        // cycle after it
+        can_take[k] <= !take[k] && !took[k] && !frame_waits[k]
+            && (($signed(pending_done[k][tag]) > 0) || commit_ahead[k]);
       end
     end
   end

@@ -110,10 +110,11 @@ package bs_match_pkg;
     logic [ORDER_DATA_W-1:0] data;
   } order_elem_t;
 
-  // Frame dones not yet taken, per stream and frame tag. A write stall can hold the done of
-  // one frame while the dones of frames with the other tags keep arriving, so the count
-  // covers every frame number.
-  localparam int DONE_PENDING_W = FRAME_NUM_W - FTAG_W;
+  // Frame dones from the ledger not yet taken, per stream and frame tag. A write stall can
+  // hold the done of one frame while the dones of frames with the other tags keep arriving,
+  // and a done taken early counts below zero until the ledger's arrives, so the signed
+  // count covers every frame number both ways.
+  localparam int DONE_PENDING_W = FRAME_NUM_W - FTAG_W + 1;
 
   // Order places kept back for done markers, so that a marker always finds a place
   localparam int MARKER_RESERVE = 4;

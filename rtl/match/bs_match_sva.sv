@@ -402,11 +402,13 @@ module bs_match_sva
     assert property (@(posedge clk) disable iff (!rst_n) done_take[k] |-> !frame_queued);
   end
 
-  // Frame dones waiting per tag
+  // Frame dones waiting per tag, or taken ahead of the ledger
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_tags
     for (genvar t = 0; t < 4; t++) begin : g_tag
       a_pending_done_range :
-      assert property (@(posedge clk) disable iff (!rst_n) pending_done[k][t] != '1);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pending_done[k][t] != {1'b1, {(DONE_PENDING_W - 1) {1'b0}}}
+          && pending_done[k][t] != {1'b0, {(DONE_PENDING_W - 1) {1'b1}}});
     end
   end
 
