@@ -214,31 +214,16 @@ Matching:
   ``top_match_bvalid_stall``, which allow one region clear per waiting frame. With
   ``bvalid`` held low for 32,000 cycles the switch came 3,933 cycles after the last record
   of the old settings with two queries waiting. No proof covers it.
-- Epochs are compared modulo 4. If a stream is armed four times between two enabled
-  frames (on frames of a disabled stream), the second frame is matched against the first
-  as if the settings had not changed.
 - A capped walk visits the newest ``VISIT_MAX`` keypoints of the walked buckets, not the
   nearest. With ``VISIT_MAX`` 32 on 320-pixel frames (``tlm_match_capped``), 1,202 of
   1,344 walks were capped, and the recall of ratio-passing matches against the
   homography was 0.537 where an uncapped float matcher reached 0.901. That test judges
   only the agreement of the int8 and int16 best matches.
-- Storage depends on timing in two cases outside the load contract: a pending queue
-  that fills while a frame waits for its region, and a record of a frame older than the
-  newest stored frame that holds no region. Both are counted in
-  ``STAT_MATCH_NOT_STORED``, and only ``match_table_overload`` and
-  ``match_table_overload_halt`` run them. A long write stall can fill the queue in this
-  way within the ingress contract, when it lets the records of several frames commit
-  back to back and one of those frames waits for its region. ``match_stall`` commits at
-  most ten such records a stream and stays below the queue's 16 places.
-- A keypoint removed from a full pending queue marks its frame cut only when that frame
-  already holds a region. A frame whose first records are removed while it waits for its
-  region takes the region later with the cut flag clear, so the entries of the next frame
-  lack ``PREV_CUT`` although records of their previous frame were not stored. The
-  specification gives ``PREV_CUT`` for records past ``MATCH_PTS`` only and does not say
-  what a removal does to it. This lies outside the load contract. In
-  ``match_table_overload_halt`` stream 2 loses 15 records of frame 3 before that frame
-  takes its region, but its next frame stores nothing, so no entry shows the missing flag,
-  and that test does not check flags.
+- Storage depends on timing in one case outside the load contract: a committed record of
+  a frame older than the stream's newest stored frame, where that frame holds no region.
+  It gets no entry and counts in ``STAT_MATCH_NOT_STORED``. The top-level matcher model
+  never forgets the newest stored frame, where the block forgets it with its region, so
+  the top-level tests compare the count with the model's rather than with 0.
 - After reset the heads of a stream's regions are cleared one region after the other. At
   full size region 2 is free by cycle 6,563 at the latest, and within the ingress
   contract the first record of the frame that takes it reaches the matcher at cycle 7,043
@@ -255,20 +240,22 @@ Matching:
   frame n + 1, but not that the region of frame n - 2, which frame n + 1 takes, has been
   released and cleared by then. Its release waits for the done marker of frame n - 1 and
   the queries ahead of it, and its clear follows. A first record that comes earlier
-  waits in the pending queue with the records behind it. Whether, within the ingress
-  contract, such a wait can fill the queue's 16 places (for example when a write stall
-  lets the two records commit close together and the engines keep delivering), so that a
-  committed keypoint is counted as not stored, has not been worked out.
+  waits in the pending queue with the records behind it, and once the stream's 16 places
+  are taken or reserved the writer holds its next records. Whether that can happen
+  within the ingress contract without a write stall, and so slow the stream's output,
+  has not been worked out. With a monitor outside the suite, over 24 default-build
+  tests with matching on, a stream had at most 3 places in use without a write stall and
+  7, counting reservations, in ``top_match_capped`` under AXI backpressure.
 - A done marker leaves a stream's query order only when the compare engine holds no query
   of any stream (Matcher, Query order). While other streams keep the engine busy, the
   marker waits, and so do the queries behind it and the release of a region. Neither
   specification bounds that wait. In ``match_table_streams`` with seed 2007, where four
   streams send a record about every ten cycles, far above the pool's rate, the marker of
-  frame 2 of stream 0 waited about 1,400 cycles after its frame's last query. Frame 4 of
-  that stream then found its region still held, its pending queue filled, and two of its
-  records were not stored. The table testbench now sends a record of frame f only once
-  the marker of frame f - 2 has left, which it reads inside the unit, so its paced tests
-  no longer run into this.
+  frame 2 of stream 0 waited about 1,400 cycles after its frame's last query. A frame
+  that then finds its region still held waits, and the stream's later records wait in
+  the writer once its pending places are used. The table testbench sends a record of
+  frame f only once the marker of frame f - 2 has left, which it reads inside the unit,
+  so its paced tests do not run into this.
 - The unit testbench holds the done of frame f until the unit has taken the done of frame
   f - 4, because its frames are far shorter than the ingress contract allows. In
   ``match_wrap`` the dones of empty frames come every 4 to 12 cycles, and with seed 1000

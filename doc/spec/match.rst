@@ -80,11 +80,17 @@ frame after the fifth arm still has ``NO_PREV`` set.
 When a frame is complete for matching
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Frame n - 1 is complete for matching once its ``FRAME_DONE`` has arrived from the ledger
-and every record of that frame committed before it has passed the insert pipeline (its
-head write has landed, or it was not stored). The queries of frame n wait for that. Every
-frame that the front end numbers gets exactly one ``FRAME_DONE``, records or not, and the
-frame done of frame 65535 counts as taken from reset on, so frame 0 waits for nothing.
+Frame n - 1 is complete for matching once its ``FRAME_DONE`` has arrived from the ledger,
+or a record of frame n + 1 or later has committed, and every record of frame n - 1
+committed before that has passed the insert pipeline (its head write has landed, or it
+was not stored). The queries of frame n wait for that. Every frame that the front end
+numbers gets exactly one ``FRAME_DONE``, records or not, and the frame done of frame 65535
+counts as taken from reset on, so frame 0 waits for nothing.
+
+The commit of a later frame counts because every record of frame n - 1 comes before the
+first record of frame n + 1 (Load contract). It matters after a long write stall, when the
+ledger's ``FRAME_DONE`` of frame n - 1 can wait for records that the writer holds back
+until a region of the stream is released (Load contract).
 
 Buckets
 ^^^^^^^
@@ -234,11 +240,14 @@ first one fill the stream's pending places, and the writer then holds the stream
 records until inserts free places again. With the clears of one stream running one at a
 time, 2,049 cycles each at full size, that hold can last several clears when the records
 of three frames take the three regions at once. The wait never depends on a record held
-behind it. The release needs the done marker of frame 2 and the queries of frame 2, every
+behind it. The release needs the done marker of frame 2 and the queries of frame 2. Every
 record of frame 2 precedes the first record of frame 4 in the ring (above), and neither
-the queries nor their entries wait for the writer's records. While ``HALT`` is set the
-queries stop, so the writer drops a record without a place instead (Record writer,
-Output order and arbitration).
+the queries nor their entries wait for the writer's records. The ledger's ``FRAME_DONE``
+of frame 2 can wait for them, because its count of frame 2 also holds the points of frame
+6, which may be among the held records, but the committed records of frame 4 already make
+frames 2 and 1 complete for matching. While ``HALT`` is set the queries stop, so the
+writer drops a record without a place instead (Record writer, Output order and
+arbitration).
 
 Timing and throughput
 ---------------------
@@ -392,9 +401,16 @@ The dones of a stream are taken in frame order. The ledger can report frame n + 
 frame n when their tags differ (a record of frame n held long in the writer), and the done
 of frame n + 1 then waits for that of frame n. Frames four apart share a tag, and the
 ledger reports the done of frame n + 4 no earlier than that of frame n (Scheduler,
-Ledger), so a count of the dones that arrived per tag tells which frames are done. The
-count has 14 bits, enough for every frame number, because a write stall can hold the done
-of one frame while the dones of the frames with other tags keep arriving.
+Ledger), so a count per tag of the dones that arrived and were not yet taken tells which
+frames are done. A done taken from a later commit counts the tag below zero until the
+ledger's own arrives. The count is signed with 15 bits, enough for every frame number
+both ways, because a write stall can hold the done of one frame while the dones of the
+frames with other tags keep arriving.
+
+The frames module keeps the frame number of each stream's latest commit and compares it
+with the frame next to be done in a registered stage, like the flagged places. A commit
+of frame n + 1 or later lets the done of frame n - 1 be taken three cycles after it at the
+earliest.
 
 Query order
 ^^^^^^^^^^^
