@@ -366,8 +366,8 @@ rows marked M are that review's findings, and each changed the plan.
        predict the entries.
      - Serious
      - A frame takes the next region in turn and stores by ring order alone. A frame
-       whose region is still held waits in the pending queue. Only an overflow of that
-       queue, outside the load contract, depends on timing, and it is counted.
+       whose region is still held waits in the pending queue, and the writer holds the
+       stream's records while its pending places are used, so no overflow occurs.
      - ``match_table_interleave``, ``match_interleave``, ``match_table_overload``,
        ``top_match_interleave``
    * - M5

@@ -483,7 +483,7 @@ Where the specification leaves a case open, the model takes these readings:
 out by hand: the int8 reduction examples of the specification, radius and sign, best and
 second, a capped walk, ties, the walk order at the frame corner, a distance of exactly
 16 R and a square that ends on a bucket's first column, ``MATCH_PTS`` with ``PREV_CUT``,
-new epochs (compared modulo 4) and empty frames, matching off, a frame whose first record
+new epochs, also four changes later, and empty frames, matching off, a frame whose first record
 comes after the next frame's, the frame number wrap and candidate saturation.
 
 Matcher unit testbench
@@ -496,21 +496,19 @@ one at a time in 128-bit beats with random gaps, and each is committed or discar
 its beat 8 with a random delay. Ready has random backpressure, and each entry ends after a
 random delay of up to ``+ended_max`` cycles. Every run starts from random RAM contents.
 
-The plan keeps to the load rules of the specification, so that storage never depends on
-timing: at most eight records in flight, a record of frame f only after the done of frame
-f - 2, at most ``2 * MATCH_PTS - 4`` unanswered queries per stream, and an epoch's bank
-written only after the stream's older records have ended and ``match_busy`` is low. A
-taken record of frame f also waits until 64 cycles after the done of frame f - 4 and after
-the entry or not-stored pulse of every record committed before that done. The unit has
-then taken that done, so no record of frame f, which has the same frame tag, can hold it
-(Matcher, Load contract). A
-record also waits while ten of its stream's records may still sit in the pending queue. For
-that estimate a record goes in once its region is free and the records ahead of it are in,
-at 24 cycles per insert and active stream, a discarded record keeps its place until it
-reaches the head, and each region clear is taken to wait behind up to two others. The
-done of frame f waits by the same rule until the unit has taken the done of frame f - 4,
-because frames without records can end every few cycles in the plan, far faster than the
-ingress contract allows.
+The testbench plays the writer's side of the pending places as the Record writer
+specification gives it. A record is picked only while ``tap.room`` of its stream is high,
+its issue pulse is on the tap in the next cycle, its first beat follows no earlier than
+the cycle after that, and the stream's next pick comes at least three cycles after the
+pulse. At most three issued records wait ahead of the beats and at most eight are in
+flight from issue to end. Under ``halt`` a record without room is dropped and never sent.
+
+The plan keeps to the load rules of the specification: a record of frame f only after the
+done of frame f - 2 (further ahead in the stall tests, ``frames_ahead``), at most ``2 * MATCH_PTS - 4`` unanswered queries per stream, and an epoch's bank
+written and ``out_epoch`` moved only after the stream's older records have ended and
+``match_busy`` is low. The done of frame f waits until the unit has taken the done of
+frame f - 4, because frames without records can end every few cycles in the plan, far
+faster than the ingress contract allows.
 
 Besides the entries it checks:
 
@@ -580,6 +578,13 @@ the last entry exceeds the sum of visits + 16 over the entries after the first.
      - The records of frames 2 to 6 committed back to back ahead of their dones, as after
        a long write stall, so that records of frame n + 4 wait while the done of frame n
        is due
+   * - ``match_backlog``
+     - Records of several frames committed back to back after a stall, so that frames wait
+       for their regions, the pending places of the stream run out and records wait for
+       room. No record within ``MATCH_PTS`` may go unstored
+   * - ``match_arms``
+     - Four or eight output epoch moves with no records between two frames whose 2-bit
+       epochs are equal. The later frame must have ``NO_PREV``
    * - ``match_clear_time``
      - Reset with no traffic. Region r of every stream must be free within r + 1 head
        clears of ``2^(BX_W + BY_W)`` cycles and one cycle each, and the test prints when

@@ -1168,11 +1168,10 @@ branches) and ``bs_match_best`` (34 of 35 branches) missed anything, and every f
   reads through the macro wrapper.
 - ``match_table_overload_halt`` runs the overload stimulus of ``match_table_overload``
   with a halt of 4,000 cycles early on. The queries pile up until the query order has no
-  room, the pending queues fill behind heads whose frames hold a region, and new records
-  remove those heads, which marks their frames cut. The test fails unless such a removal
-  happens (21 in the run). Like ``match_table_overload`` it checks that each record ends
-  once, as an entry or as not stored, and the order and frame of the entries, but not
-  their contents (Known issues, Matching, gives what this leaves open).
+  room and the pending places of a stream are all used, so the testbench's writer model
+  holds records for room and, under the halt, drops them. The test fails unless a record
+  waited for room and one was dropped. Like ``match_table_overload`` it checks every
+  entry and the count of records not stored.
 
 At ``6770106`` every file of ``bs_match``, ``bs_wr``, ``bs_regs`` and the RAM wrappers has
 all its lines and branches covered. Three places of the front end are still missed, and
@@ -1230,7 +1229,7 @@ cannot time them (see Previous-frame matching).
        coverage.
    * - Committed keypoints held in the pending queue while their frame waits for a region
        that an older frame holds (``cp_match_wait_held``) or that is being cleared
-       (``cp_match_wait_clear``), and one removed by a full pending queue
+       (``cp_match_wait_clear``), and a stream's pending room falling
        (``cp_match_pend_full``)
      - ``match_table_streams``, ``match_table_early``, ``match_table_overload``,
        ``match_table_overload_halt``
