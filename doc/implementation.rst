@@ -43,6 +43,42 @@ A path that crosses from one run into another is therefore timed only in halves,
 two halves together may take up to 140 % of the period. No run times the whole path, so
 the assembled block is not shown to meet 425 MHz on such paths (Known issues).
 
+The cut pins between the ``bs_match`` glue and its four RAM runs are the exception. The
+walker reads a bucket head from the head RAM and sends the entry address to the entry
+RAM in the same cycle, so that path runs through the glue from one RAM run to another.
+Each of these pins has a part of the period for the RAM run and the rest for the glue,
+the two adding up to exactly one period, from ``syn/cut_budgets.tcl``, which
+``syn/bs.sdc`` and ``syn/post_cts.tcl`` both read. ``syn/pnr_check.py`` fails a matcher
+run whose final constraints lack the budget of any of its cut pins. The RAM run's part is
+what its global route needed with about 100 ps of margin:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - RAM run
+     - Read data
+     - Addresses
+     - Write data and enables
+   * - ``bs_match_entry_ram``
+     - 40 % (941 ps)
+     - 17 % (400 ps)
+     - 30 % (706 ps)
+   * - ``bs_match_head_ram``
+     - 34 % (800 ps)
+     - 18 % (424 ps)
+     - 30 % (706 ps)
+   * - ``bs_match_order_ram``, ``bs_match_pend_ram``
+     - 35 % (824 ps)
+     - 18 % (424 ps)
+     - 30 % (706 ps)
+
+The glue's path from the head RAM's read data to the entry RAM's read address thus has
+1,153 ps, where two port budgets of 706 ps left it 941 ps. The RAM runs are repaired to
+20 ps of setup slack (``SETUP_SLACK_MARGIN``), because a RAM run is only repaired as far as
+its own part. Hold across these pins is still checked with the 20 ps minimum delay of a
+port on each side.
+
 Configuration
 ~~~~~~~~~~~~~
 

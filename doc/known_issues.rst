@@ -90,9 +90,11 @@ Missed targets and missing features
        (Implementation, Top-level netlist).
    * - Paths between layout runs
      - A pin cut between two runs has the budget of a block port on each side, 30 % of
-       the period outside it. A path that crosses from one run into another is therefore
-       timed only in halves, whose sum may reach 140 % of the period, and no run times the
-       wire between them. The assembled block is not shown to meet 425 MHz on such paths.
+       the period outside it, except the pins between the matcher's glue and its RAM runs,
+       whose two parts add up to one period (Implementation, Constraints). A path that
+       crosses any other cut is therefore timed only in halves, whose sum may reach 140 %
+       of the period, and no run times the wire between two runs. The assembled block is
+       not shown to meet 425 MHz on such paths.
    * - CI time, ``make ci``
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
