@@ -355,10 +355,15 @@ in flops.
    ``bs_sched`` | ``bs_sched_eval2`` | ``bs_sched_eval`` | ``SCALE 2 ORIENT_EN 1`` | ``g_stream[k].g_scale[2].u_eval`` | 3,475 | 0 | +764.5 | ``02b41bd``
    ``bs_sched`` | ``bs_sched_eval3`` | ``bs_sched_eval`` | ``SCALE 3 ORIENT_EN 1`` | ``g_stream[k].g_scale[3].u_eval`` | 5,033 | 0 | +587.7 | ``02b41bd``
    ``bs_match`` | ``bs_match_dist`` | ``bs_match_dist`` | none | ``u_engine.u_dist`` | 33,339 | 0 | +827.2 | ``474dfab``
-   ``bs_match`` | ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 768 WIDTH 573`` | ``g_table[k].u_entry_ram.g_macro.u_macro`` | 4,673 | 54 | not run | ``474dfab``
-   ``bs_match`` | ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1536 WIDTH 37`` | ``g_table[k].u_head_ram.g_macro.u_macro`` | 956 | 12 | +1,266.9 | ``4e5259c``
+   ``bs_match`` | ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 768 WIDTH 573 ADDR_REG 1`` | ``g_table[k].u_entry_ram.u_ram.g_macro.u_macro`` | 4,673 | 54 | not run | ``474dfab``
+   ``bs_match`` | ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1536 WIDTH 37 ADDR_REG 1`` | ``g_table[k].u_head_ram.u_ram.g_macro.u_macro`` | 956 | 12 | +1,266.9 | ``4e5259c``
    ``bs_match`` | ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 288 WIDTH 64`` | ``u_capture.u_pend_ram.g_macro.u_macro`` | 240 | 3 | +1,284.7 | ``4e5259c``
-   ``bs_match`` | ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1024 WIDTH 17`` | ``u_order.u_order_ram.g_macro.u_macro`` | 250 | 8 | +1,292.2 | ``4e5259c``
+   ``bs_match`` | ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1024 WIDTH 17 ADDR_REG 1`` | ``u_order.u_order_ram.u_ram.g_macro.u_macro`` | 250 | 8 | +1,292.2 | ``4e5259c``
+
+The figures of the entry, head and order RAM rows were taken before ``bs_ram_1r1w_late``
+gave those arrays ``ADDR_REG`` and put them one level deeper (``u_ram``), and the table's
+parameters and instances are those of the current design. Their layout runs below use the
+current ones.
 
 The worst paths of the two solve halves start at their input ports, whose 706 ps input
 delay stands for the register that feeds them inside ``bs_nms``: in ``bs_nms_solve_cof``
@@ -455,7 +460,7 @@ the run times are long.
    :delim: |
 
    ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
-   ``bs_wr`` | ``bs_wr`` | ``53fc8fd`` | 28,344 | 2 | 11,043 | +177.9 | +877.2 | +39.9 | +11.5 | 0 | 1:07 h | 5.9 GB | Passes with the port drive and load
+   ``bs_wr`` | ``bs_wr`` | ``fc6dff8`` | 28,356 | 2 | 10,980 | +198.6 | +925.8 | +48.1 | +15.0 | 0 | 1:04 h | 5.7 GB | Passes with the port drive and load
    ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
    ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
@@ -493,65 +498,53 @@ the run times are long.
    ``bs_iig`` | ``bs_iig`` | ``2ba9c5a`` | 34,879 | 79 | 55,813 | +249.7 | +645.1 | +39.7 | +4.1 | 0 | 1:20 h | 10.0 GB | Passes with the port drive and load
    ``bs_regs`` | ``bs_regs`` | ``53fc8fd`` | 33,679 | 0 | 13,007 | +338.2 | +740.4 | +37.7 | +16.5 | 0 | 1:51 h | 7.2 GB | Passes with the port drive and load
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes
-   ``bs_match_dist`` | ``bs_match_dist`` | ``474dfab`` | 35,344 | 0 | 12,890 | +766.0 | +1,212.3 | +30.9 | +11.7 | 0 | 2:23 h | 6.4 GB | Passes
-   ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``4e5259c`` | 4,135 | 12 | 13,801 | +795.9 | +1,133.9 | +75.3 | +6.7 | 0 | 0:19 h | 2.4 GB | Passes
-   ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 21,268 after global routing | 54 | 62,402 | | | | | | | | Stopped in detailed routing for memory (below)
-   ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 1,408 | 3 | 3,468 | +1,090.2 | +1,294.3 | +66.4 | +3.5 | 0 | 0:11 h | 1.3 GB | Passes, on its second attempt (below)
-   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``525495e`` | 2,364 | 8 | 9,058 | +1,077.6 | +1,224.8 | +71.9 | +9.4 | 0 | 0:24 h | 1.8 GB | Passes
-   ``bs_match_glue`` | ``bs_match`` | ``53fc8fd`` | 37,177 after global routing | 0 | 26,595 | | | | | | | | -11.2 ps of setup after global routing, detailed routing not finished (below)
+   ``bs_match_dist`` | ``bs_match_dist`` | ``fe57cf5`` | 35,239 | 0 | 12,890 | +755.5 | +1,204.8 | +33.7 | +12.6 | 0 | 0:53 h | 6.5 GB | Passes with the port drive and load
+   ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``fc6dff8`` | 3,810 | 12 | 13,820 | +75.5 | +295.9 | +49.4 | +6.0 | 0 | 0:26 h | 3.5 GB | Passes with the port drive and load and the cut budgets, on its second attempt (below)
+   ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``23944ec`` | 24,728 | 54 | 37,892 | +30.9 | +273.0 | +51.5 | +13.8 | 0 | 0:54 h | 6.8 GB | Passes with the port drive and load and the cut budgets, in macro columns
+   ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``23944ec`` | 1,352 | 3 | 3,468 | +123.9 | +231.8 | +62.4 | +4.1 | 0 | 0:04 h | 1.3 GB | Passes with the port drive and load and the cut budgets
+   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``23944ec`` | 2,437 | 8 | 9,099 | +161.3 | +327.9 | +32.2 | +12.1 | 0 | 0:08 h | 1.8 GB | Passes with the port drive and load and the cut budgets
+   ``bs_match_glue`` | ``bs_match`` | ``fc6dff8`` | 37,986 | 0 | 26,595 | +142.3 | +424.6 | +12.6 | +8.0 | 0 | 1:07 h | 9.5 GB | Passes with the port drive and load and the cut budgets, on its second detailed route (below)
 
-The RTL of every passing run is that of the current design, except the head and order
-RAM runs of ``bs_match``. They were made before ``bs_ram_1r1w_late`` (Full-size
-synthesis) set ``ADDR_REG`` on those arrays and put them one level deeper (``u_ram``), and
-they have not been run again. The store RTL of
+The RTL of every passing run is that of the current design. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
 current one only in a comment and in its bound checker, which synthesis does not read.
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
 at ``54eaa5e`` whose results were not kept.
 ``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
-only sets a constant of ``PARAM0``.
+only sets a constant of ``PARAM0``. The RAM runs of ``bs_match`` at ``23944ec`` and its
+distance pipeline at ``fe57cf5`` have the RTL, constraints and configuration of the
+current design, because the later changes touch only the matcher's glue, the writer and
+the head RAM's hold margin.
 
-The runs of ``bs_match`` and the new runs of ``bs_regs`` and ``bs_wr`` shared the
-machine with simulation jobs that kept its load between 9 and 20, and the routers got
-about 40 % of a core each. Those at ``525495e`` ran up to four at a time on four cores.
-``bs_match_dist``, ``bs_match_head_ram``, ``bs_match_pend_ram`` and
-``bs_match_order_ram`` pass every check, the head and order RAMs before that change. The
-rest of the matcher is not yet laid out:
+Every run of ``bs_match`` passes with the port drive and load, and the glue and the four
+RAM runs with the cut budgets (Constraints). They ran on eight cores beside simulation
+jobs, the glue with three threads and the others with one or two:
 
-- ``bs_match_glue`` reached the same global route at ``525495e`` as at ``474dfab``, with
-  +75.6 ps of setup and +15.1 ps of hold slack over both corners and 40,526 cells.
-  Clock tree synthesis added 5,027 hold buffers, for 1,486 port and 84 register
-  endpoints under the margin (worst -55.5 ps). The detailed router ended its first pass
-  with 7,255 violations at 8.4 GB. At 40 % of the second pass (5,555 violations) it held
-  9.5 GB after 1:19 h, and the kernel stopped it for lack of memory, beside ``bs_regs``,
-  ``bs_match_entry_ram`` and simulation jobs. It was not started again, because its
-  detailed route alone needs about 10 GB and more than those 1:19 h. It must be routed
-  with no other large job on the machine.
-  A third attempt at ``53fc8fd``, with the matcher's new idle term, frame dones by frame
-  number and the port drive and load, had 37,177 cells and -11.2 ps of setup and
-  +15.0 ps of hold slack over both corners after global routing. The failing path runs
-  through the glue from one cut pin to another, from the head RAM's read data to the
-  entry RAM's read address, with the 706 ps budget of a port at each end. After clock
-  tree synthesis 221 port and 94 register endpoints were under the hold margin (worst
-  -41.2 ps). The detailed router ended its first pass with 5,030 violations at 8.7 GB
-  and was stopped in its second pass, because the working session ended. The path must
-  be shortened in the RTL or the budgets of those cut pins changed before the run can
-  pass.
-- ``bs_match_entry_ram`` finished global routing at ``525495e`` with +34.3 ps of setup
-  and +15.4 ps of hold slack over both corners, no overflow and 21,268 cells. Its 573-bit
-  words took 1,171 hold buffers after clock tree synthesis (338 port endpoints under the
-  margin, worst -99.0 ps) and 1.42 m of wire in a core of 62,402 um\ :sup:`2`. The
-  detailed router held 3.8 GB at 10 % of its first pass and 6.6 GB at 20 %, and we
-  stopped it at 7.5 GB after 13 minutes to keep ``bs_regs`` and ``bs_wr`` running. At
-  that rate one pass would need more than the machine's 24 GB, so this run needs a
-  different floorplan or a smaller piece of the array before it can pass. It was not
-  tried again.
+- The glue passes at ``fc6dff8``. Its worst setup path at WC (+142.3 ps) runs from the
+  head RAM's read data (``g_table[1]...rd_data[35]``) through the walker to a context
+  register of the best stage (``ctx_mem[1][7]``), and its thinnest hold slack (8.0 ps at
+  BC) from the input port ``tap.done_tag[2]`` to its register. Its first detailed route
+  was stopped by the kernel for lack of memory at 9.5 GB, beside ``bs_wr`` and a
+  synthesis of the whole layout build, and the flow was started again from its global
+  route. The run time is that of the second detailed route and the steps before it.
+- The entry RAM passes at ``23944ec`` with its 54 macros in columns of six, one 64-bit
+  word slice to a column (``syn/macro_columns.tcl`` with ``MACRO_COLUMN_KEY`` of
+  ``g_col``), in a die of 164.16 x 241.38 um. Its worst setup path at WC (+30.9 ps) runs
+  from the read row register through the read multiplexer to ``rd_data``, and its
+  thinnest hold slack (13.8 ps at BC) from the input port ``wr_addr[2]`` to an address
+  register.
+- The head RAM passes at ``fc6dff8`` on its second attempt. The first, at ``23944ec``,
+  ended at -1.1 ps of hold at BC on a path from the input port ``wr_data[15]`` to a
+  macro, and the second had 15 ps more hold margin on its input ports
+  (``HOLD_PORT_MARGIN``). Its thinnest hold slack is then 6.0 ps at BC, from an address
+  register to a macro.
+- The order and pending RAMs pass at ``23944ec`` on their first attempts, and
+  ``bs_match_dist`` at ``fe57cf5``.
 
-``bs_wr`` passes at ``53fc8fd``, with ring epochs that step at a ring move. Its worst
-setup path at WC (+177.9 ps) runs from the input port ``out_epoch[0]`` to a register of
-the first slot stage (``s1_tag``), and its thinnest hold slack (11.5 ps at BC) is on a
-path from the input port ``rec[0].data[71]`` to a slot macro. After clock tree synthesis
-264 port endpoints were under the hold margin (worst -41.0 ps).
+``bs_wr`` passes at ``fc6dff8``, with the pick that waits for the matcher's pending
+places. Its worst setup path at WC (+198.6 ps) runs from the input port ``out_epoch[0]``
+to a register of the first slot stage (``s1_tag``), and its thinnest hold slack (15.0 ps
+at BC) from the input port ``cons_wr_idx[16]`` to a consumer index register.
 ``bs_regs`` passes at ``53fc8fd``, with the strobes of ``IRQ_ENABLE`` and the halt bit set
 by an entry's bus error. Its worst setup path at WC (+338.2 ps) runs from ``paddr[5]``
 to the read data register, and its thinnest hold slack (16.5 ps at BC) from the input
@@ -559,29 +552,12 @@ port ``adm_evt[1]`` to a pending statistics register. Its detailed route was pau
 for about 20 minutes in all, to keep the machine's memory free for ``bs_iig``, and its
 run time includes those pauses.
 
-``bs_match_pend_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, stopped
-in clock tree synthesis with ``RSZ-0060``, because the hold repair of its 101 port
-endpoints under the margin (worst -38.5 ps) reached the resizer's limit of 233 buffers.
-With ``HOLD_BUFFER_PERCENT`` (100 for ``bs_ram_1r1w_macro`` in ``syn/config.mk``) the
-same repair inserted 248 buffers, and no hold repair was needed after global routing. The
-run ends with 3.5 ps of hold slack at BC, on a path from the input port ``wr_data[53]``
-to the write data of a macro.
-
-``bs_match_order_ram`` passes at ``525495e``. Its first attempt, at ``4e5259c``, did not
-finish. The repair after clock tree synthesis inserted 100 hold buffers for its 89
-port endpoints under the margin (worst -22.9 ps), and one more went in after global
-routing. Its thinnest hold slack, 9.4 ps at BC, is on a path from the input port
-``rd_addr[5]`` to a macro.
-
 The ``bs_sched`` glue passes at ``53fc8fd``, with the idle term that counts a dispatch
 decided in its own cycle and the wider count of waiting frame ends. Its worst setup path
 at WC (+55.1 ps) runs from one evaluator's ``stale`` to another's ``pop``, as after
 floorplan, where both port budgets of 706 ps apply, and through the port drive and load.
 After clock tree synthesis 26 port endpoints were under the hold margin (worst
 -20.4 ps).
-
-``bs_match_head_ram`` ran at ``4e5259c``, before ``HOLD_BUFFER_PERCENT``. Its hold repair
-stayed under the old limit, but a new run would not repeat its figures exactly.
 
 ``bs_adm`` has the holding queue and the grid by reciprocals. Its eight macros are six
 for the candidate queues and two for the cell counts. Its worst setup path at WC runs in
