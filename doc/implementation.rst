@@ -856,7 +856,7 @@ writes the vectors where they were out of date.
    :widths: 16 22 9 7 7 39
    :delim: |
 
-   ``bs_wr`` | Finished layout | ``0f82eaa`` | not printed | 3 s | Pass
+   ``bs_wr`` | Finished layout | ``fc6dff8`` | not printed | 5 s | Pass, with ``tap.room`` held high
    ``bs_adm`` | Finished layout | ``bb0e158`` | 1,149 | 140 s | Pass with the testbench of ``d792355``: 156 candidates, 115 admitted, 12 to a full queue
    ``bs_iig`` | Finished layout | ``f14b57a`` | 13,708 | 38 s | Pass
    ``bs_sched`` | Synthesis of the layout run, 40,693 cells | ``a7c25d0`` | 7,858 | 88 s | Pass with the testbench of ``d792355``: 12 drops in the pool traffic, every output predicted in 6,263 cycles
@@ -891,8 +891,8 @@ writes the vectors where they were out of date.
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Finished layout | ``88734f7`` | 636 | 30 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live. The synthesis netlist of ``915ae9f`` (43,336 cells) passes too
    ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
-   ``bs_match`` | Synthesis of the whole unit, 75,135 cells of which 143 are macros | ``ebb1536`` | 5,800 | 125 s | Pass, with the RAMs behind ``bs_ram_1r1w_late``, run by ``BS_WORK=build/pnr syn/unit.sh bs_match synth`` and ``make gate GATE_UNITS=bs_match``. At ``474dfab`` (75,624 cells) it passed in 693 s. The testbench of ``77a7cd7`` sends seven and eight frames on the two streams, then two more on each after a reset in mid-traffic, 293 records of which 32 discarded, 238 entries (104 found, 10 capped walks, 104 without a previous frame), 5 records not stored, 18 ``match_done`` pulses
-   ``bs_match_dist`` | Synthesis of the layout run, 33,339 cells | ``474dfab`` | 4,000 | 708 s | Pass with the testbench of ``6d1f4b1``: 3,368 visits, 1,290 candidates, with a reset in mid-traffic at cycle 2,000
+   ``bs_match`` | Synthesis of the whole unit, 77,424 cells of which 143 are macros | ``fc6dff8`` | 5,800 | 349 s | Pass, run by ``BS_WORK=$PWD/build/pnr syn/unit.sh bs_match synth`` and ``make gate GATE_UNITS=bs_match``. The testbench's writer model picks a record only with ``tap.room`` high, and it sends 272 records, of which 15 discarded, for 235 entries, no record not stored and 18 ``match_done`` pulses, with 84 picks held for room
+   ``bs_match_dist`` | Finished layout | ``fe57cf5`` | 4,000 | 189 s | Pass with the testbench of ``6d1f4b1``: 3,368 visits, 1,290 candidates, with a reset in mid-traffic at cycle 2,000
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
 parameters of its row in Sub-units for layout, or by ``make pnr`` of that run, into a
@@ -1010,7 +1010,7 @@ which must give ``0x42535246``, ``0x00010001``, ``0x00400712``, ``0x03200140``,
 
 ``make gate-top`` takes every unit from this one synthesis of the whole layout build. It
 uses no finished layout, so the state of the layout runs does not change its netlist. The
-first five rows below are the netlist with the matcher (release 1.1), the others the
+first four rows below are the netlist with the matcher (release 1.1), the others the
 netlist of release 1.0, whose Verilator and Icarus steps passed with ``top_streams`` and
 the four register reads of that release.
 
@@ -1020,37 +1020,23 @@ the four register reads of that release.
 
    * - Step
      - Figures
-   * - Synthesis at ``525495e``
-     - 898,935 cells, of them 755 macros (741 ``fakeregfile_128x64``, 12
-       ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``), and 331,307 um\ :sup:`2`, of
-       which 14 % in flops. ``u_match`` has 74,919 standard cells and 143 macros of
-       them. Yosys took 1:51 h on one core with a peak of 3.05 GB beside three layout
-       runs and other jobs, and ``synth_check.txt`` reports no problem.
-   * - Verilator at ``525495e``, rewritten, 12 GB
-     - Passes. With ``GATE_TOP_MEM_KB=12000000`` the rewriting took 18 s, verilation
-       10 minutes 7 s with a peak of 7.59 GB and the C++ compile 10 minutes 31 s (1,220
-       processor s) with a peak of 3.95 GB. ``top_streams`` seed 8 ran in 76 s: both
+   * - Synthesis at ``fc6dff8``
+     - 900,012 cells, of them 755 macros, and 331,453 um\ :sup:`2`, of which 14 % in
+       flops. Yosys took 49 minutes on one core with a peak of 3.06 GB beside layout runs
+       and other jobs, and ``synth_check.txt`` reports no problem.
+   * - Verilator at ``fc6dff8``, rewritten, 12 GB
+     - Passes. With ``GATE_TOP_MEM_KB=12000000`` the rewriting took 19 s, verilation
+       10 minutes 33 s with a peak of 7.62 GB and the C++ compile 13 minutes 43 s (1,418
+       processor s) with a peak of 3.92 GB. ``top_streams`` seed 8 ran in 102 s: both
        streams wrote their records (20 and 7, in 27 bursts), each equal to the
-       transaction-level model. ``top_match_streams`` seed 65 ran in 141 s: 30 and 18
+       transaction-level model. ``top_match_streams`` seed 65 ran in 118 s: 30 and 18
        records in 97 bursts and 30 and 18 entries (16 and 10 with a match, 10 and 6
-       without a previous frame), every record and entry equal to the models. A first
-       attempt under a cap of 6 GB stopped with ``bad_alloc`` at 5.96 GB.
-   * - Icarus at ``525495e``, 12 GB
-     - Passes. ``iverilog`` took 4 minutes 10 s with a peak of 9.83 GB and ``vvp`` 81 s
-       with a peak of 3.43 GB. Every control output is known in the 20 cycles after
+       without a previous frame), every record and entry equal to the models.
+   * - Icarus at ``fc6dff8``, 12 GB
+     - Passes. ``iverilog`` took 3 minutes 52 s with a peak of 9.86 GB and ``vvp`` 67 s
+       with a peak of 3.44 GB. Every control output is known in the 20 cycles after
        reset from X, and ``ID``, ``VERSION``, ``PARAM0``, ``PARAM1``, ``PARAM2`` and
        ``STATUS`` read as expected.
-   * - RTL since ``525495e``
-     - The netlist predates two changes of the matcher, the newest frame forgotten with
-       its region (``bs_match_frames``) and the RAMs behind ``bs_ram_1r1w_late``. The
-       layout build has not been synthesized again since.
-   * - RTL with ``BS_TB_NETLIST`` at ``525495e``
-     - Both tests pass on the RTL with the layout parameters as the defaults of a copy
-       of ``bs_top``, built from ``dv/top/tb_netlist.f`` without the probes and
-       checkers: ``top_streams`` with 20 and 7 records, and ``top_match_streams`` with
-       30 and 18 records and entries, every record and entry equal to the models. The
-       same RTL passes ``tb_top_gate`` in Verilator, with the ``VERSION`` and ``PARAM2``
-       reads.
    * - ``top_match_streams_layout`` at ``525495e``
      - Passes on the RTL (``make test``), in 8.5 s.
    * - Synthesis at ``8dbe521``

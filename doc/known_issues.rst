@@ -67,27 +67,16 @@ Missed targets and missing features
    * - Layout and gate level of release 1.1
      - Every input of a run is now driven by a ``BUFx2`` and every output drives 10 fF
        (Implementation, Constraints). The runs laid out again with them are those of
-       ``bs_iig``, ``bs_wr``, ``bs_regs`` and the ``bs_sched`` glue, whose RTL changed,
-       and ``bs_ori_sector`` and ``bs_nms_solve_cof``, whose thin setup margins were on
-       port paths (Implementation, Layout runs). The other passing runs were timed with
-       an ideal input edge and no load, and their layouts were not kept, so they have not
-       been timed again. Their thinnest margins are on port paths (1.4 ps of hold on
-       ``bs_nms_fifo``, about 35 ps of setup on ``bs_nms_solve_quot``), and the
-       ``bs_ori_sector`` run lost 16 ps of setup with the new constraints, so some may
-       fail until they are laid out again. Two layout runs of ``bs_match`` have never
-       finished, its glue run and its entry RAM run (54 macros). Both stopped in detailed
-       routing for lack of memory, at 9.5 GB and at 7.5 GB and still growing (best figures
-       after global routing: +75.6 ps of setup and +15.1 ps of hold for the glue, +34.3 ps
-       and +15.4 ps for the entry RAM). A third attempt of the glue at ``53fc8fd``, with
-       the idle term, frame dones taken by frame number and the port drive and load, had
-       -11.2 ps of setup after global routing, on a path through the glue from the head
-       RAM's read data to the entry RAM's read address, and was stopped in detailed
-       routing when the working session ended. It is a missed layout. The head and
-       order RAM runs pass at ``525495e``, before ``bs_ram_1r1w_late``, and have not been
-       run again. ``tb_match_gate`` and ``tb_sched_gate`` pass on the syntheses of
-       ``bs_match`` and ``bs_sched`` at ``53fc8fd``. ``make gate-top`` passes on the layout
-       build synthesized at ``525495e``, and that netlist has not been made again since
-       (Implementation, Top-level netlist).
+       ``bs_iig``, ``bs_regs``, the ``bs_sched`` glue, ``bs_wr`` and every run of
+       ``bs_match``, whose RTL changed, and ``bs_ori_sector`` and ``bs_nms_solve_cof``,
+       whose thin setup margins were on port paths (Implementation, Layout runs). The
+       other passing runs were timed with an ideal input edge and no load, and their
+       layouts were not kept, so they have not been timed again. Their thinnest margins
+       are on port paths (1.4 ps of hold on ``bs_nms_fifo``, about 35 ps of setup on
+       ``bs_nms_solve_quot``), and the ``bs_ori_sector`` run lost 16 ps of setup with the
+       new constraints, so some may fail until they are laid out again. The
+       ``bs_sched_e3`` netlist of the gate-level runs has not been made again since
+       ``02a3c75``.
    * - Paths between layout runs
      - A pin cut between two runs has the budget of a block port on each side, 30 % of
        the period outside it, except the pins between the matcher's glue and its RAM runs,
