@@ -98,9 +98,12 @@ static function automatic int frames_held(bs_tb_env env, int stream, longint uns
 endfunction
 
 // Every committed record within MATCH_PTS has its entry: the records not stored are the
-// model's, which with none_expected must be none, and no entry carries PREV_CUT
+// model's, which with none_expected must be none, and no entry carries PREV_CUT. The
+// stream's records must have waited min_wait cycles at least once for a pending place
+// outside the write stall.
 static function automatic void check_backlog(bs_tb_env env, int stream, int min_held,
-                                             longint unsigned released, bit none_expected);
+                                             longint unsigned released, bit none_expected,
+                                             int min_wait);
   int flagged[5];
   int held = frames_held(env, stream, released);
   bs_tb_stats stats = env.last_stats[stream];
@@ -129,6 +132,14 @@ static function automatic void check_backlog(bs_tb_env env, int stream, int min_
                   flagged[MATCH_FLAG_PREV_CUT],
                   flagged[MATCH_FLAG_CAPPED]
                   ));
+  bs_tb_log::info($sformatf("BACKLOG stream %0d: %s", stream, tap_watch.sprint(stream)));
+  if (tap_watch.longest[stream] < 64'(min_wait))
+    bs_tb_log::error($sformatf(
+                     "stream %0d: the longest wait for room was %0d cycles, %0d needed",
+                     stream,
+                     tap_watch.longest[stream],
+                     min_wait
+                     ));
   if (held < min_held)
     bs_tb_log::error($sformatf("stream %0d: the stall held the records of %0d frames, %0d needed",
                                stream, held, min_held));
@@ -149,14 +160,16 @@ static function automatic void check_backlog(bs_tb_env env, int stream, int min_
 endfunction
 
 // The report's run: one stream at a line period of 66 cycles, frames 0 to 7 with two points
-// and 8 to 13 with about eight, AW and W held from the end of frame 0 on, so that the
+// and 8 to 13 of a dot texture, AW and W held from the end of frame 0 on, so that the
 // record slots fill with the records of six frames. The first three take the stream's
 // regions at the release, and the later ones wait for the regions to be cleared one after
 // the other. The camera here takes 2,257 cycles a frame, and a stall of 18,200 cycles,
 // released early in frame 9, gives the report's pattern: frame 6 loses its points to the
-// stall, frame 7 keeps two records, and frame 8 is matched against frame 7.
+// stall, frame 7 keeps two records, and frame 8 is matched against frame 7. The texture
+// gives five to sixteen records a frame after the stall, enough to take the 16 pending
+// places while frames 3 to 5 wait, so the writer must hold records for 500 cycles at least
+// once.
 static task automatic test_match_stall_backlog(bs_tb_env env);
-  int blobs[$];
   int stall_cycles = 18_200;
   longint unsigned released;
   bs_tb_match_entry model_entries[$];
@@ -164,11 +177,11 @@ static task automatic test_match_stall_backlog(bs_tb_env env);
   void'($value$plusargs("stall_cycles=%d", stall_cycles));
   env.reset_dut();
   env.configure(0, backlog_cfg(env, 0, 66));
-  for (int f = 0; f < 14; f++) blobs.push_back(f < 8 ? 2 : 8);
-  send_backlog_frames(env, 0, blobs, 5102);
+  for (int f = 0; f < 8; f++) env.send_frame(0, backlog_frame(env, 2, f, 5102), 132);
+  for (int f = 8; f < 14; f++) env.send_frame(0, bs_tb_frame::dot_texture(64, 32), 132);
   backlog_stall(env, 0, 1, 0, stall_cycles, 1'b0, 1'b1, released);
   env.finish_checks();
-  check_backlog(env, 0, 4, released, 1'b1);
+  check_backlog(env, 0, 4, released, 1'b1, 500);
 
   // Entries of frame 8, the report's frame, beside the model's
   if (env.match.predict(0, model_entries, not_stored)) begin
@@ -216,78 +229,78 @@ static task automatic test_match_stall_backlog_random(bs_tb_env env);
   send_backlog_frames(env, 0, blobs, 5200 + env.seed);
   backlog_stall(env, 0, after, offset, stall_cycles, mode != 0, mode != 1, released);
   env.finish_checks();
-  check_backlog(env, 0, 0, released, 1'b0);
+  check_backlog(env, 0, 0, released, 1'b0, 100);
   env.end_test();
 endtask
 
-// Cycle from which a record of stream has waited in the writer while the memory took
-// everything: a record slot held for 2,000 cycles, far longer than an engine takes for its
-// oldest point, and no record of the stream committed for 1,000 cycles
-static task automatic wait_records_held(bs_tb_env env, int stream, longint unsigned timeout,
-                                        output bit held);
-  longint unsigned since[4][4];
-  longint unsigned last_commit = env.sys.cycle;
+// Returns once a record of stream has waited wait_cycles for a pending place of the
+// matcher outside a write stall, or at the timeout with waited clear
+static task automatic wait_for_room_wait(bs_tb_env env, int stream, int wait_cycles,
+                                         longint unsigned timeout, output bit waited);
   longint unsigned deadline = env.sys.cycle + timeout;
-  int acked = env.scoreboard.acked[stream];
-  held = 1'b0;
-  foreach (since[e, s]) since[e][s] = 0;
+  waited = 1'b0;
   while (env.sys.cycle < deadline) begin
-    longint unsigned oldest = env.sys.cycle;
     env.wait_cycles(1);
-    if (env.scoreboard.acked[stream] != acked || env.mem.stalled()) begin
-      acked = env.scoreboard.acked[stream];
-      last_commit = env.sys.cycle;
-    end
-    for (int e = 0; e < env.build.num_engines; e++) begin
-      for (int s = 0; s < 4; s++) begin
-        if (admission.slot_stream[e][s] != stream) since[e][s] = 0;
-        else if (since[e][s] == 0) since[e][s] = env.sys.cycle;
-        if (since[e][s] != 0 && since[e][s] < oldest) oldest = since[e][s];
-      end
-    end
-    if (env.sys.cycle - oldest >= 2000 && env.sys.cycle - last_commit >= 1000) begin
+    if (tap_watch.wait_from[stream] != 0 &&
+        env.sys.cycle - tap_watch.wait_from[stream] >= 64'(wait_cycles)) begin
       bs_tb_log::info($sformatf(
-                      "BACKLOG stream %0d: a record slot held since cycle %0d, no commit since cycle %0d",
+                      "BACKLOG stream %0d: %0d records waiting for room since cycle %0d",
                       stream,
-                      oldest,
-                      last_commit
+                      tap_watch.unissued(stream),
+                      tap_watch.wait_from[stream]
                       ));
-      held = 1'b1;
+      waited = 1'b1;
       return;
     end
   end
 endtask
 
-// A backlog like the report's, with busier frames after the stall. Once records of the
-// stream wait in the writer for the matcher, CTRL.HALT is set. The writer must then drop
-// every record without room as RING_FULL, and STATUS.IDLE must read 1 within 6,000 cycles:
-// the engines finish at most four points each, and the writer, the outstanding bursts and
-// the one running query take a few hundred cycles more. Nothing starts on AW or W after
-// that. HALT is cleared 2,000 cycles later and the later frames are matched as usual.
+// Twelve frames of one point, held by a stall of AW and W from the end of frame 0 to early
+// in frame 12, so that the twelve record slots take one record of each. After the release
+// frames 0 to 2 take the stream's regions and frames 3 to 11 wait for them one clear at a
+// time, while frames 12 on, of a dot texture, bring many points. Their records take the
+// remaining pending places and then wait in the writer. A wait of 500 cycles shows a frame
+// waiting for its region, because the insert stage takes a record every nine cycles, so
+// the 16 places of frames that hold their regions free within 150 cycles. CTRL.HALT is
+// then set. The writer must drop every record without room as RING_FULL, and STATUS.IDLE
+// must read 1 within 6,000 cycles: the engines finish at most four points each, and the
+// writer, the outstanding bursts and the one running query take a few hundred cycles
+// more. Nothing starts on AW or W after that. HALT is cleared 2,000 cycles later and the
+// later frames are matched as usual.
 static task automatic test_match_stall_backlog_halt(bs_tb_env env);
-  int blobs[$];
   int bound = 6000;
+  int pick_bound = 200;
+  int frame_cycles = 34 * 66 + 13;
   longint unsigned released;
   longint unsigned halted;
   longint unsigned idle_cycle = 0;
-  bit held;
+  int waiting;
+  int released_before;
+  int written_before;
+  int dropped;
+  int dropped_total;
+  bit waited;
   bit idle;
   env.reset_dut();
   env.mem.aw_ready_pct = 100;
   env.mem.w_ready_pct = 100;
   env.allow_drop[0][DROP_RING_FULL] = 1'b1;
   env.configure(0, backlog_cfg(env, 0, 66));
-  for (int f = 0; f < 18; f++) blobs.push_back(f < 8 ? 2 : 8);
-  send_backlog_frames(env, 0, blobs, 5102);
+  for (int f = 0; f < 12; f++) env.send_frame(0, lone_blob_frame(64, 32, f), 132);
+  for (int f = 12; f < 20; f++) env.send_frame(0, bs_tb_frame::dot_texture(64, 32), 132);
   fork
     watch_halted_axi(env);
   join_none
-  backlog_stall(env, 0, 1, 0, 18_200, 1'b0, 1'b1, released);
+  backlog_stall(env, 0, 1, 0, 11 * frame_cycles + 300, 1'b0, 1'b1, released);
 
-  wait_records_held(env, 0, 64'(6 * 34 * 66), held);
-  if (!held) bs_tb_log::error("no record of stream 0 waited in the writer after the stall");
+  wait_for_room_wait(env, 0, 500, 64'(6 * frame_cycles), waited);
+  if (!waited) bs_tb_log::error("no record of stream 0 waited 500 cycles for room after the stall");
+  waiting = tap_watch.waiting(0) ? tap_watch.unissued(0) : 0;
+  released_before = tap_watch.released[0];
+  written_before = tap_watch.written[0];
   env.regs.set_halt(1'b1);
   halted = env.sys.cycle;
+  tap_watch.clear_waits();
   do begin
     env.regs.read_idle(idle);
     if (idle) idle_cycle = env.sys.cycle;
@@ -295,15 +308,20 @@ static task automatic test_match_stall_backlog_halt(bs_tb_env env);
   end while (!idle);
   halted_idle_cycle = idle_cycle;
   halted_idle = 1'b1;
+  dropped = (tap_watch.released[0] - released_before) - (tap_watch.written[0] - written_before);
   bs_tb_log::info($sformatf(
-                  "BACKLOG HALT at cycle %0d, IDLE read 1 %0d cycles later, %0d bursts outstanding",
+                  "BACKLOG HALT at cycle %0d with %0d records waiting for room, IDLE read 1 %0d cycles later, %0d records dropped, %0d bursts outstanding",
                   halted,
+                  waiting,
                   idle_cycle - halted,
+                  dropped,
                   env.mem.outstanding
                   ));
   if (idle_cycle - halted > bound)
     bs_tb_log::error($sformatf("IDLE read 1 %0d cycles after HALT, bound %0d",
                                idle_cycle - halted, bound));
+  if (dropped == 0) bs_tb_log::error("no record of stream 0 was dropped under HALT");
+
   while (env.sys.cycle < idle_cycle + 2000) begin
     env.regs.read_idle(idle);
     if (!idle) begin
@@ -313,15 +331,29 @@ static task automatic test_match_stall_backlog_halt(bs_tb_env env);
     end
     env.wait_cycles(100);
   end
+
+  // Under HALT a record without room is picked at its stream's turn and dropped. The stream
+  // gets a pick every eight cycles, so the twelve record slots clear in about 100 cycles.
+  if (tap_watch.longest[0] > 64'(pick_bound))
+    bs_tb_log::error($sformatf(
+                     "a record of stream 0 waited %0d cycles for room under HALT from cycle %0d, bound %0d",
+                     tap_watch.longest[0],
+                     tap_watch.longest_from[0],
+                     pick_bound
+                     ));
   halted_idle = 1'b0;
   env.regs.set_halt(1'b0);
 
+  // Every complete record given back without its last beat on W was dropped, and with the
+  // ring drained and the window around it, RING_FULL is the one reason left
   env.finish_checks();
-  check_backlog(env, 0, 4, released, 1'b1);
-  bs_tb_log::info($sformatf("BACKLOG stream 0: %0d records dropped as RING_FULL",
-                            env.last_stats[0].drop[DROP_RING_FULL]));
-  if (held && env.last_stats[0].drop[DROP_RING_FULL] == 0)
-    bs_tb_log::error("records waited for the matcher at HALT, and none was dropped as RING_FULL");
+  check_backlog(env, 0, 4, released, 1'b1, 0);
+  dropped_total = tap_watch.released[0] - tap_watch.written[0];
+  bs_tb_log::info($sformatf("BACKLOG stream 0: %0d records dropped as RING_FULL, %0d given back unwritten",
+                            env.last_stats[0].drop[DROP_RING_FULL], dropped_total));
+  if (int'(env.last_stats[0].drop[DROP_RING_FULL]) != dropped_total)
+    bs_tb_log::error($sformatf("stream 0: %0d records dropped as RING_FULL, %0d given back unwritten",
+                               env.last_stats[0].drop[DROP_RING_FULL], dropped_total));
   env.end_test();
 endtask
 
@@ -342,6 +374,6 @@ static task automatic test_match_stall_backlog_streams(bs_tb_env env);
   end
   backlog_stall(env, 0, 1, 0, 11 * 34 * line_period, 1'b1, 1'b0, released);
   env.finish_checks();
-  for (int k = 0; k < 2; k++) check_backlog(env, k, 4, released, 1'b0);
+  for (int k = 0; k < 2; k++) check_backlog(env, k, 4, released, 1'b0, 100);
   env.end_test();
 endtask

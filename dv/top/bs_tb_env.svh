@@ -48,6 +48,7 @@ class bs_tb_env;
     cameras[3] = new(3, axis3, sys);
     foreach (cameras[k]) cameras[k].idle();
     mem = new(axi_vif, sys);
+    tap_watch = new(mem);
     scoreboard = new(build);
     scoreboard.cameras = cameras;
     mem.scoreboard = scoreboard;
@@ -121,7 +122,7 @@ class bs_tb_env;
   // The probes have all started by the first falling edge
   task check_probes();
     int found = 0;
-    int wanted = 2 * build.num_streams + build.num_engines + 1;
+    int wanted = 2 * build.num_streams + 2 * build.num_engines + 2;
     @(negedge sys.clk);
 `ifdef BS_TB_NETLIST
     bs_tb_log::info("netlist build: no probes, admission is judged against the model only");
@@ -133,7 +134,8 @@ class bs_tb_env;
         found++;
     end
     bs_tb_log::info($sformatf(
-                    "%0d probes on the admission, dispatch and credit interfaces of bs_top", found));
+                    "%0d probes on the admission, dispatch, credit, record and tap interfaces of bs_top",
+                    found));
     if (found != wanted) begin
       foreach (probe_paths[i]) bs_tb_log::info({"probe ", probe_paths[i]});
       bs_tb_log::error($sformatf("%0d probes found, expected %0d", found, wanted));

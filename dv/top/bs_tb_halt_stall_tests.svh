@@ -275,11 +275,14 @@ static function automatic bs_tb_frame lone_blob_frame(int width, int height, int
   return frame;
 endfunction
 
-// A write stall from reset into frame 5 holds the one record each of frames 0 to 2 and nine
-// of frame 3. Frames 0 and 4 share a frame tag, so the frame done of frame 0 also waits for
-// the points of frame 4, which was admitted during the stall. Frame 3 then waits for the
-// region of frame 0 while frame 4 brings more records than its pending queue has places
-// left. Every committed record must still get its entry and the stream must drain.
+// A stall of B from reset into frame 6. The eight outstanding bursts and the records issued
+// behind them hold the one record each of frames 0 to 2 and the first records of frames 3
+// and 4, and the record slots fill with the later ones. Frames 0 and 4 share a frame tag,
+// so the ledger's frame done of frame 0 also waits for the points of frame 4. After the
+// release frame 3 waits for the region of frame 0 while the records of frames 3 and 4 take
+// the stream's 16 pending places, and the writer holds the rest of frame 4 until frame 3 is
+// inserted. Every committed record must still get its entry, the stream must drain, and a
+// record must have waited 500 cycles for room.
 static task automatic test_match_stall_tag(bs_tb_env env);
   bs_tb_stream_cfg cfg;
   int line_period = 99;
@@ -301,19 +304,23 @@ static task automatic test_match_stall_tag(bs_tb_env env);
   env.configure(0, cfg);
 
   // Sparse frames, then dense ones
-  env.mem.stall(64'd100_000_000, 1'b1, 1'b1, 1'b0);
+  env.mem.stall(64'd100_000_000, 1'b0, 1'b0, 1'b1);
   for (int f = 0; f < 3; f++) env.send_frame(0, lone_blob_frame(64, 32, f), line_period);
   for (int f = 3; f < 10; f++) env.send_frame(0, bs_tb_frame::dot_texture(64, 32), line_period);
 
-  // Release six lines into frame 5, once frame 4 has been admitted
-  while (env.cameras[0].frames_started < 6) env.wait_cycles(10);
+  // Release six lines into frame 6, once the points of frame 4 have reached the engines
+  while (env.cameras[0].frames_started < 7) env.wait_cycles(10);
   env.wait_cycles(6 * line_period);
   env.mem.stall(64'd0, 1'b0, 1'b0, 1'b0);
-  bs_tb_log::info($sformatf("STALL of awready and wready released at cycle %0d", env.sys.cycle));
+  bs_tb_log::info($sformatf("STALL of bvalid released at cycle %0d", env.sys.cycle));
 
   env.finish_checks();
   records_per_frame(env, 0, per_frame);
   foreach (per_frame[f])
     bs_tb_log::info($sformatf("frame %0d: %0d records committed", f, per_frame[f]));
+  bs_tb_log::info($sformatf("stream 0: %s", tap_watch.sprint(0)));
+  if (tap_watch.longest[0] < 500)
+    bs_tb_log::error($sformatf("the longest wait for room was %0d cycles, 500 needed",
+                               tap_watch.longest[0]));
   env.end_test();
 endtask

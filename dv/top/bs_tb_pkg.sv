@@ -12,6 +12,10 @@ package bs_tb_pkg;
   bs_tb_adm_monitor admission;
   string probe_paths[$];
 
+  // Records waiting for the matcher's pending places, fed by bs_tb_tap_probe
+  typedef class bs_tb_tap_watch;
+  bs_tb_tap_watch tap_watch;
+
   // Index of an interface instance of bs_top from its path, or -1 for another instance
   function automatic int probe_index(string path, string name);
     string prefix = {"tb_top.u_dut.", name, "["};
@@ -34,6 +38,7 @@ package bs_tb_pkg;
   `include "bs_tb_frame.svh"
   `include "bs_tb_camera.svh"
   `include "bs_tb_axi_mem.svh"
+  `include "bs_tb_tap.svh"
   typedef class bs_tb_match_scoreboard;
   `include "bs_tb_scoreboard.svh"
   `include "bs_tb_apb.svh"

@@ -107,8 +107,11 @@ module bs_tb_credit_probe (
   always @(posedge tb_top.clk) begin
     if (top_level && bs_tb_pkg::admission != null && tb_top.sys_if.rst_n === 1'b1) begin
       for (int e = 0; e < bs_pkg::MAX_ENGINES; e++) begin
-        if (release_valid[e] === 1'b1)
+        if (release_valid[e] === 1'b1) begin
           bs_tb_pkg::admission.on_release(e, tb_top.sys_if.cycle, int'(release_slot[e]));
+          if (bs_tb_pkg::tap_watch != null)
+            bs_tb_pkg::tap_watch.on_release(e, int'(release_slot[e]));
+        end
       end
     end
   end

@@ -12,5 +12,6 @@ dv/top/bs_tb_pkg.sv
 dv/top/bs_tb_hold_probe.sv
 dv/top/bs_tb_probes.sv
 dv/top/bs_tb_store_probe.sv
+dv/top/bs_tb_tap_probe.sv
 dv/top/tb_top.sv
 dv/top/bs_tb_dpi.cpp
