@@ -151,7 +151,8 @@ record's first beat always finds one. A frame that waits for its region therefor
 the stream's later records in the writer, and no committed keypoint is lost however long
 the wait. A committed record whose frame is older than the stream's newest stored frame
 and holds no region is not stored and counts as not stored. That is the one case in which
-storage depends on timing, and it lies outside the load contract.
+storage depends on timing. It can happen within the load contract, when the first record
+of frame n commits after a record of frame n + 1 (Known issues).
 
 The newest stored frame is remembered only while it holds its region, so the frames
 compared are never far apart and the comparison modulo 65536 is exact. For example, a
