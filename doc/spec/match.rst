@@ -17,8 +17,8 @@ Matching rules
 --------------
 
 These rules decide the content of every entry. They depend on the order of the records
-in the ring and on the frames' settings alone, except where a rule below says that a
-case outside the load contract is decided by timing.
+in the ring and on the frames' settings alone, except in the one case that Query order
+gives as decided by timing.
 
 Keypoints
 ^^^^^^^^^
