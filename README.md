@@ -153,10 +153,10 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Matching recall against the float model at equal precision | within 0.03 | 0.000 to 0.014 on 549 to 799 correspondences per set | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
 | Points within 0.1 pixel and components within 2 LSB, block | 0.99 | 1.000 and 0.999 | `make test`, `top_accuracy` | `a6a5848` |
 | Records bit-exact against the transaction-level model | all | all compared | `make test`, top-level tests with `+tlm` | `37cf4cd` |
-| Match entries bit-exact against the matcher model | all | all compared, in 21 top-level tests with matching on | `make test`, `top_match_*` | `37cf4cd` |
+| Match entries bit-exact against the matcher model | all | all compared, in the 37 `top_match_*` tests. Every entry equals the model in all of them, and `top_match_stall_backlog_streams` fails on the `NO_PREV` rule of the interface (Known issues) | `make test`, `top_match_*` | `6524650` |
 | Compare engine cycles per query, one bucket of 200 keypoints, `VISIT_MAX` 128 | at most visits + 16 (144) | 142 at most, 139.9 on average over 16 queries | `make test`, `match_engine_one_bucket` | `b09c087` |
 | The same at the top level, 240 keypoints in one bucket | at most visits + 16 | 134 per query over 15 back-to-back queries | `make test`, `top_match_capped` | `37cf4cd` |
-| Record targets with matching on every stream, `VISIT_MAX` 128 | 640, 214, 0.90 | 580.6, 193.4, 0.998 and 0.985 | `make test`, `top_perf_engine_match`, `top_perf_pool_match`, `top_share_high_match`, `top_share_low_match` | `37cf4cd` |
+| Record targets with matching on every stream, `VISIT_MAX` 128 | 640, 214, 0.90 | 580.6, 193.4, 0.998 and 0.985 | `make test`, `top_perf_engine_match`, `top_perf_pool_match`, `top_share_high_match`, `top_share_low_match` | `6524650` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, model | 0.99 | 1.000 on 426 to 994 queries per set | `make test`, `tlm_match_*` | `2be1dce` |
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, block | 0.99 | 1.000 on 1,949 and 1,828 queries | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
@@ -164,10 +164,10 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 99.96 % of lines and 99.8 % of branches over 266 tests, every unit at least 99.4 % of lines and 98.5 % of branches, every file of the matcher, the writer and the registers fully covered, every cover point reached | `make coverage` | `6770106` |
 | Faults of the mutation table caught | 30, at most 2 waived | 68 rows: 65 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `9648cc6` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
-| Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: `bs_iig` at `2ba9c5a`, `bs_wr`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again. The matcher's glue and entry RAM runs have never finished, and its head and order RAM runs predate its RAM change (Known issues) | `make pnr` | per run, Implementation, Layout runs |
-| Matcher netlist against the RTL, reset from X | every cycle equal, control outputs known | passes on the synthesis of the layout build at `53fc8fd` (76,389 cells, 143 macros), and on `bs_match_dist` at `474dfab` | `make gate`, `tb_match_gate`, `tb_match_dist_gate` | `53fc8fd` |
-| Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 and `top_match_streams` seed 65 pass on 898,935 cells with 755 macros, every record and entry equal to the models. The netlist predates the RTL changes made since then (Known issues) | `make gate-top GATE_TOP_MEM_KB=12000000`, Verilator step | `525495e` |
-| Synthesized layout build, reset from X with every control output known | every control output known | passes on the same netlist | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `525495e` |
+| Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: every run of `bs_match` (glue and head RAM at `fc6dff8`, entry, order and pending RAMs at `23944ec`, distance pipeline at `fe57cf5`, the glue and RAM runs with the cut budgets of Implementation, Constraints) and `bs_wr` at `fc6dff8`, `bs_iig` at `2ba9c5a`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again (Known issues) | `make pnr` | per run, Implementation, Layout runs |
+| Matcher and writer netlists against the RTL, reset from X | every cycle equal, control outputs known | `bs_match` passes on its synthesis of the layout build (77,424 cells, 143 macros), `bs_match_dist` and `bs_wr` on their finished layouts | `make gate`, `tb_match_gate`, `tb_match_dist_gate`, `tb_wr_gate` | `fc6dff8`, `fe57cf5` for `bs_match_dist` |
+| Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 and `top_match_streams` seed 65 pass on 900,012 cells with 755 macros, every record and entry equal to the models | `make gate-top GATE_TOP_MEM_KB=12000000`, Verilator step | `fc6dff8` |
+| Synthesized layout build, reset from X with every control output known | every control output known | passes on the same netlist | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `fc6dff8` |
 
 The match accuracy figures of the block are taken from its own records and entries,
 read back from memory after four-stream runs of generated homography sequences.
