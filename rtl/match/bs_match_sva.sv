@@ -54,6 +54,10 @@ module bs_match_sva
     input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                     next_done,
     input logic    [NUM_STREAMS-1:0][              3:0][DONE_PENDING_W-1:0] pending_done,
     input logic    [NUM_STREAMS-1:0]                                        done_take,
+    input logic    [NUM_STREAMS-1:0]                                        done_evt,
+    input logic    [NUM_STREAMS-1:0][       FTAG_W-1:0]                     done_tag,
+    input logic    [NUM_STREAMS-1:0]                                        commit_valid,
+    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                     commit_frame,
     input logic    [NUM_STREAMS-1:0][   PEND_DEPTH-1:0]                     queued,
     input logic    [NUM_STREAMS-1:0][   PEND_DEPTH-1:0][   FRAME_NUM_W-1:0] queued_frame,
     input logic    [            1:0]                                        flight_valid,
@@ -409,6 +413,56 @@ module bs_match_sva
       assert property (@(posedge clk) disable iff (!rst_n)
           pending_done[k][t] != {1'b1, {(DONE_PENDING_W - 1) {1'b0}}}
           && pending_done[k][t] != {1'b0, {(DONE_PENDING_W - 1) {1'b1}}});
+    end
+  end
+
+  // Frame dones taken ahead of the ledger. They rely on the load contract: no record of a
+  // stream commits after a record of a frame two or more later, so a commit never carries a
+  // frame whose done has been taken.
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_done_ahead
+    logic taken_before;
+    logic taken_now;
+    assign taken_before = frame_older(commit_frame[k], next_done[k]);
+    assign taken_now = done_take[k] && (commit_frame[k] == next_done[k]);
+
+    a_commit_after_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid[k] |-> !taken_before && !taken_now);
+  end
+
+  // The ledger reports every frame once and the frames of one tag in order, so we know the
+  // frame of each ledger done. The count of a tag must equal its ledger dones not yet taken
+  // less its dones taken ahead of the ledger, so that each done taken ahead is later matched
+  // by the ledger done of its own frame and by no other.
+  logic [NUM_STREAMS-1:0][3:0][FRAME_NUM_W-1:0] ledger_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        for (int t = 0; t < 4; t++) ledger_next[k][t] <= FRAME_NUM_W'(t);
+      end
+    end else begin
+      for (int k = 0; k < NUM_STREAMS; k++) begin
+        if (done_evt[k]) begin
+          ledger_next[k][done_tag[k]] <= ledger_next[k][done_tag[k]] + FRAME_NUM_W'(4);
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_ledger
+    for (genvar t = 0; t < 4; t++) begin : g_tag
+      logic [               1:0] to_tag;
+      logic [   FRAME_NUM_W-1:0] first_open;
+      logic [   FRAME_NUM_W-1:0] lead;
+      logic [DONE_PENDING_W-1:0] count;
+      assign to_tag = 2'(t) - next_done[k][1:0];
+      assign first_open = next_done[k] + FRAME_NUM_W'(to_tag);
+      assign lead = ledger_next[k][t] - first_open;
+      assign count = DONE_PENDING_W'($signed(lead) >>> 2);
+
+      a_pending_done_count :
+      assert property (@(posedge clk) disable iff (!rst_n) pending_done[k][t] == count);
     end
   end
 
