@@ -368,6 +368,35 @@
     end
   endfunction
 
+  // The ledger counts a stream's points by a 2-bit frame tag, so once records of frame f + 4
+  // are out its done of frame f waits for them too, and after a longer stall for those of
+  // f + 8 as well. Every done of the plan from event first on moves behind the last record
+  // of the frames up to lag later.
+  function automatic void alias_dones(input int k, input int first, input int lag);
+    match_event records[$];
+    match_event done_list[$];
+    int last_record[$];
+    int d = 0;
+    while (plan[k].size() > first) begin
+      match_event e = plan[k].pop_back();
+      if (e.kind == EVENT_DONE) done_list.push_front(e);
+      else records.push_front(e);
+    end
+
+    // Last record of frame f + lag or earlier, for each done
+    foreach (done_list[j]) begin
+      int last = -1;
+      foreach (records[i]) if (records[i].frame <= done_list[j].frame + lag) last = i;
+      last_record.push_back(last);
+    end
+
+    while (d < done_list.size() && last_record[d] < 0) plan[k].push_back(done_list[d++]);
+    foreach (records[i]) begin
+      plan[k].push_back(records[i]);
+      while (d < done_list.size() && last_record[d] == i) plan[k].push_back(done_list[d++]);
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Drivers
 
@@ -402,6 +431,7 @@
   match_record stored_q[NUM_STREAMS][$];
   match_record not_stored_q[NUM_STREAMS][$];
   int dones_issued[NUM_STREAMS];
+  int dones_ahead;
   int taken_ends[NUM_STREAMS];
   int open_queries[NUM_STREAMS];
   done_info dones[NUM_STREAMS][$];
@@ -547,6 +577,14 @@
     if (r.discard) begin
       tap.discard[k] <= 1'b1;
     end else begin
+      // Every record of frame f comes before the first record of frame f + 2, so the
+      // matcher may take the done of frame f at a commit of frame f + 2 or later
+      if (r.taken) begin
+        while (r.frame >= dones_issued[k] + 2) begin
+          take_done(k, dones_issued[k]);
+          dones_ahead++;
+        end
+      end
       tap.commit[k] <= 1'b1;
       tap.commit_idx[k] <= RING_IDX_W'(r.ring_idx);
       r.take = model[k].commit(r.model_rec);
@@ -564,19 +602,25 @@
     end
   endtask
 
-  task automatic issue_done(input int k, match_event e);
+  // Frame done as the matcher may take it, from the ledger or from a commit two frames on
+  task automatic take_done(input int k, input longint frame);
     done_info d = new();
-    d.frame = e.frame;
+    d.frame = frame;
     d.arrival = cycle;
     d.prefix = taken_ends[k];
     d.required = bank_set[k][cur_epoch[k]%2].enable;
     dones[k].push_back(d);
     dones_issued[k]++;
+    model[k].frame_done(int'(frame % 65536));
+    model_check(k);
+  endtask
+
+  // Frame done of the ledger. Frames are numbered from 0 after reset and each has one.
+  task automatic issue_done(input int k, match_event e);
+    if (e.frame >= dones_issued[k]) take_done(k, e.frame);
     if (e.gap < 0) barrier_cycle = cycle;
     tap.done[k] <= 1'b1;
     tap.done_tag[k] <= FTAG_W'(e.frame % 4);
-    model[k].frame_done(int'(e.frame % 65536));
-    model_check(k);
     last_end[k] = cycle;
     progress = cycle;
   endtask

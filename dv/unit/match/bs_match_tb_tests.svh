@@ -670,3 +670,52 @@
                      2 * points * active.size()));
     end
   endtask
+
+  // Every frame done comes after the records of the frame four later, as the ledger gives it
+  // after a long write stall. Frame f + 2 waits for the region that the done marker of frame
+  // f releases, its records and those of frame f + 3 fill the pending queue, and the writer
+  // holds the records of frame f + 4 back for room. The matcher must take the done of frame
+  // f at the first commit of frame f + 2, or the stream never moves again. With +lag=8 the
+  // done of frame f also waits for frame f + 8, so the dones of frames f and f + 4 are both
+  // taken ahead of the ledger's.
+  task automatic test_done_alias();
+    int streams = 2;
+    int frames = 14;
+    int lag = 4;
+    int region_waits = 0;
+    void'($value$plusargs("streams=%d", streams));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("lag=%d", lag));
+    recs_min = 4;
+    recs_max = 12;
+    read_knobs();
+    choose_streams(streams);
+    frames_ahead = 16;
+    start_pct = 100;
+    wait_reset_done();
+    repeat (MATCH_REGIONS * (CLEAR_CYCLES + 1) + 100) @(negedge clk);
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, random_set(1'b1));
+      load_banks(k);
+      random_frames(k, frames);
+      alias_dones(k, 0, lag);
+    end
+    fork
+      forever begin
+        @(negedge clk);
+        foreach (active[i]) begin
+          int k = active[i];
+          if (dut.u_insert.judged[k] && dut.u_insert.action[k] == bs_match_pkg::INS_WAIT) begin
+            region_waits++;
+          end
+        end
+      end
+    join_none
+    run_all();
+    $display("cycles with a committed keypoint waiting for its region %0d", region_waits);
+    $display("frame dones due ahead of the ledger %0d", dones_ahead);
+    if (region_waits == 0) fail("no frame waited for its region");
+    if (room_waits == 0) fail("the pending queue never held a record back");
+    if (dones_ahead == 0) fail("no frame done was due ahead of the ledger");
+  endtask

@@ -212,6 +212,7 @@ module tb_match
       "halt_start": test_halt_start();
       "backlog": test_backlog();
       "arms": test_arms();
+      "done_alias": test_done_alias();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
