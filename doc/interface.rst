@@ -735,7 +735,10 @@ move the match ring or change its size, as for the record ring, and ``MATCH_CONS
 carry the match ring epoch.
 
 ``MATCH_DONE`` is set when the newest frame done that the matcher has taken for the
-stream has every entry of a record committed before it written or dropped. This holds for
+stream has every entry of a record committed before it written or dropped. The matcher
+takes the done of frame n from the ledger's ``FRAME_DONE``, or earlier, once a record of
+frame n + 2 or later has committed, because every record of frame n has committed by
+then. This holds for
 a frame without records too, and for every frame of a stream whose matching is off,
 which has no entries, so that there ``MATCH_DONE`` follows ``FRAME_DONE``. A handler that reads ``MATCH_PROD`` after ``MATCH_DONE``
 finds every entry of the frames done so far.

@@ -484,6 +484,9 @@ The bound checker states these properties, and a model of the unit must satisfy 
   count of not stored, or a discard.
 - The first beat of a record of a matching epoch always finds a free place in its
   stream's pending queue, and its epoch is the stream's ``out_epoch``.
+- No commit carries a frame whose done has been taken, and the count of a tag equals
+  the ledger's dones received and not yet taken less the dones taken ahead of the
+  ledger.
 - Entries of a stream leave in the order of their record ring indices.
 - A walk reads only the region of the query's previous frame, of the current output
   settings, and only slots below that region's stored count.
