@@ -263,10 +263,11 @@ Matching:
   f - 4, because its frames are far shorter than the ingress contract allows. In
   ``match_wrap`` the dones of empty frames come every 4 to 12 cycles, and with seed 1000
   the records of frame 3 waited about 4,000 cycles for their region's clear after reset.
-  No unit test therefore gives the matcher a done of frame f + 4 while the done of frame
-  f waits, which the ledger can do after a long write stall (Scheduler, Ledger). The
-  count of waiting dones is wide enough for every frame number (Matcher, Insert
-  pipeline), and ``a_pending_done_range`` checks it.
+  Only ``match_done_alias`` and ``match_done_alias_lag8`` give the matcher the done of
+  frame f after the records of frame f + 4 or f + 8, as the ledger can after a long write
+  stall (Scheduler, Ledger). The count of waiting dones is wide enough for every frame
+  number (Matcher, Insert pipeline), and ``a_pending_done_range`` and
+  ``a_pending_done_count`` check it.
 
 Layout:
 

@@ -508,7 +508,9 @@ done of frame f - 2 (further ahead in the stall tests, ``frames_ahead``), at mos
 written and ``out_epoch`` moved only after the stream's older records have ended and
 ``match_busy`` is low. The done of frame f waits until the unit has taken the done of
 frame f - 4, because frames without records can end every few cycles in the plan, far
-faster than the ingress contract allows.
+faster than the ingress contract allows. The model takes the done of frame f at the
+ledger's done or at the first commit of a taken record of frame f + 2 or later, as the
+unit does.
 
 Besides the entries it checks:
 
@@ -582,6 +584,11 @@ the last entry exceeds the sum of visits + 16 over the entries after the first.
      - Records of several frames committed back to back after a stall, so that frames wait
        for their regions, the pending places of the stream run out and records wait for
        room. No record within ``MATCH_PTS`` may go unstored
+   * - ``match_done_alias``, ``match_done_alias_lag8``
+     - The done of frame f held until the last record of frame f + 4 (f + 8 in the second),
+       as the ledger gives it when frames share a tag, with frames waiting for their
+       regions and records waiting for room. The dones must be taken from the commits of
+       later frames, or the run stops
    * - ``match_arms``
      - Four or eight output epoch moves with no records between two frames whose 2-bit
        epochs are equal. The later frame must have ``NO_PREV``
