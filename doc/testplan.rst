@@ -968,6 +968,39 @@ have a true match within the radius.
        within ``VISIT_MAX`` + 16 cycles per query still waiting, one region clear
        (2\ :sup:`BX_W + BY_W` + 1 cycles, 2,049 at full size) per frame of those queries,
        and the write of the last entry. Entries bit-exact.
+   * - One matching stream of upright 64 x 32 frames at a line period of 66, R 32,
+       buckets of 32 pixels, ``VISIT_MAX`` 32, rings of 512. Sparse frames are held in the
+       writer by an AW and W stall (or a B stall, or both, in the random runs), and
+       denser frames follow, so that after the release several frames wait for their
+       regions one clear at a time and the stream's pending places run out. The
+       ``_streams`` run does this on two streams at once, ``top_match_stall_tag`` with a
+       B stall that puts the points of frame n + 4 behind the ledger's done of frame n.
+     - ``top_match_stall_backlog``, ``top_match_stall_backlog_random_1`` to ``_3``,
+       ``top_match_stall_backlog_streams``, ``top_match_stall_tag``
+     - A record waits for room in the writer (for at least 500 cycles in
+       ``top_match_stall_backlog``, 100 in the others, watched on the tap), every entry
+       is bit-exact, ``STAT_MATCH_NOT_STORED`` equals the model's count (0 in the directed
+       runs) and no entry has ``NO_PREV`` unless its previous frame had no record. The run
+       drains within its cycle watchdog
+   * - The same backlog with one record in each of frames 0 to 11 held by the stall, then
+       a dot texture. ``CTRL.HALT`` is set once a record has waited 500 cycles for room,
+       and cleared 2,000 cycles after ``IDLE``
+     - ``top_match_stall_backlog_halt``
+     - Under ``HALT`` no record waits for room more than 200 cycles, at least one is
+       dropped and ``STAT_DROP_RING_FULL`` counts the drops, ``IDLE`` reads 1 within
+       6,000 cycles and stays 1, and nothing starts on AW or W. After ``HALT`` the
+       entries are bit-exact and no record is counted as not stored
+   * - One matching stream of upright 64 x 48 frames, R 32. Arm, frames 0 and 1, three
+       arms with ``ENABLE`` = 0 each taken by a discarded frame, then the first settings
+       again on frame 2, and frame 3. The ``_ring`` run moves both rings at the fourth
+       arm, ``top_match_eight_arms`` takes seven stopped arms and then mixes in arms
+       taken by enabled frames without points
+     - ``top_match_four_arms``, ``top_match_four_arms_ring``,
+       ``top_match_four_arms_layout``, ``top_match_eight_arms``
+     - Every entry of the first frame after the arms has ``NO_PREV`` and no candidate,
+       the next frame is matched against it, ``EPOCH`` shows every change, ``THRESHOLD``
+       is ``TH_INIT`` of the new set in its first frame, and the ring epochs step only
+       when their ring moves
    * - A window that ends after five entries of stream 0's match ring, an error response
        to the seventh entry of stream 1, then a re-arm of stream 1
      - ``top_match_window_bus``
