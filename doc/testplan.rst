@@ -1792,6 +1792,18 @@ new rings must get ring epochs that differ from the old ones, and a ``RING_CONS`
 indices at 0. The writer's reference advances the ring epochs by one at every move in
 all ``wr_*`` tests.
 
+``tb_wr`` models the matcher's 16 pending places per stream: an issue pulse reserves a
+place, which ``tap.room`` counts from the third cycle after it, the record's first beat
+takes it, and a pop a random time after the record's commit or discard frees it. The
+testbench fails on a record issued with every place in use, a first beat without an issue
+pulse, or a pulse whose beats never come. ``wr_match_room`` adds spans of 1,000 to 5,000
+cycles without pops, and ``wr_match_room_halt`` fills stream 0's places for good, so that
+its six later records must wait 2,000 cycles while stream 1 writes, then be dropped as
+``RING_FULL`` under ``HALT`` with the writer idle within 300 cycles. The formal harness of
+the writer drives ``tap.room`` freely and proves that a record is picked without a place
+only under a halt and that a stream's next pick comes at least three cycles after its
+issue pulse.
+
 The bus halt step of ``tb_regs`` (in every ``regs_*`` test) drops an entry for a bus
 error on stream 1 and expects ``RING_STATUS`` bit 25 at once, still 20 cycles later, and
 clear after the next output epoch change. A record ending as ``BUS_ERROR`` must set it in
