@@ -94,11 +94,14 @@ Missed targets and missing features
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
        layout runs and simulations that shared those cores (Top-level test plan,
-       Continuous integration). At ``5540b3d`` a full run on six cores beside two layout
-       runs took 28.0 minutes. Its compiles and tests took 7,558 processor seconds
-       (8,301 at ``d713628``), the mutants 988 and the proofs 213, about 73 minutes of
-       work for two cores, so a full two-core run is estimated at 75 to 80 minutes, under
-       the 90 minutes that CI allows but not the aim.
+       Continuous integration). At ``b236b6e`` a full run on eight cores with an empty
+       ``HOME`` took 31.0 minutes. Its compiles took 5,317 processor seconds and its
+       tests 6,128, the mutants 1,919 and the proofs 325, with the six targets running at
+       once on those eight cores. The matcher's two unit testbench builds with coverage
+       took 974 and 923 processor seconds each there. That is about 114 minutes of work
+       for two cores, over the 90 minutes that CI allows, so a two-core machine would not
+       finish it in time. It has not been run on two cores, and how much of that work is
+       contention between the targets has not been measured.
    * - Gate level, ``make gate``
      - Every run passed at its own commit, all of them on a finished layout except the
        whole units ``bs_sched``, ``bs_nms`` and ``bs_match``, which pass on a synthesis
