@@ -94,13 +94,13 @@ Missed targets and missing features
      - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
        ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
        layout runs and simulations that shared those cores (Top-level test plan,
-       Continuous integration). At ``b236b6e`` a full run on eight cores with an empty
-       ``HOME`` took 31.0 minutes. Its compiles took 5,317 processor seconds and its
-       tests 6,128, the mutants 1,919 and the proofs 325, with the six targets running at
-       once on those eight cores. The matcher's two unit testbench builds with coverage
-       took 974 and 923 processor seconds each there. That is about 114 minutes of work
-       for two cores, over the 90 minutes that CI allows, so a two-core machine would not
-       finish it in time. It has not been run on two cores, and how much of that work is
+       Continuous integration). At ``40e68f5`` a full run on a clean clone, eight cores
+       and an empty ``HOME`` took 28.6 minutes. Its compiles took 4,447 processor seconds
+       and its tests 5,845, the mutants 1,994 and the proofs 267, with the six targets
+       running at once on those eight cores. At ``b236b6e`` the matcher's two unit
+       testbench builds with coverage took 974 and 923 processor seconds each. That is
+       about 105 minutes of work for two cores, over the 90 minutes that CI allows, so a
+       two-core machine would not finish it in time. It has not been run on two cores, and how much of that work is
        contention between the targets has not been measured.
    * - Gate level, ``make gate``
      - Every run passed at its own commit, all of them on a finished layout except the
