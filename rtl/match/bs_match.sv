@@ -55,10 +55,8 @@ module bs_match
 
   // Regions and frame dones
   region_t    [ NUM_STREAMS-1:0][MATCH_REGIONS-1:0]                  regions;
-  logic       [ NUM_STREAMS-1:0][    MREGION_W-1:0]                  next_region;
-  logic       [ NUM_STREAMS-1:0]                                     newest_valid;
-  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  newest_frame;
   logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  next_done;
+  logic       [ NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                  next_marker;
   logic       [ NUM_STREAMS-1:0]                                     clr_en;
   logic       [ NUM_STREAMS-1:0][    HR_ADDR_W-1:0]                  clr_addr;
   logic                                                              marker_valid;
@@ -178,10 +176,8 @@ module bs_match
       .marker_frame  (marker_frame),
       .marker_ack    (marker_ack),
       .regions       (regions),
-      .next_region   (next_region),
-      .newest_valid  (newest_valid),
-      .newest_frame  (newest_frame),
       .next_done     (next_done),
+      .next_marker   (next_marker),
       .clr_en        (clr_en),
       .clr_addr      (clr_addr)
   );
@@ -204,9 +200,7 @@ module bs_match
       .pend_rd_word  (pend_rd_word),
       .pend_rd_data  (pend_rd_data),
       .regions       (regions),
-      .next_region   (next_region),
-      .newest_valid  (newest_valid),
-      .newest_frame  (newest_frame),
+      .next_marker   (next_marker),
       .rsv_valid     (rsv_valid),
       .rsv_stream    (rsv_stream),
       .rsv_region    (rsv_region),

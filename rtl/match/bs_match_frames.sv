@@ -1,6 +1,6 @@
-// Frame regions of every stream and the frame dones. A frame takes the next region of its
-// stream in turn at its first stored record, and the region goes back to be cleared when
-// the done marker of the frame after it leaves the query order. After a change of the
+// Frame regions of every stream and the frame dones. A frame takes a free region of its
+// stream at its first stored record, and the region goes back to be cleared when the done
+// marker of the frame after it leaves the query order. After a change of the
 // stream's output epoch none of its regions is current. A frame done is taken in
 // frame order, once no committed record of that frame number is still before or in the
 // insert stage, and becomes a done marker for the query order. The done comes from the
@@ -55,10 +55,8 @@ module bs_match_frames
 
     // State
     output region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
-    output logic    [NUM_STREAMS-1:0][    MREGION_W-1:0] next_region,
-    output logic    [NUM_STREAMS-1:0]                    newest_valid,
-    output logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] newest_frame,
     output logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_done,
+    output logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_marker,
 
     // Head clearing
     output logic [NUM_STREAMS-1:0]                clr_en,
@@ -83,10 +81,6 @@ module bs_match_frames
   logic [NUM_STREAMS-1:0]                               clr_active;
   logic [NUM_STREAMS-1:0][MREGION_W-1:0]                clr_region;
   logic [NUM_STREAMS-1:0][ BUCKET_W-1:0]                clr_bucket;
-
-  function automatic logic [MREGION_W-1:0] region_after(input logic [MREGION_W-1:0] region);
-    return (32'(region) == MATCH_REGIONS - 1) ? '0 : region + 1'b1;
-  endfunction
 
   // Committed records of the frame next to be done that have not passed the insert stage.
   // We compare whole frame numbers, because after a long write stall the records of frame
@@ -115,7 +109,9 @@ module bs_match_frames
   end
 
   // Every record of frame n comes before the first record of frame n + 2 (Load contract),
-  // so a commit of frame n + 2 or later shows that frame n is complete. We take its done
+  // so a commit of frame n + 2 or later shows that frame n is complete. We keep the newest
+  // frame committed, not the latest, because the first record of frame n + 1 can commit
+  // after a record of frame n + 2. We take its done
   // then without waiting for the ledger, whose count of frame n also holds the points of
   // frame n + 4. After a long write stall those can be records that the writer holds back
   // until this frame's region is released, and waiting for them would never end.
@@ -126,7 +122,8 @@ module bs_match_frames
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         logic [FRAME_NUM_W-1:0] gap;
-        if (commit_valid[k]) begin
+        if (commit_valid[k] && (!commit_seen[k] || frame_older(commit_last[k], commit_frame[k])))
+        begin
           commit_seen[k] <= 1'b1;
           commit_last[k] <= commit_frame[k];
         end else if (take[k] && (next_done[k] == commit_last[k])) begin
@@ -208,6 +205,15 @@ module bs_match_frames
     end
   end
 
+  // Frame of the next marker to enter each stream's query order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_marker <= '0;
+    end else if (marker_ack) begin
+      next_marker[marker_stream] <= marker_frame + 1'b1;
+    end
+  end
+
   // Output epoch changes. The ledger moves the epoch one step per arm and only while the
   // matcher holds no record of the stream, so every arm shows here as a change.
   always_ff @(posedge clk) begin
@@ -235,8 +241,6 @@ module bs_match_frames
           regions[k][r].count   <= '0;
         end
       end
-      next_region  <= '0;
-      newest_valid <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         for (int r = 0; r < MATCH_REGIONS; r++) begin
@@ -280,19 +284,6 @@ module bs_match_frames
               && !ins_head_write[k]) begin
             regions[k][r].state <= REGION_FREE;
           end
-        end
-
-        // The newest frame is forgotten with its region. Frame numbers wrap, so a newest
-        // frame kept for more than 32,768 frames would make newer frames look older.
-        if (newest_valid[k] && release_valid && (32'(release_stream) == k) && frame_older(
-                newest_frame[k], release_frame
-            )) begin
-          newest_valid[k] <= 1'b0;
-        end
-        if (rsv_valid && rsv_take && (32'(rsv_stream) == k)) begin
-          next_region[k]  <= region_after(rsv_region);
-          newest_valid[k] <= 1'b1;
-          newest_frame[k] <= rsv_frame;
         end
       end
     end

@@ -32,9 +32,7 @@ module bs_match_insert
 
     // Regions
     input  region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
-    input  logic    [NUM_STREAMS-1:0][    MREGION_W-1:0] next_region,
-    input  logic    [NUM_STREAMS-1:0]                    newest_valid,
-    input  logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] newest_frame,
+    input  logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0] next_marker,
     output logic                                         rsv_valid,
     output logic    [   STREAM_W-1:0]                    rsv_stream,
     output logic    [  MREGION_W-1:0]                    rsv_region,
@@ -132,35 +130,48 @@ module bs_match_insert
   head_row_t                                     old_head;
   logic                                          write_now;
 
-  // Judge every head against its stream's regions
+  // Judge every head against its stream's regions. A frame that holds no region takes a
+  // free one, any, once the done marker of the frame two before it is in the query order.
+  // The first record of frame n can commit after a record of frame n + 1, so regions are
+  // not taken in frame order. Waiting for that marker keeps every query of frame n + 1
+  // behind it, so the release that frees a region for frame n never waits for a query that
+  // waits for frame n.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       judged <= '0;
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        logic                 hit;
-        logic [MREGION_W-1:0] hit_region;
+        logic                   hit;
+        logic [  MREGION_W-1:0] hit_region;
+        logic                   free;
+        logic [  MREGION_W-1:0] free_region;
+        logic [FRAME_NUM_W-1:0] two_before;
         hit = 1'b0;
         hit_region = '0;
-        for (int r = 0; r < MATCH_REGIONS; r++) begin
+        free = 1'b0;
+        free_region = '0;
+        for (int r = MATCH_REGIONS - 1; r >= 0; r--) begin
           if ((regions[k][r].state == REGION_HELD)
               && (regions[k][r].frame_num == head[k].frame_num)) begin
             hit = 1'b1;
             hit_region = MREGION_W'(r);
           end
+          if (regions[k][r].state == REGION_FREE) begin
+            free = 1'b1;
+            free_region = MREGION_W'(r);
+          end
         end
+        two_before = head[k].frame_num - FRAME_NUM_W'(2);
         judged[k] <= head[k].valid && !pop[k];
-        target_region[k] <= hit ? hit_region : next_region[k];
+        target_region[k] <= hit ? hit_region : free_region;
         target_slot[k] <= hit ? MSLOT_W'(regions[k][hit_region].count) : '0;
         target_addr[k] <= hit ? ER_ADDR_W'(32'(hit_region) * MATCH_PTS
-            + 32'(regions[k][hit_region].count)) : ER_ADDR_W'(32'(next_region[k]) * MATCH_PTS);
+            + 32'(regions[k][hit_region].count)) : ER_ADDR_W'(32'(free_region) * MATCH_PTS);
         if (head[k].discarded) begin
           action[k] <= INS_SKIP;
         end else if (hit) begin
           action[k] <= (32'(regions[k][hit_region].count) < MATCH_PTS) ? INS_STORE : INS_NOT_STORED;
-        end else if (newest_valid[k] && !frame_older(newest_frame[k], head[k].frame_num)) begin
-          action[k] <= INS_NOT_STORED;
-        end else if (regions[k][next_region[k]].state == REGION_FREE) begin
+        end else if (free && frame_older(two_before, next_marker[k])) begin
           action[k] <= INS_TAKE;
         end else begin
           action[k] <= INS_WAIT;

@@ -65,6 +65,20 @@ module bs_match_sva
     input logic    [            1:0][  FRAME_NUM_W-1:0]                     flight_frame,
     input logic                                                             marker_valid,
     input logic                                                             marker_ack,
+    input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                     next_marker,
+
+    // Region takes, records not stored and query pushes of the insert stage
+    input logic                   rsv_valid,
+    input logic [   STREAM_W-1:0] rsv_stream,
+    input logic [  MREGION_W-1:0] rsv_region,
+    input logic                   rsv_take,
+    input logic [FRAME_NUM_W-1:0] rsv_frame,
+    input logic                   ns_valid,
+    input logic [   STREAM_W-1:0] ns_stream,
+    input logic [FRAME_NUM_W-1:0] ns_frame,
+    input logic                   push_valid,
+    input logic [   STREAM_W-1:0] push_stream,
+    input logic [  MREGION_W-1:0] push_region,
 
     // Order
     input logic [NUM_STREAMS-1:0][QCOUNT_W-1:0] order_count,
@@ -465,6 +479,52 @@ module bs_match_sva
       assert property (@(posedge clk) disable iff (!rst_n) pending_done[k][t] == count);
     end
   end
+
+  // Storage. A frame holds at most one region, and a committed record is not stored only
+  // when its frame's region is full, whatever the commit order of two frames.
+  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_storage
+    logic one_region;
+    logic ns_full;
+    always_comb begin
+      one_region = 1'b1;
+      ns_full = 1'b0;
+      for (int r = 0; r < MATCH_REGIONS; r++) begin
+        for (int s = r + 1; s < MATCH_REGIONS; s++) begin
+          if ((regions[k][r].state == REGION_HELD) && (regions[k][s].state == REGION_HELD)
+              && (regions[k][r].frame_num == regions[k][s].frame_num)) begin
+            one_region = 1'b0;
+          end
+        end
+        if ((regions[k][r].state == REGION_HELD) && (regions[k][r].frame_num == ns_frame)
+            && (32'(regions[k][r].count) == MATCH_PTS)) begin
+          ns_full = 1'b1;
+        end
+      end
+    end
+
+    a_one_region :
+    assert property (@(posedge clk) disable iff (!rst_n) one_region);
+
+    a_not_stored_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ns_valid && 32'(ns_stream) == k |-> ns_full);
+  end
+
+  // A frame takes a free region, and only once the done marker of the frame two before it
+  // is in the query order, so every query of a frame follows that marker
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_valid && rsv_take |-> regions[rsv_stream][rsv_region].state == REGION_FREE);
+
+  a_take_after_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid && rsv_take |-> frame_older(
+      rsv_frame - FRAME_NUM_W'(2), next_marker[rsv_stream]
+  ));
+
+  a_push_after_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> frame_older(
+      regions[push_stream][push_region].frame_num - FRAME_NUM_W'(2), next_marker[push_stream]
+  ));
 
   a_marker_hold :
   assert property (@(posedge clk) disable iff (!rst_n) marker_valid && !marker_ack |=> marker_valid);
