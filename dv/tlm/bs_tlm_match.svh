@@ -144,10 +144,6 @@
 
       // Region taken in turn by the first stored record of a frame
       if (!frames.exists(n)) begin
-        if (newest_region >= 0 && n < newest_region) begin
-          not_stored++;
-          return MATCH_NOT_STORED;
-        end
         f = new();
         f.number = n;
         f.epoch = rec.epoch;
