@@ -365,9 +365,9 @@ rows marked M are that review's findings, and each changed the plan.
        on the other streams' queries. Ring order is the same either way, so no model can
        predict the entries.
      - Serious
-     - A frame takes the next region in turn and stores by ring order alone. A frame
-       whose region is still held waits in the pending queue, and the writer holds the
-       stream's records while its pending places are used, so no overflow occurs.
+     - A frame takes a free region and stores by ring order alone. A frame that finds
+       no region free waits in the pending queue, and the writer holds the stream's
+       records while its pending places are used, so no overflow occurs.
      - ``match_table_interleave``, ``match_interleave``, ``match_table_overload``,
        ``top_match_interleave``
    * - M5

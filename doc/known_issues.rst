@@ -15,12 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_match_stall_backlog_streams``
-     - A record of frame 11 of stream 0 commits before the only record of frame 10, after
-       a write stall in which frames 8 and 9 lost their points as stale. Frame 11 takes a
-       region first, so the record of frame 10 is older than the newest stored frame,
-       holds no region and is not stored, and the entries of frame 11 carry ``NO_PREV``
-       although frame 10 had a record (Matching, below).
    * - ``top_share_small_high_octave1``
      - Pool utilization is 0.837 on the one-octave build, below the target of 0.90, with
        the overloaded stream at weight 3 on small frames (Missed targets, Pool
@@ -202,10 +196,8 @@ Tests:
   correspondences). Both models' precision stays close to 0.9 over their first hundred
   matches there, and one wrong match among the engine's first ten moves the largest
   recall at that precision from 75 matches to 10.
-- No row of the mutation table is drawn on ``bs_ram_1r1w_late`` or on the lines of
-  ``bs_match_frames`` that forget the newest frame with its region, which came after the
-  matcher's rows were drawn. The rows of ``bs_match`` that sit in changed files (63 and
-  66) were run again on the new RTL and are caught.
+- No row of the mutation table is drawn on ``bs_ram_1r1w_late``, which came after the
+  matcher's rows were drawn.
 
 Matching:
 
@@ -219,17 +211,6 @@ Matching:
   1,344 walks were capped, and the recall of ratio-passing matches against the
   homography was 0.537 where an uncapped float matcher reached 0.901. That test judges
   only the agreement of the int8 and int16 best matches.
-- Storage depends on timing in one case: a committed record of a frame older than the
-  stream's newest stored frame, where that frame holds no region. It gets no entry and
-  counts in ``STAT_MATCH_NOT_STORED``, and the next frame's entries have ``NO_PREV``,
-  which the interface gives only for a previous frame without records. The load
-  contract lets the records of frames n and n + 1 interleave, so this happens within it
-  when the first record of frame n commits after a record of frame n + 1, for example
-  for a frame with a single point (``top_match_stall_backlog_streams``, a listed
-  failing test). The top-level matcher model predicts the same entries. It never forgets
-  the newest stored frame, where the block forgets it with its region, so the
-  top-level tests compare the count of records not stored with the model's rather than
-  with 0.
 - After reset the heads of a stream's regions are cleared one region after the other. At
   full size region 2 is free by cycle 6,563 at the latest, and within the ingress
   contract the first record of the frame that takes it reaches the matcher at cycle 7,043

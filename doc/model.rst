@@ -470,10 +470,6 @@ Where the specification leaves a case open, the model takes these readings:
      - Whether a frame that follows a cut frame under new settings (``NO_PREV``) also has
        ``PREV_CUT``
      - It has both, because the rule names the next frame without a condition
-   * - Matcher, Query order
-     - Whether a record that is not stored because its frame is older than the newest
-       stored frame marks its frame cut
-     - It does not, because that frame holds no region
    * - Matcher, Walk
      - The candidate count saturates at 255, which ``VISIT_MAX`` of at most 128 never
        reaches

@@ -17,8 +17,7 @@ Matching rules
 --------------
 
 These rules decide the content of every entry. They depend on the order of the records
-in the ring and on the frames' settings alone, except in the one case that Query order
-gives as decided by timing.
+in the ring and on the frames' settings alone, never on timing.
 
 Keypoints
 ^^^^^^^^^
@@ -41,17 +40,19 @@ Stored keypoints and regions
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each stream has three frame regions of ``MATCH_PTS`` entries. Only records of streams
-whose output settings have ``MATCH_EN`` set are taken. A frame takes the next region of
-its stream in turn (0, 1, 2, 0, ...) with its first committed record, and stores its
-committed records in ring order at slots 0, 1, 2, and so on, up to ``MATCH_PTS``. A
+whose output settings have ``MATCH_EN`` set are taken. A frame takes a free region of its
+stream with its first committed record, and stores its committed records in ring order at
+slots 0, 1, 2, and so on, up to ``MATCH_PTS``. Frames need not take regions in frame order,
+because the first record of frame n can commit after a record of frame n + 1. A
 record committed after the frame has stored ``MATCH_PTS`` is not stored. It gets no
 entry, it counts in ``STAT_MATCH_NOT_STORED``, and its frame is marked cut, so that the
 entries of the next frame carry ``PREV_CUT``.
 
 A region is released when the frame after its own (by frame number) has been done for
 matching and every query of that frame has finished its walk. Releasing a region clears its
-bucket heads, which takes ``2^(BX_W + BY_W)`` cycles. A frame whose first record finds its
-region still held or still clearing waits in the stream's pending queue (below).
+bucket heads, which takes ``2^(BX_W + BY_W)`` cycles. A frame whose first record finds no
+region free waits in the stream's pending queue (below). It also waits until the done
+marker of frame n - 2 has entered the stream's query order (Query order).
 
 A region also belongs to the output settings under which its frame took it. When the
 stream's output epoch moves (``out_epoch`` of the scheduler's ledger), every region of the
@@ -149,24 +150,32 @@ back. The writer picks a record of the stream only while the queue has a place f
 (``tap.room``) and reserves the place when it issues the record (``tap.issue``), so a
 record's first beat always finds one. A frame that waits for its region therefore holds
 the stream's later records in the writer, and no committed keypoint is lost however long
-the wait. A committed record whose frame is older than the stream's newest stored frame
-and holds no region is not stored and counts as not stored. That is the one case in which
-storage depends on timing. It can happen within the load contract, when the first record
-of frame n commits after a record of frame n + 1 (Known issues).
+the wait.
 
-The newest stored frame is remembered only while it holds its region, so the frames
-compared are never far apart and the comparison modulo 65536 is exact. For example, a
-stream with records in frames 0 to 3 and none in the next 65,529 frames stores frame 65533
-in a new region, because frame 3 was forgotten when its region was released, although
-65533 is older than 3 modulo 65536.
+Frame n takes its region only once the done marker of frame n - 2 is in the query order,
+because otherwise the regions could deadlock. Suppose frames n - 2 and n - 1 hold regions
+and a record of frame n + 1 commits first and takes the third. Frame n now needs the
+region of frame n - 2, which the done marker of frame n - 1 releases. The queries of frame
+n + 1 wait for frame n, so a query of frame n + 1 ahead of that marker in the order would
+never let it leave. With the rule every query of frame n + 1 follows the marker of frame
+n - 1. The marker itself never waits for frame n or n + 1, because every record of frame
+n - 1 precedes the first record of frame n + 1 (Load contract) and that record's commit
+makes frame n - 1 complete for matching.
+
+Three regions are enough. When frame n takes its region, the stream's other regions
+hold at most frames n - 1 and n + 1 once the region of frame n - 2 is released, which
+needs only that marker of frame n - 1 and the queries ahead of it. Frame numbers are
+compared modulo 65536, and the frames that hold regions are never more than three
+apart.
 
 Load contract
 ^^^^^^^^^^^^^
 
 Within the ingress contract, the stale rule keeps at most two frames of a stream live,
 and every record of frame n - 1 is issued before the first record of frame n + 1, so
-apart from the clears after reset (below) a frame's first record finds its region
-released. The pending queue then holds the records in flight, at most eight, because the
+apart from the clears after reset (below) a frame's first record finds a region
+released. When the first record of frame n commits after a record of frame n + 1, frame n
+can wait for the release of frame n - 2's region (Query order). The pending queue then holds the records in flight, at most eight, because the
 writer has at most eight bursts outstanding, and the few committed ones that the insert
 stage has not reached yet. The insert stage takes one record every nine cycles, the rate
 at which records leave on W, so that backlog does not grow.
@@ -408,10 +417,11 @@ ledger's own arrives. The count is signed with 15 bits, enough for every frame n
 both ways, because a write stall can hold the done of one frame while the dones of the
 frames with other tags keep arriving.
 
-The frames module keeps the frame number of each stream's latest commit and compares it
-with the frame next to be done in a registered stage, like the flagged places. A commit
+The frames module keeps the newest frame number among each stream's commits and compares
+it with the frame next to be done in a registered stage, like the flagged places. A commit
 of frame n + 1 or later lets the done of frame n - 1 be taken three cycles after it at the
-earliest.
+earliest. It is the newest, not the latest, because a record of frame n can commit after
+one of frame n + 1.
 
 Query order
 ^^^^^^^^^^^
@@ -482,6 +492,10 @@ The bound checker states these properties, and a model of the unit must satisfy 
 
 - Every record whose beats were captured ends exactly once: an entry handed over, a
   count of not stored, or a discard.
+- A committed record is not stored only when its frame has stored ``MATCH_PTS`` records,
+  and a frame holds at most one region.
+- A frame takes a free region, and only once the done marker of the frame two before it
+  is in the query order. Every query of a frame enters the order after that marker.
 - The first beat of a record of a matching epoch always finds a free place in its
   stream's pending queue, and its epoch is the stream's ``out_epoch``.
 - No commit carries a frame whose done has been taken, and the count of a tag equals
