@@ -25,6 +25,8 @@ class bs_tb_env;
   int frames_expected[4];
   int accounting_checks;
   int resets;
+  // Bursts outstanding in the cycle rst_n last went low
+  int reset_outstanding;
   // EPOCH read before each arm, in arm order
   int arm_start[4][$];
   bit allow_drop[4][NUM_DROPS];
@@ -155,6 +157,7 @@ class bs_tb_env;
     end
     @(negedge sys.clk);
     sys.rst_n = 1'b0;
+    reset_outstanding = mem.outstanding;
     if (with_interconnect) mem.reset();
     else if (mem.outstanding != 0 || !mem.quiet())
       bs_tb_log::error($sformatf("block reset alone with %0d bursts outstanding", mem.outstanding));

@@ -741,6 +741,96 @@ static task automatic test_match_reset_fast(bs_tb_env env);
   env.end_test();
 endtask
 
+// Two matching streams of the layout build with frames in flight, HALT until IDLE, then
+// rst_n low for exactly one cycle. Checker history taken in the reset cycle must not
+// reach past it, and the frames after the reset run as after any other reset.
+static task automatic test_match_reset_one_cycle(bs_tb_env env);
+  longint unsigned deadline;
+  bit idle;
+  env.reset_dut();
+  foreach (env.allow_drop[k]) begin
+    env.allow_drop[k][DROP_DEADLINE] = 1'b1;
+    env.allow_drop[k][DROP_RING_FULL] = 1'b1;
+    env.allow_drop[k][DROP_STALE] = 1'b1;
+  end
+  for (int k = 0; k < 2; k++) env.configure(k, match_cfg(env, k, 128, 64, 2));
+  for (int k = 0; k < 2; k++) send_moving(env, k, "texture", 4300 + k, 3);
+
+  // HALT once frame 1 is being matched on both streams
+  deadline = env.sys.cycle + 2_000_000;
+  while (entries_of_frame(env, 0, 1) == 0 || entries_of_frame(env, 1, 1) == 0) begin
+    env.wait_cycles(100);
+    if (env.sys.cycle > deadline) bs_tb_log::fatal("no entry of frame 1 on both streams");
+  end
+  env.regs.set_halt(1'b1);
+  deadline = env.sys.cycle + 200000;
+  do begin
+    env.wait_cycles(50);
+    env.regs.read_idle(idle);
+    if (env.sys.cycle > deadline) bs_tb_log::fatal("IDLE never rose under HALT");
+  end while (!idle);
+  if (env.mem.outstanding != 0) bs_tb_log::error("IDLE with bursts outstanding");
+  if (env.cameras[0].pending == 0 && !env.cameras[0].busy)
+    bs_tb_log::error("stream 0 has no frame in flight at the reset");
+  env.reset_dut(1, 1'b0);
+  bs_tb_log::info($sformatf("one-cycle reset ended at cycle %0d", env.sys.cycle));
+  env.wait_cameras();
+  foreach (env.cameras[k]) env.cameras[k].reset_count();
+  env.scoreboard.reset();
+  env.model.reset();
+  env.match.clear();
+  foreach (env.frames_expected[k]) env.frames_expected[k] = 0;
+
+  // Second run on the same settings
+  expect_reg(env, REG_CTRL, 32'h0, "CTRL after reset");
+  for (int k = 0; k < 2; k++) env.configure(k, match_cfg(env, k, 128, 64, 2));
+  for (int k = 0; k < 2; k++) send_moving(env, k, "texture", 4310 + k, 3);
+  env.finish_checks();
+  for (int k = 0; k < 2; k++) begin
+    expect_found(env, k);
+    if (count_flag(env, k, MATCH_FLAG_NO_PREV, 0) != entries_of_frame(env, k, 0))
+      bs_tb_log::error($sformatf("stream %0d: an entry of the first frame after reset without NO_PREV", k));
+  end
+  env.end_test();
+endtask
+
+// A reset of exactly one cycle in mid-traffic, with the interconnect reset alongside, while
+// every stream is matching and bursts are outstanding. A B latency of 100 to 300 cycles
+// keeps bursts outstanding while records flow.
+static task automatic test_reset_one_cycle(bs_tb_env env);
+  longint unsigned deadline;
+  int streams = env.build.num_streams;
+  env.reset_dut();
+  env.mem.b_lat_min = 100;
+  env.mem.b_lat_max = 300;
+  for (int k = 0; k < streams; k++) env.configure(k, match_cfg(env, k, 128, 64, streams));
+  for (int k = 0; k < streams; k++) send_moving(env, k, "texture", 4400 + k, 3);
+
+  // Reset once frame 1 is being matched
+  deadline = env.sys.cycle + 2_000_000;
+  while (entries_of_frame(env, 0, 1) == 0) begin
+    env.wait_cycles(50);
+    if (env.sys.cycle > deadline) bs_tb_log::fatal("no entry of frame 1");
+  end
+  env.reset_dut(1, 1'b1);
+  bs_tb_log::info($sformatf("one-cycle reset ended at cycle %0d, %0d bursts were outstanding",
+                            env.sys.cycle, env.reset_outstanding));
+  if (env.reset_outstanding == 0) bs_tb_log::error("no burst outstanding at the reset");
+  env.wait_cameras();
+  foreach (env.cameras[k]) env.cameras[k].reset_count();
+  env.scoreboard.reset();
+  env.model.reset();
+  env.match.clear();
+  foreach (env.frames_expected[k]) env.frames_expected[k] = 0;
+
+  // Traffic again on every stream
+  for (int k = 0; k < streams; k++) env.configure(k, match_cfg(env, k, 128, 64, streams));
+  for (int k = 0; k < streams; k++) send_moving(env, k, "texture", 4410 + k, 3);
+  env.finish_checks();
+  for (int k = 0; k < streams; k++) expect_found(env, k);
+  env.end_test();
+endtask
+
 // Random runs with matching on: stream settings, match settings, AXI backpressure, small
 // record and match rings read at random intervals, re-arms at frame boundaries and a reset
 // in mid-frame with +reset. With +full the rings hold 2 to 4 records or entries and are

@@ -68,6 +68,8 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_window_bus": test_match_window_bus(env);
     "top_match_stat_clear": test_match_stat_clear(env);
     "top_match_reset_fast": test_match_reset_fast(env);
+    "top_match_reset_one_cycle": test_match_reset_one_cycle(env);
+    "top_reset_one_cycle": test_reset_one_cycle(env);
     "top_match_random": test_match_random(env);
     "top_match_sequence": test_match_sequence(env);
     "top_ring_epoch_move": test_ring_epoch_move(env);
