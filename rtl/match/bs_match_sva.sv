@@ -153,10 +153,12 @@ module bs_match_sva
 
   // Output epochs. The ledger moves a stream's epoch one step per arm and only while the
   // matcher holds none of its records, and the writer sends only records of that epoch.
+  // The epoch before is 0 in a reset cycle, which is what the ledger leaves after a reset
+  // of any length, so that a one-cycle reset does not read as a step.
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_epoch
     logic [EPOCH_W-1:0] epoch_before;
 
-    always_ff @(posedge clk) epoch_before <= out_epoch[k];
+    always_ff @(posedge clk) epoch_before <= rst_n ? out_epoch[k] : '0;
 
     a_epoch_step :
     assert property (@(posedge clk) disable iff (!rst_n)
