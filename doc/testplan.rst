@@ -332,6 +332,11 @@ reach the block whole.
    * - ``HALT``, ``IDLE``, reset of the block alone
      - ``top_halt_reset``
      - ``IDLE`` only with no burst outstanding, normal run after reset
+   * - A reset of exactly one cycle in mid-traffic with the interconnect reset alongside,
+       every stream matching and B latencies of 100 to 300 cycles
+     - ``top_reset_one_cycle``
+     - Bursts outstanding at the reset, no assertion fails, the next three frames of
+       every stream match the models
    * - Random settings, backpressure, B latency up to 300, ring sizes, re-arms at frame
        boundaries (some changing only the height and the line period, with line periods
        up to about twice those of the other draws), reset in mid-frame
@@ -944,6 +949,11 @@ have a true match within the radius.
      - ``IDLE`` rises with queries still waiting, no burst outstanding at the reset, and
        the second run's walks of frame 1 far from frame 0's keypoints find no candidate
        (no head of run 1 survives), entries bit-exact
+   * - Two matching streams of the layout build with frames in flight, ``HALT``, ``IDLE``,
+       then ``rst_n`` low for exactly one cycle and three more frames
+     - ``top_match_reset_one_cycle``
+     - No assertion fails in the first cycle after the reset, the first frame after it
+       has ``NO_PREV`` on every entry, entries bit-exact
    * - Four upright 64 x 32 frames of dotted texture from reset on, at a line period of
        64 and one line of blanking, so that the first records of the frames that take
        regions 1 and 2 come about as early as the ingress contract allows
