@@ -1088,8 +1088,7 @@ by ``return``, so the report lists such branches as not measured (42 of them, tw
 the int8 saturation in ``bs_match_capture``). ``bs_ram_1rw`` and ``bs_ram_1rw_macro``
 are in the file lists and the layout configuration, but no module instantiates them, so
 no build elaborates them. The 14 tests of the four plain top-level builds add nothing
-(Builds), and a test that fails, as the two known failures ``match_reset`` and
-``match_wrap`` do, is not merged.
+(Builds), and the coverage of a test that fails is not merged.
 
 We measured the figures with the matcher on the whole test list, with the coverage build
 of ``make test`` on three jobs, and then ran the report as CI does:
