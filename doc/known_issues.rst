@@ -21,6 +21,22 @@ Failing tests
        region first, so the record of frame 10 is older than the newest stored frame,
        holds no region and is not stored, and the entries of frame 11 carry ``NO_PREV``
        although frame 10 had a record (Matching, below).
+   * - ``match_table_order_full``
+     - Frames 0 and 1 of one stream have ``MATCH_PTS`` records each. The first record of
+       frame 1 commits first, then all but the last record of frame 0, the rest of frame
+       1 and the last record of frame 0. The query order (``2 * MATCH_PTS`` places, an
+       insert waits with fewer than six free) fills with the queries of both frames
+       behind the first query of frame 1, which waits for the done of frame 0. The last
+       record of frame 0 then waits for order room and holds that done, so the stream
+       never goes on and no entry is written.
+   * - ``match_table_done_lag_wrap``
+     - The ledger's dones of frames 0 to 59,999 of four streams come back to back, and
+       the records of frame 60,000 commit while the matcher is still taking the dones of
+       frames near 12,000. The bound checker compares frame numbers modulo 65,536, and
+       ``a_pending_done_count`` fails once a stream's dones lag 32,768 frames. With that
+       check and ``a_commit_after_done`` left out, frame 60,000 took a region because the
+       marker of frame 59,998 looked entered, and the next done marker of frame 11,980
+       released that region during its first insert (``a_head_read_insert``).
    * - ``top_share_small_high_octave1``
      - Pool utilization is 0.837 on the one-octave build, below the target of 0.90, with
        the overloaded stream at weight 3 on small frames (Missed targets, Pool

@@ -719,9 +719,73 @@ module tb_match_table
           end
         join_none
       end
+      "late_first": begin
+        // The first record of frames 2 and 4 commits before every record of frames 1 and
+        // 3, so that regions are not taken in frame order
+        for (int f = 0; f < 6; f++) m.add_frame(0, 0, f, m.urand(6, 12), 0, 0);
+        m.frame_ids(0, 0, ids);
+        m.queue_records(ids);
+        m.queue_done(0, 0, 2);
+        for (int f = 1; f < 5; f += 2) begin
+          m.frame_ids(0, f + 1, other);
+          mixed.delete();
+          mixed.push_back(other[0]);
+          m.queue_records(mixed);
+          m.frame_ids(0, f, ids);
+          m.queue_records(ids);
+          m.queue_done(0, f, 2);
+          void'(other.pop_front());
+          m.queue_records(other);
+          m.queue_done(0, f + 1, 2);
+        end
+        m.frame_ids(0, 5, ids);
+        m.queue_records(ids);
+        m.queue_done(0, 5, 2);
+      end
+      "order_full": begin
+        // Frames 0 and 1 have MATCH_PTS records each. The first record of frame 1 comes
+        // first, then all but the last record of frame 0, every other record of frame 1,
+        // and the last of frame 0. The queries of frame 0 and 1 all wait in the order
+        // behind the first query of frame 1, which waits for the done of frame 0.
+        m.end_delay_max = 0;
+        m.add_frame(0, 0, 0, MATCH_PTS, 0, 0);
+        m.add_frame(0, 0, 1, MATCH_PTS, 0, 0);
+        m.frame_ids(0, 0, ids);
+        m.frame_ids(0, 1, other);
+        mixed.push_back(other[0]);
+        for (int i = 0; i < MATCH_PTS - 1; i++) mixed.push_back(ids[i]);
+        for (int i = 1; i < MATCH_PTS; i++) mixed.push_back(other[i]);
+        mixed.push_back(ids[MATCH_PTS-1]);
+        m.queue_records(mixed);
+        m.queue_done(0, 0, 0);
+        m.queue_done(0, 1, 0);
+      end
+      "done_lag": begin
+        // The ledger's dones of frames 0 to lag - 1 come back to back, as after a long
+        // write stall, and the records of frames lag and lag + 1 commit while the matcher
+        // is still taking them
+        int lag;
+        int streams;
+        if (!$value$plusargs("lag_frames=%d", lag)) lag = 30000;
+        if (!$value$plusargs("lag_streams=%d", streams)) streams = 1;
+        paced = 0;
+        m.end_delay_max = 0;
+        for (int k = 0; k < streams; k++) begin
+          m.add_frame(k, 0, 0, 6, 0, 0);
+          m.frame_ids(k, 0, ids);
+          m.queue_records(ids);
+          for (int f = 0; f < lag; f++) m.queue_done(k, f, 0);
+          for (int f = lag; f < lag + 2; f++) begin
+            m.add_frame(k, 0, f, 16, 0, 0);
+            m.frame_ids(k, f, ids);
+            m.queue_records(ids);
+            m.queue_done(k, f, 0);
+          end
+        end
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    run_and_check((test_name == "wrap") ? 2000000 : 200000);
+    run_and_check((test_name == "wrap" || test_name == "done_lag") ? 2000000 : 200000);
 
     if (min_insert_gap < (1 << 30))
       $display("insert interval: %0d cycles at least", min_insert_gap);
