@@ -1269,12 +1269,14 @@ cannot time them (see Previous-frame matching).
    * - Record of a frame past ``MATCH_PTS``, not stored (``cp_match_over_pts``)
      - ``match_table_cut``. ``top_match_over_pts`` runs the layout build, which has no
        coverage.
-   * - Committed keypoints held in the pending queue while their frame waits for a region
-       that an older frame holds (``cp_match_wait_held``) or that is being cleared
-       (``cp_match_wait_clear``), and a stream's pending room falling
+   * - Committed keypoints held in the pending queue while their frame finds every region
+       held (``cp_match_wait_held``), one being cleared (``cp_match_wait_clear``), or a
+       region free while the done marker of the frame two before is not yet in the query
+       order (``cp_match_wait_marker``), a frame taking its region while the next frame
+       holds one (``cp_match_take_late``), and a stream's pending room falling
        (``cp_match_pend_full``)
      - ``match_table_streams``, ``match_table_early``, ``match_table_overload``,
-       ``match_table_overload_halt``
+       ``match_table_overload_halt``, ``match_table_late_first``
    * - Match entry dropped by a full match ring (``cp_match_ring_full``) or by the window
        (``cp_match_window``), error response to an entry (``cp_match_bus_error``)
      - ``top_match_ring_full``, ``top_match_window_bus``, ``wr_entry_full``,

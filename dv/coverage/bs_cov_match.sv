@@ -9,6 +9,7 @@ module bs_cov_match
     parameter logic [ACTION_W-1:0] INS_WAIT     = '0,
     parameter logic [         1:0] REGION_HELD  = 2'd2,
     parameter logic [         1:0] REGION_CLEAR = 2'd1,
+    parameter logic [         1:0] REGION_FREE  = 2'd0,
     // The region record comes from the bind, because builds without the matcher do not
     // compile its package
     parameter type                 region_t     = logic
@@ -22,7 +23,6 @@ module bs_cov_match
     /* verilator lint_off UNUSEDSIGNAL */
     input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [NUM_STREAMS-1:0][     REGION_W-1:0] next_region,
 
     // Insert stage
     input logic [NUM_STREAMS-1:0]               judged,
@@ -31,6 +31,10 @@ module bs_cov_match
     input logic                                 ns_valid,
     input logic [   STREAM_W-1:0]               ns_stream,
     input logic [FRAME_NUM_W-1:0]               ns_frame,
+    input logic                                 rsv_valid,
+    input logic [   STREAM_W-1:0]               rsv_stream,
+    input logic                                 rsv_take,
+    input logic [FRAME_NUM_W-1:0]               rsv_frame,
 
     // Record beats as the capture registers them
     input logic                   beat_valid,
@@ -63,16 +67,40 @@ module bs_cov_match
     end
   end
 
-  // Committed keypoints held at the pending head while the next region is taken or clearing
+  // Committed keypoints held at the pending head: every region held, one clearing, or a
+  // region free while the done marker of the frame two before waits
   logic [NUM_STREAMS-1:0] wait_held;
   logic [NUM_STREAMS-1:0] wait_clear;
+  logic [NUM_STREAMS-1:0] wait_marker;
 
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       logic waiting;
+      logic any_free;
+      logic any_clear;
       waiting = judged[k] && (action[k] == INS_WAIT);
-      wait_held[k] = waiting && (regions[k][next_region[k]].state == REGION_HELD);
-      wait_clear[k] = waiting && (regions[k][next_region[k]].state == REGION_CLEAR);
+      any_free = 1'b0;
+      any_clear = 1'b0;
+      for (int r = 0; r < MATCH_REGIONS; r++) begin
+        any_free |= (regions[k][r].state == REGION_FREE);
+        any_clear |= (regions[k][r].state == REGION_CLEAR);
+      end
+      wait_held[k] = waiting && !any_free && !any_clear;
+      wait_clear[k] = waiting && !any_free && any_clear;
+      wait_marker[k] = waiting && any_free;
+    end
+  end
+
+  // A frame takes its region after the frame behind it
+  logic take_late;
+
+  always_comb begin
+    take_late = 1'b0;
+    for (int r = 0; r < MATCH_REGIONS; r++) begin
+      if (rsv_valid && rsv_take && (regions[rsv_stream][r].state == REGION_HELD)
+          && (regions[rsv_stream][r].frame_num == rsv_frame + 1'b1)) begin
+        take_late = 1'b1;
+      end
     end
   end
 
@@ -126,6 +154,12 @@ module bs_cov_match
   cp_match_wait_clear :
   cover property (@(posedge clk) disable iff (!rst_n) wait_clear != '0);
 
+  cp_match_wait_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_marker != '0);
+
+  cp_match_take_late :
+  cover property (@(posedge clk) disable iff (!rst_n) take_late);
+
   cp_match_pend_full :
   cover property (@(posedge clk) disable iff (!rst_n) (~room & $past(room)) != '0);
 
@@ -151,6 +185,7 @@ bind bs_match bs_cov_match #(
     .INS_WAIT    (bs_match_pkg::INS_WAIT),
     .REGION_HELD (bs_match_pkg::REGION_HELD),
     .REGION_CLEAR(bs_match_pkg::REGION_CLEAR),
+    .REGION_FREE (bs_match_pkg::REGION_FREE),
     .region_t    (bs_match_pkg::region_t)
 ) u_cov_match (
     .clk           (clk),
@@ -158,13 +193,16 @@ bind bs_match bs_cov_match #(
     .halt          (halt),
     .idle          (idle),
     .regions       (regions),
-    .next_region   (next_region),
     .judged        (u_insert.judged),
     .action        (u_insert.action),
     .room          (u_capture.room),
     .ns_valid      (ns_valid),
     .ns_stream     (ns_stream),
     .ns_frame      (ns_frame),
+    .rsv_valid     (rsv_valid),
+    .rsv_stream    (rsv_stream),
+    .rsv_take      (rsv_take),
+    .rsv_frame     (rsv_frame),
     .beat_valid    (u_capture.beat_valid),
     .beat_stream   (u_capture.beat_stream),
     .beat_num      (u_capture.beat_num),

@@ -48,6 +48,7 @@ bind bs_match bs_match_sva #(
     .flight_frame      (u_frames.flight_frame),
     .marker_valid      (marker_valid),
     .marker_ack        (marker_ack),
+    .marker_stream     (marker_stream),
     .next_marker       (next_marker),
     .rsv_valid         (rsv_valid),
     .rsv_stream        (rsv_stream),

@@ -132,6 +132,9 @@ module bs_match_insert
 
   // Judge every head against its stream's regions. A frame that holds no region takes a
   // free one, any, once the done marker of the frame two before it is in the query order.
+  // For frame f that is once next_marker has reached f - 1. Since next_marker never passes
+  // a frame with a record in the pending queue, we test for a distance of 0 or 1, which
+  // stays exact however far the dones lag.
   // The first record of frame n can commit after a record of frame n + 1, so regions are
   // not taken in frame order. Waiting for that marker keeps every query of frame n + 1
   // behind it, so the release that frees a region for frame n never waits for a query that
@@ -145,7 +148,7 @@ module bs_match_insert
         logic [  MREGION_W-1:0] hit_region;
         logic                   free;
         logic [  MREGION_W-1:0] free_region;
-        logic [FRAME_NUM_W-1:0] two_before;
+        logic [FRAME_NUM_W-1:0] ahead;
         hit = 1'b0;
         hit_region = '0;
         free = 1'b0;
@@ -161,7 +164,7 @@ module bs_match_insert
             free_region = MREGION_W'(r);
           end
         end
-        two_before = head[k].frame_num - FRAME_NUM_W'(2);
+        ahead = head[k].frame_num - next_marker[k];
         judged[k] <= head[k].valid && !pop[k];
         target_region[k] <= hit ? hit_region : free_region;
         target_slot[k] <= hit ? MSLOT_W'(regions[k][hit_region].count) : '0;
@@ -171,7 +174,7 @@ module bs_match_insert
           action[k] <= INS_SKIP;
         end else if (hit) begin
           action[k] <= (32'(regions[k][hit_region].count) < MATCH_PTS) ? INS_STORE : INS_NOT_STORED;
-        end else if (free && frame_older(two_before, next_marker[k])) begin
+        end else if (free && (ahead <= FRAME_NUM_W'(1))) begin
           action[k] <= INS_TAKE;
         end else begin
           action[k] <= INS_WAIT;

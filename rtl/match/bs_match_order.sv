@@ -10,7 +10,7 @@ module bs_match_order
 #(
     parameter int NUM_STREAMS = 4,
     parameter int MATCH_PTS = 2560,
-    localparam int QDEPTH = 2 * MATCH_PTS
+    localparam int QDEPTH = order_depth(MATCH_PTS)
 ) (
     input logic clk,
     input logic rst_n,

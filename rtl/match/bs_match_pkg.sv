@@ -119,6 +119,14 @@ package bs_match_pkg;
   // Order places kept back for done markers, so that a marker always finds a place
   localparam int MARKER_RESERVE = 4;
 
+  // Places of a stream's query order. While the last records of frame n wait to be
+  // inserted, the order can hold every other query of frames n and n + 1 behind a query
+  // of frame n + 1 that waits for the done of frame n, 2 * MATCH_PTS - 1 in all, and an
+  // insert still needs MARKER_RESERVE + 2 places free.
+  function automatic int order_depth(input int match_pts);
+    return 2 * match_pts + MARKER_RESERVE + 2;
+  endfunction
+
   // Frame a is older than frame b, modulo 2^16
   function automatic logic frame_older(input logic [FRAME_NUM_W-1:0] a,
                                        input logic [FRAME_NUM_W-1:0] b);

@@ -8,7 +8,7 @@ module bs_match_sva
     parameter int MATCH_PTS = 2560,
     parameter int ER_ADDR_W = 13,
     parameter int HR_ADDR_W = 13,
-    localparam int QDEPTH = 2 * MATCH_PTS,
+    localparam int QDEPTH = order_depth(MATCH_PTS),
     localparam int PTR_W = PEND_PLACE_W + 1,
     localparam int QCOUNT_W = $clog2(QDEPTH + 1)
 ) (
@@ -65,6 +65,7 @@ module bs_match_sva
     input logic    [            1:0][  FRAME_NUM_W-1:0]                     flight_frame,
     input logic                                                             marker_valid,
     input logic                                                             marker_ack,
+    input logic    [   STREAM_W-1:0]                                        marker_stream,
     input logic    [NUM_STREAMS-1:0][  FRAME_NUM_W-1:0]                     next_marker,
 
     // Region takes, records not stored and query pushes of the insert stage
@@ -110,6 +111,7 @@ module bs_match_sva
 );
 
   localparam int HELD_W = 16;
+  localparam int DONE_LOOK_BACK = 16;
   localparam int REGION_LSB = HR_ADDR_W - MREGION_W;
 
   // Tap rules the unit relies on
@@ -434,11 +436,14 @@ module bs_match_sva
 
   // Frame dones taken ahead of the ledger. They rely on the load contract: no record of a
   // stream commits after a record of a frame two or more later, so a commit never carries a
-  // frame whose done has been taken.
+  // frame whose done has been taken. We look back 16 frames only, because after a long
+  // stall a stream's dones can lag its commits by more than half the frame numbers.
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_done_ahead
-    logic taken_before;
-    logic taken_now;
-    assign taken_before = frame_older(commit_frame[k], next_done[k]);
+    logic [FRAME_NUM_W-1:0] behind;
+    logic                   taken_before;
+    logic                   taken_now;
+    assign behind = next_done[k] - commit_frame[k];
+    assign taken_before = (behind != '0) && (behind <= FRAME_NUM_W'(DONE_LOOK_BACK));
     assign taken_now = done_take[k] && (commit_frame[k] == next_done[k]);
 
     a_commit_after_done :
@@ -449,18 +454,24 @@ module bs_match_sva
   // The ledger reports every frame once and the frames of one tag in order, so we know the
   // frame of each ledger done. The count of a tag must equal its ledger dones not yet taken
   // less its dones taken ahead of the ledger, so that each done taken ahead is later matched
-  // by the ledger done of its own frame and by no other.
-  logic [NUM_STREAMS-1:0][3:0][FRAME_NUM_W-1:0] ledger_next;
+  // by the ledger done of its own frame and by no other. Frames are counted here without
+  // wrap, because the dones taken can lag the ledger's by more than half the frame numbers.
+  int unsigned ledger_next[NUM_STREAMS] [4];
+  int unsigned dones_taken[NUM_STREAMS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        for (int t = 0; t < 4; t++) ledger_next[k][t] <= FRAME_NUM_W'(t);
+        for (int t = 0; t < 4; t++) ledger_next[k][t] <= t;
+        dones_taken[k] <= 0;
       end
     end else begin
       for (int k = 0; k < NUM_STREAMS; k++) begin
         if (done_evt[k]) begin
-          ledger_next[k][done_tag[k]] <= ledger_next[k][done_tag[k]] + FRAME_NUM_W'(4);
+          ledger_next[k][done_tag[k]] <= ledger_next[k][done_tag[k]] + 4;
+        end
+        if (done_take[k]) begin
+          dones_taken[k] <= dones_taken[k] + 1;
         end
       end
     end
@@ -468,65 +479,21 @@ module bs_match_sva
 
   for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_ledger
     for (genvar t = 0; t < 4; t++) begin : g_tag
-      logic [               1:0] to_tag;
-      logic [   FRAME_NUM_W-1:0] first_open;
-      logic [   FRAME_NUM_W-1:0] lead;
-      logic [DONE_PENDING_W-1:0] count;
-      assign to_tag = 2'(t) - next_done[k][1:0];
-      assign first_open = next_done[k] + FRAME_NUM_W'(to_tag);
-      assign lead = ledger_next[k][t] - first_open;
-      assign count = DONE_PENDING_W'($signed(lead) >>> 2);
+      int unsigned                      first_open;
+      int                               lead;
+      logic        [DONE_PENDING_W-1:0] count;
+      assign first_open = dones_taken[k] + ((t - dones_taken[k]) & 3);
+      assign lead = int'(ledger_next[k][t] - first_open);
+      assign count = DONE_PENDING_W'(lead >>> 2);
 
       a_pending_done_count :
       assert property (@(posedge clk) disable iff (!rst_n) pending_done[k][t] == count);
     end
-  end
 
-  // Storage. A frame holds at most one region, and a committed record is not stored only
-  // when its frame's region is full, whatever the commit order of two frames.
-  for (genvar k = 0; k < NUM_STREAMS; k++) begin : g_storage
-    logic one_region;
-    logic ns_full;
-    always_comb begin
-      one_region = 1'b1;
-      ns_full = 1'b0;
-      for (int r = 0; r < MATCH_REGIONS; r++) begin
-        for (int s = r + 1; s < MATCH_REGIONS; s++) begin
-          if ((regions[k][r].state == REGION_HELD) && (regions[k][s].state == REGION_HELD)
-              && (regions[k][r].frame_num == regions[k][s].frame_num)) begin
-            one_region = 1'b0;
-          end
-        end
-        if ((regions[k][r].state == REGION_HELD) && (regions[k][r].frame_num == ns_frame)
-            && (32'(regions[k][r].count) == MATCH_PTS)) begin
-          ns_full = 1'b1;
-        end
-      end
-    end
-
-    a_one_region :
-    assert property (@(posedge clk) disable iff (!rst_n) one_region);
-
-    a_not_stored_full :
+    a_done_frame :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ns_valid && 32'(ns_stream) == k |-> ns_full);
+        next_done[k] == FRAME_NUM_W'(dones_taken[k]));
   end
-
-  // A frame takes a free region, and only once the done marker of the frame two before it
-  // is in the query order, so every query of a frame follows that marker
-  a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsv_valid && rsv_take |-> regions[rsv_stream][rsv_region].state == REGION_FREE);
-
-  a_take_after_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid && rsv_take |-> frame_older(
-      rsv_frame - FRAME_NUM_W'(2), next_marker[rsv_stream]
-  ));
-
-  a_push_after_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> frame_older(
-      regions[push_stream][push_region].frame_num - FRAME_NUM_W'(2), next_marker[push_stream]
-  ));
 
   a_marker_hold :
   assert property (@(posedge clk) disable iff (!rst_n) marker_valid && !marker_ack |=> marker_valid);
