@@ -426,11 +426,14 @@ one of frame n + 1.
 Query order
 ^^^^^^^^^^^
 
-One RAM holds a FIFO per stream of ``MATCH_QDEPTH`` = ``2 * MATCH_PTS`` elements, each a
-query (the region and slot of the record) or a done marker (the frame number). An insert
-waits while its stream's FIFO has fewer than six free places, and a done marker waits
-while the free places would not cover the inserts under way, so the last four places
-are left to markers and no push ever finds the FIFO full. A query at the head is ready
+One RAM holds a FIFO per stream of ``2 * MATCH_PTS + 6`` elements, each a query (the
+region and slot of the record) or a done marker (the frame number). An insert waits while
+its stream's FIFO has fewer than six free places, and a done marker waits while the free
+places would not cover the inserts under way, so the last four places are left to
+markers and no push ever finds the FIFO full. The depth lets every record of frames n and
+n + 1 in, because while the last record of frame n waits for its insert, the FIFO holds
+at most ``2 * MATCH_PTS - 1`` queries of the two frames behind a query of frame n + 1
+that waits for the done of frame n, and no marker. A query at the head is ready
 when its previous frame is complete for matching. Ready heads are judged a cycle ahead,
 and a query reaches the compare engine's input two cycles after it became ready at the
 head. A done marker of frame n leaves the head once it gets there and the compare engine
