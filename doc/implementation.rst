@@ -358,7 +358,7 @@ in flops.
    ``bs_match`` | ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 768 WIDTH 573 ADDR_REG 1`` | ``g_table[k].u_entry_ram.u_ram.g_macro.u_macro`` | 4,673 | 54 | not run | ``474dfab``
    ``bs_match`` | ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1536 WIDTH 37 ADDR_REG 1`` | ``g_table[k].u_head_ram.u_ram.g_macro.u_macro`` | 956 | 12 | +1,266.9 | ``4e5259c``
    ``bs_match`` | ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 288 WIDTH 64`` | ``u_capture.u_pend_ram.g_macro.u_macro`` | 240 | 3 | +1,284.7 | ``4e5259c``
-   ``bs_match`` | ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1024 WIDTH 17 ADDR_REG 1`` | ``u_order.u_order_ram.u_ram.g_macro.u_macro`` | 250 | 8 | +1,292.2 | ``4e5259c``
+   ``bs_match`` | ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``DEPTH 1036 WIDTH 17 ADDR_REG 1`` | ``u_order.u_order_ram.u_ram.g_macro.u_macro`` | 250 | 8 | +1,292.2 | ``4e5259c``
 
 The figures of the entry, head and order RAM rows were taken before ``bs_ram_1r1w_late``
 gave those arrays ``ADDR_REG`` and put them one level deeper (``u_ram``), and the table's
@@ -502,8 +502,8 @@ the run times are long.
    ``bs_match_head_ram`` | ``bs_ram_1r1w_macro`` | ``fc6dff8`` | 3,810 | 12 | 13,820 | +75.5 | +295.9 | +49.4 | +6.0 | 0 | 0:26 h | 3.5 GB | Passes with the port drive and load and the cut budgets, on its second attempt (below)
    ``bs_match_entry_ram`` | ``bs_ram_1r1w_macro`` | ``23944ec`` | 24,728 | 54 | 37,892 | +30.9 | +273.0 | +51.5 | +13.8 | 0 | 0:54 h | 6.8 GB | Passes with the port drive and load and the cut budgets, in macro columns
    ``bs_match_pend_ram`` | ``bs_ram_1r1w_macro`` | ``23944ec`` | 1,352 | 3 | 3,468 | +123.9 | +231.8 | +62.4 | +4.1 | 0 | 0:04 h | 1.3 GB | Passes with the port drive and load and the cut budgets
-   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``23944ec`` | 2,437 | 8 | 9,099 | +161.3 | +327.9 | +32.2 | +12.1 | 0 | 0:08 h | 1.8 GB | Passes with the port drive and load and the cut budgets
-   ``bs_match_glue`` | ``bs_match`` | ``fc6dff8`` | 37,986 | 0 | 26,595 | +142.3 | +424.6 | +12.6 | +8.0 | 0 | 1:07 h | 9.5 GB | Passes with the port drive and load and the cut budgets, on its second detailed route (below)
+   ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``ffebacd`` | 2,682 | 9 | 10,257 | +221.0 | +321.2 | +27.2 | +14.4 | 0 | 0:38 h | 2.1 GB | Passes with the port drive and load and the cut budgets
+   ``bs_match_glue`` | ``bs_match`` | ``ffebacd`` | 37,761 | 0 | 26,595 | +129.5 | +428.6 | +28.4 | +9.2 | 0 | 2:11 h | 9.3 GB | Passes with the port drive and load and the cut budgets
 
 The RTL of every passing run is that of the current design. The store RTL of
 ``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
@@ -511,22 +511,23 @@ current one only in a comment and in its bound checker, which synthesis does not
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
 at ``54eaa5e`` whose results were not kept.
 ``bs_regs`` is laid out with the ``QUEUE_DEPTH`` of 64 that ``bs_top`` gives it, which
-only sets a constant of ``PARAM0``. The RAM runs of ``bs_match`` at ``23944ec`` and its
-distance pipeline at ``fe57cf5`` have the RTL, constraints and configuration of the
-current design, because the later changes touch only the matcher's glue, the writer and
-the head RAM's hold margin.
+only sets a constant of ``PARAM0``. The entry and pending RAM runs of ``bs_match`` at
+``23944ec``, its head RAM at ``fc6dff8`` and its distance pipeline at ``fe57cf5`` have the
+RTL, constraints and configuration of the current design, because the later changes
+touch only the matcher's glue, the depth of the order RAM, the writer and the head RAM's
+hold margin.
 
 Every run of ``bs_match`` passes with the port drive and load, and the glue and the four
 RAM runs with the cut budgets (Constraints). They ran on eight cores beside simulation
 jobs, the glue with three threads and the others with one or two:
 
-- The glue passes at ``fc6dff8``. Its worst setup path at WC (+142.3 ps) runs from the
-  head RAM's read data (``g_table[1]...rd_data[35]``) through the walker to a context
-  register of the best stage (``ctx_mem[1][7]``), and its thinnest hold slack (8.0 ps at
-  BC) from the input port ``tap.done_tag[2]`` to its register. Its first detailed route
-  was stopped by the kernel for lack of memory at 9.5 GB, beside ``bs_wr`` and a
-  synthesis of the whole layout build, and the flow was started again from its global
-  route. The run time is that of the second detailed route and the steps before it.
+- The glue passes at ``ffebacd``, the commit with the region gate and the deeper query
+  order, on its first attempt, with four threads beside the order RAM run, two
+  syntheses and simulation jobs. Its worst setup path at WC (+129.5 ps) runs from the
+  head RAM's read data (``g_table[1]...rd_data[36]``) through the walker to a context
+  register of the best stage (``ctx_mem[0][13]``), and its thinnest hold slack (9.2 ps at
+  BC) from the insert stage's header register ``hdr_y[15]`` to the entry RAM's write data
+  register.
 - The entry RAM passes at ``23944ec`` with its 54 macros in columns of six, one 64-bit
   word slice to a column (``syn/macro_columns.tcl`` with ``MACRO_COLUMN_KEY`` of
   ``g_col``), in a die of 164.16 x 241.38 um. Its worst setup path at WC (+30.9 ps) runs
@@ -538,8 +539,10 @@ jobs, the glue with three threads and the others with one or two:
   macro, and the second had 15 ps more hold margin on its input ports
   (``HOLD_PORT_MARGIN``). Its thinnest hold slack is then 6.0 ps at BC, from an address
   register to a macro.
-- The order and pending RAMs pass at ``23944ec`` on their first attempts, and
-  ``bs_match_dist`` at ``fe57cf5``.
+- The pending RAM passes at ``23944ec`` on its first attempt, and ``bs_match_dist`` at
+  ``fe57cf5``. The order RAM passes at ``ffebacd`` on its first attempt, with 1,036 rows
+  in nine macros of 128 rows, for the query order of ``2 * MATCH_PTS + 6`` places per
+  stream.
 
 ``bs_wr`` passes at ``fc6dff8``, with the pick that waits for the matcher's pending
 places. Its worst setup path at WC (+198.6 ps) runs from the input port ``out_epoch[0]``
@@ -891,7 +894,7 @@ writes the vectors where they were out of date.
    ``bs_regs`` | Finished layout | ``02a3c75`` | not printed | 3 s | Pass, with every control output known after reset from X
    ``bs_sri`` | Finished layout | ``88734f7`` | 636 | 30 s | Pass: 501 and 475 responses on the two lanes, 58 of them for a row not live. The synthesis netlist of ``915ae9f`` (43,336 cells) passes too
    ``bs_nms`` | Synthesis of the whole unit, 112,801 cells of which 76 are macros | ``915ae9f`` | not printed | 19 s | Pass: one candidate at x = 6.0, y = 2.0 between the two tokens
-   ``bs_match`` | Synthesis of the whole unit, 77,424 cells of which 143 are macros | ``fc6dff8`` | 5,800 | 349 s | Pass, run by ``BS_WORK=$PWD/build/pnr syn/unit.sh bs_match synth`` and ``make gate GATE_UNITS=bs_match``. The testbench's writer model picks a record only with ``tap.room`` high, and it sends 272 records, of which 15 discarded, for 235 entries, no record not stored and 18 ``match_done`` pulses, with 84 picks held for room
+   ``bs_match`` | Synthesis of the whole unit, 78,067 cells of which 144 are macros | ``ffebacd`` | 5,800 | 1,055 s | Pass, run by ``BS_WORK=$PWD/build/pnr syn/unit.sh bs_match synth`` and ``make gate GATE_UNITS=bs_match``. The testbench's writer model picks a record only with ``tap.room`` high, and it sends 272 records, of which 15 discarded, for 235 entries, no record not stored and 18 ``match_done`` pulses, with 84 picks held for room
    ``bs_match_dist`` | Finished layout | ``fe57cf5`` | 4,000 | 189 s | Pass with the testbench of ``6d1f4b1``: 3,368 visits, 1,290 candidates, with a reset in mid-traffic at cycle 2,000
 
 A synthesis named in the table was made by ``syn/unit.sh <module> synth`` with the
