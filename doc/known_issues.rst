@@ -21,6 +21,13 @@ Failing tests
        region first, so the record of frame 10 is older than the newest stored frame,
        holds no region and is not stored, and the entries of frame 11 carry ``NO_PREV``
        although frame 10 had a record (Matching, below).
+   * - ``match_swap_full``
+     - The first record of frame 3 commits before the 16 records of frame 2 (``MATCH_PTS``
+       16), frame 3 has 32 records, and the ledger's done of frame 2 comes behind the
+       records of frame 6. The first query of frame 3 heads the query order and waits for
+       frame 2, the queries of both frames fill the order behind it, and the writer holds
+       the records of frame 4 whose commit would give the done of frame 2. The run stops
+       at its cycle watchdog (Matching, below).
    * - ``top_share_small_high_octave1``
      - Pool utilization is 0.837 on the one-octave build, below the target of 0.90, with
        the overloaded stream at weight 3 on small frames (Missed targets, Pool
@@ -230,6 +237,17 @@ Matching:
   the newest stored frame, where the block forgets it with its region, so the
   top-level tests compare the count of records not stored with the model's rather than
   with 0.
+- A frame whose first record commits after a record of the next frame can stop its
+  stream. The first query of frame n + 1 then heads the query order and waits until frame
+  n is complete for matching, and every query of frame n waits behind it. When the two
+  frames store close to ``MATCH_PTS`` records each, their queries fill the order (inserts
+  wait while fewer than six of its ``2 * MATCH_PTS`` places are free), the pending places
+  fill behind the waiting insert and the writer holds the stream's next records. Frame n
+  is then complete only with the ledger's ``FRAME_DONE`` or a commit of frame n + 2, and
+  after a long write stall the first can wait for points of frame n + 4 among the held
+  records, which also hold back the second. ``match_swap_full`` shows it on the small
+  build of the unit testbench, a listed failing test. With fewer records the order
+  never fills, and the other swap tests drain.
 - After reset the heads of a stream's regions are cleared one region after the other. At
   full size region 2 is free by cycle 6,563 at the latest, and within the ingress
   contract the first record of the frame that takes it reaches the matcher at cycle 7,043
@@ -266,11 +284,12 @@ Matching:
   f - 4, because its frames are far shorter than the ingress contract allows. In
   ``match_wrap`` the dones of empty frames come every 4 to 12 cycles, and with seed 1000
   the records of frame 3 waited about 4,000 cycles for their region's clear after reset.
-  Only ``match_done_alias`` and ``match_done_alias_lag8`` give the matcher the done of
-  frame f after the records of frame f + 4 or f + 8, as the ledger can after a long write
-  stall (Scheduler, Ledger). The count of waiting dones is wide enough for every frame
-  number (Matcher, Insert pipeline), and ``a_pending_done_range`` and
-  ``a_pending_done_count`` check it.
+  Only ``match_done_alias``, ``match_done_alias_lag8``, ``match_swap_late_done``,
+  ``match_swap_full``, ``match_swap_random`` and ``match_swap_random_3s`` give the
+  matcher the done of frame f after the records of frame f + 4 or f + 8, as the ledger
+  can after a long write stall (Scheduler, Ledger). The count of waiting dones is wide
+  enough for every frame number (Matcher, Insert pipeline), and ``a_pending_done_range``
+  and ``a_pending_done_count`` check it.
 
 Layout:
 

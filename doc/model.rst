@@ -504,11 +504,12 @@ pulse. At most three issued records wait ahead of the beats and at most eight ar
 flight from issue to end. Under ``halt`` a record without room is dropped and never sent.
 
 The plan keeps to the load rules of the specification: a record of frame f only after the
-done of frame f - 2 (further ahead in the stall tests, ``frames_ahead``), at most ``2 * MATCH_PTS - 4`` unanswered queries per stream, and an epoch's bank
-written and ``out_epoch`` moved only after the stream's older records have ended and
-``match_busy`` is low. The done of frame f waits until the unit has taken the done of
-frame f - 4, because frames without records can end every few cycles in the plan, far
-faster than the ingress contract allows. The model takes the done of frame f at the
+done of frame f - 2 (further ahead in the stall tests, ``frames_ahead``), at most
+``2 * MATCH_PTS - 4`` unanswered queries per stream (none in ``match_swap_full``, which
+picks by room alone), and an epoch's bank written and ``out_epoch`` moved only after the
+stream's older records have ended and ``match_busy`` is low. The done of frame f waits
+until the unit has taken the done of frame f - 4, because frames without records can end
+every few cycles in the plan, far faster than the ingress contract allows. The model takes the done of frame f at the
 ledger's done or at the first commit of a taken record of frame f + 2 or later, as the
 unit does.
 
@@ -589,6 +590,10 @@ the last entry exceeds the sum of visits + 16 over the entries after the first.
        as the ledger gives it when frames share a tag, with frames waiting for their
        regions and records waiting for room. The dones must be taken from the commits of
        later frames, or the run stops
+   * - ``match_swap``, ``match_swap_late_done``, ``match_swap_full``,
+       ``match_swap_random``, ``match_swap_random_3s``
+     - The first record of frame n committed after a record of frame n + 1 (Test plan,
+       Previous-frame matching)
    * - ``match_arms``
      - Four or eight output epoch moves with no records between two frames whose 2-bit
        epochs are equal. The later frame must have ``NO_PREV``

@@ -1061,6 +1061,64 @@ are left to the matcher's unit testbench:
   n - 1 are inserted into.
 - A region reused across the frame-number wrap (M3), which takes 65,536 frames.
 
+The commit order of neighbouring frames is tested in the matcher's unit testbench as well,
+because there the commits and the frame dones can be placed to the cycle. Every record of
+frame n - 1 comes before the first record of frame n + 1 (Matcher, Load contract), but the
+first record of frame n can still commit after records of frame n + 1, as it does when
+points of both frames wait for dispatch after a write stall or a halt. Both frames must
+then be stored, and frame n + 1 must be matched against frame n. The bound checker of
+``bs_match`` runs in every test of ``tb_match`` and ``tb_match_table``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - Feature
+     - Test
+     - Pass condition
+   * - Four streams of 64 x 64 frames of three records each, R 32, buckets of 32 pixels,
+       with the first record of every frame committed 2,548 cycles after the frame done
+       before it, longer than a region clear. From frame 2 on, every third frame n commits its first
+       record behind the first record of frame n + 1, and the ledger's done of frame
+       n - 1 comes after that record, so frames n - 2 and n - 1 still hold two of the
+       three regions.
+     - ``match_swap``
+     - Four frames per stream commit after the next frame, frame n + 1 waits beside a free
+       region until the done marker of frame n - 1 is in the query order, and frame n
+       waits for a region while frame n + 1 holds one. No record is counted as not
+       stored, only the entries of frame 0 have ``NO_PREV``, entries bit-exact.
+   * - The same on two streams with every commit prompt and the frames back to back, so
+       that each waits for a region clear, the ledger's done of frame f behind the last
+       record of frame f + 4, and 16 records in every frame n, enough to fill the
+       stream's pending places. The done of frame n - 1 must then come from the commit of
+       frame n + 1, and it is still to be taken when frame n commits.
+     - ``match_swap_late_done``
+     - As above, and some frame n commits before the matcher has taken the done of frame
+       n - 1. The run drains within its watchdog of 40,000 cycles without progress.
+   * - The same on one stream of the small build (``MATCH_PTS`` 16), with 16 records in
+       frame n and 32 in frame n + 1, so that the queries of both frames fill the query
+       order behind the first query of frame n + 1, and the writer model picks records by
+       room alone
+     - ``match_swap_full``
+     - As above, with the records past ``MATCH_PTS`` of frame n + 1 counted as not
+       stored. It fails (Known issues).
+   * - Random streams (``+swap``): in 60 % of the frames on one stream and 50 % on three
+       streams, the records of frame n that come before the first record of frame n + 1
+       move behind it, as far as frame n still ends before frame n + 2 starts. The
+       commits of 4 % and 3 % of the records are held back for 1,500 to 3,000 cycles, as
+       by a write stall, and the ledger's dones come behind the records of four frames
+       later.
+     - ``match_swap_random``, ``match_swap_random_3s``
+     - Some frame commits after the next frame, entries bit-exact, not-stored pulses
+       exactly as the model gives them
+   * - A frame holds at most one region (``a_one_region``), a record is not stored only
+       when its frame's region is full (``a_not_stored_full``), a region is taken only
+       while it is free (``a_take_free``) and only once the done marker of the frame two
+       before is in the query order (``a_take_after_marker``), and no query is pushed
+       ahead of that marker (``a_push_after_marker``)
+     - Every test of ``tb_match`` and ``tb_match_table``
+     - No assertion of ``bs_match_sva`` fails
+
 Code coverage
 -------------
 
@@ -1260,12 +1318,13 @@ cannot time them (see Previous-frame matching).
    * - Record of a frame past ``MATCH_PTS``, not stored (``cp_match_over_pts``)
      - ``match_table_cut``. ``top_match_over_pts`` runs the layout build, which has no
        coverage.
-   * - Committed keypoints held in the pending queue while their frame waits for a region
-       that an older frame holds (``cp_match_wait_held``) or that is being cleared
-       (``cp_match_wait_clear``), and a stream's pending room falling
-       (``cp_match_pend_full``)
+   * - Committed keypoints held in the pending queue while their frame waits for a region,
+       with every region of the stream held (``cp_match_wait_held``), with none free and
+       one being cleared (``cp_match_wait_clear``), or with one free and the done marker
+       of the frame two before not yet in the query order (``cp_match_wait_marker``), and
+       a stream's pending room falling (``cp_match_pend_full``)
      - ``match_table_streams``, ``match_table_early``, ``match_table_overload``,
-       ``match_table_overload_halt``
+       ``match_table_overload_halt``, ``match_swap``
    * - Match entry dropped by a full match ring (``cp_match_ring_full``) or by the window
        (``cp_match_window``), error response to an entry (``cp_match_bus_error``)
      - ``top_match_ring_full``, ``top_match_window_bus``, ``wr_entry_full``,
@@ -1947,7 +2006,7 @@ Bitwuzla.
 Mutation table
 --------------
 
-``dv/mutants/table.tsv`` holds 68 one-line faults in the RTL, 34 of them in control logic. These are deliberate test
+``dv/mutants/table.tsv`` holds 81 one-line faults in the RTL, 45 of them in control logic. These are deliberate test
 bugs: each is applied to a copy of the tree and run against the test named in its row,
 and the shipped RTL never contains them. A fault is caught when that test fails on a
 check, an assertion or its cycle watchdog. A build error or a wall-clock time-out is no
@@ -2042,6 +2101,41 @@ waived. Its test, ``wr_unbuilt_cons_eqy`` in ``dv/mutants/tests.txt``, runs eqy 
 ``bs_wr`` at the default sizes, the RTL of the tree against the mutated copy, with the
 unchanged submodules as black boxes. A row whose note starts with ``equivalent`` passes
 when its proof holds and fails when it does not.
+
+Rows 84 to 88 are picked by hand for the rules that let the first record of frame n
+commit after a record of frame n + 1. Their note starts with ``property``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 37 25
+
+   * - Row
+     - Property
+     - Fault
+     - Caught by
+   * - 84
+     - A frame takes a region only once the done marker of the frame two before it is
+       in the query order
+     - The insert stage takes any free region at once
+     - ``match_swap`` (``a_take_after_marker``)
+   * - 85
+     - The early frame done follows the newest frame committed
+     - ``bs_match_frames`` keeps the latest frame committed, so a record of frame n
+       after one of frame n + 1 withdraws the early done of frame n - 1
+     - ``match_swap_late_done`` (cycle watchdog)
+   * - 86
+     - A frame takes only a free region
+     - The insert stage also takes a region that is being cleared
+     - ``match_swap`` (``a_take_free``)
+   * - 87
+     - A record is not stored only when its frame's region is full
+     - A record whose frame cannot take a region yet is not stored
+     - ``match_swap`` (``a_not_stored_full``)
+   * - 88
+     - A frame waits for the done marker of the frame two before it
+     - A frame waits for the marker of the frame before it, which comes only after the
+       records of that frame that sit behind it in the pending queue
+     - ``match_swap`` (cycle watchdog)
 
 ``make mutants`` builds each row's file list exactly as ``make test`` builds it, with
 coverage and ``-O1``, so that the objects of the test build can be reused. The test runner

@@ -4,9 +4,9 @@ module bs_cov_match
 #(
     parameter int                  NUM_STREAMS  = 4,
     parameter int                  MATCH_PTS    = 2560,
-    parameter int                  REGION_W     = 2,
     parameter int                  ACTION_W     = 3,
     parameter logic [ACTION_W-1:0] INS_WAIT     = '0,
+    parameter logic [         1:0] REGION_FREE  = 2'd0,
     parameter logic [         1:0] REGION_HELD  = 2'd2,
     parameter logic [         1:0] REGION_CLEAR = 2'd1,
     // The region record comes from the bind, because builds without the matcher do not
@@ -22,7 +22,6 @@ module bs_cov_match
     /* verilator lint_off UNUSEDSIGNAL */
     input region_t [NUM_STREAMS-1:0][MATCH_REGIONS-1:0] regions,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic    [NUM_STREAMS-1:0][     REGION_W-1:0] next_region,
 
     // Insert stage
     input logic [NUM_STREAMS-1:0]               judged,
@@ -63,16 +62,34 @@ module bs_cov_match
     end
   end
 
-  // Committed keypoints held at the pending head while the next region is taken or clearing
+  // Committed keypoints held at the pending head while every region of the stream is held,
+  // while none is free and one is clearing, or while one is free and the frame waits for
+  // the done marker of the frame two before it. The insert stage judges the regions of the
+  // cycle before its action, so we register their states alongside.
+  logic [NUM_STREAMS-1:0] free_before;
+  logic [NUM_STREAMS-1:0] clear_before;
   logic [NUM_STREAMS-1:0] wait_held;
   logic [NUM_STREAMS-1:0] wait_clear;
+  logic [NUM_STREAMS-1:0] wait_marker;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      free_before[k]  <= 1'b0;
+      clear_before[k] <= 1'b0;
+      for (int r = 0; r < MATCH_REGIONS; r++) begin
+        if (regions[k][r].state == REGION_FREE) free_before[k] <= 1'b1;
+        if (regions[k][r].state == REGION_CLEAR) clear_before[k] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NUM_STREAMS; k++) begin
       logic waiting;
       waiting = judged[k] && (action[k] == INS_WAIT);
-      wait_held[k] = waiting && (regions[k][next_region[k]].state == REGION_HELD);
-      wait_clear[k] = waiting && (regions[k][next_region[k]].state == REGION_CLEAR);
+      wait_held[k] = waiting && !free_before[k] && !clear_before[k];
+      wait_clear[k] = waiting && !free_before[k] && clear_before[k];
+      wait_marker[k] = waiting && free_before[k];
     end
   end
 
@@ -126,6 +143,9 @@ module bs_cov_match
   cp_match_wait_clear :
   cover property (@(posedge clk) disable iff (!rst_n) wait_clear != '0);
 
+  cp_match_wait_marker :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_marker != '0);
+
   cp_match_pend_full :
   cover property (@(posedge clk) disable iff (!rst_n) (~room & $past(room)) != '0);
 
@@ -146,9 +166,9 @@ endmodule
 bind bs_match bs_cov_match #(
     .NUM_STREAMS (NUM_STREAMS),
     .MATCH_PTS   (MATCH_PTS),
-    .REGION_W    (MREGION_W),
     .ACTION_W    ($bits(bs_match_pkg::ins_action_e)),
     .INS_WAIT    (bs_match_pkg::INS_WAIT),
+    .REGION_FREE (bs_match_pkg::REGION_FREE),
     .REGION_HELD (bs_match_pkg::REGION_HELD),
     .REGION_CLEAR(bs_match_pkg::REGION_CLEAR),
     .region_t    (bs_match_pkg::region_t)
@@ -158,7 +178,6 @@ bind bs_match bs_cov_match #(
     .halt          (halt),
     .idle          (idle),
     .regions       (regions),
-    .next_region   (next_region),
     .judged        (u_insert.judged),
     .action        (u_insert.action),
     .room          (u_capture.room),

@@ -191,6 +191,8 @@ def plan_points(user, merged_tests):
                         ("match record over MATCH_PTS not stored", "cp_match_over_pts"),
                         ("match keypoints waiting for a held region", "cp_match_wait_held"),
                         ("match keypoints waiting for a region clear", "cp_match_wait_clear"),
+                        ("match keypoints waiting for the done marker of two frames before",
+                         "cp_match_wait_marker"),
                         ("match pending queue full, records held in the writer", "cp_match_pend_full"),
                         ("match entry dropped by a full match ring", "cp_match_ring_full"),
                         ("match entry dropped by the window", "cp_match_window"),

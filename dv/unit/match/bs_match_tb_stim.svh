@@ -32,7 +32,8 @@
 
   // Plan events of a stream in ring order. A done with a positive gap comes exactly that
   // many cycles after the stream's previous end event, and one with a negative gap waits for
-  // the test to open the barrier.
+  // the test to open the barrier. A record with a positive gap commits no earlier than that
+  // many cycles after the previous end event.
   class match_event;
     event_kind_e kind;
     match_record record;
@@ -83,8 +84,18 @@
   int noise = 200;
   int restrict_parity = -1;
 
+  // Frames whose first record goes behind the first record of the next frame, commits held
+  // back as by a write stall, and frame dones behind the records of done_lag frames later
+  int swap_pct = 0;
+  int hold_pct = 0;
+  int hold_max = 2000;
+  int done_lag = 0;
+
   // Records past the writer's issue decision whose beats have not all left
   int issue_ahead = 3;
+
+  // Unanswered queries of a stream at which the writer model stops picking its records
+  int open_max = 2 * MATCH_PTS - 4;
 
   // A record of frame f may start once the dones of the frames before f - frames_ahead have
   // been issued. A long write stall lets records run further ahead than the default.
@@ -103,6 +114,13 @@
   int gen_height[NUM_STREAMS];
   scene_point scene[NUM_STREAMS][$];
   int records_made;
+
+  // Frames whose first record committed after a record of a later frame, and those of them
+  // that committed before the matcher had taken the done of the frame before
+  longint newest_commit[NUM_STREAMS];
+  longint last_swap[NUM_STREAMS];
+  int swaps;
+  int swaps_before_done;
 
   function automatic int urand(input int lo, input int hi);
     if (hi <= lo) return lo;
@@ -303,12 +321,25 @@
     last_desc[k] = desc;
   endfunction
 
+  // Key of the first record of a frame, or one past every key
+  function automatic real first_key(match_event events[$], input longint frame);
+    real key = 1.0e9;
+    foreach (events[j]) begin
+      if (events[j].kind == EVENT_RECORD && events[j].frame == frame && events[j].key < key) begin
+        key = events[j].key;
+      end
+    end
+    return key;
+  endfunction
+
   // Frames of one epoch in ring order. Each record is placed at a key in its frame's unit
   // interval, moved by up to interleave_pct of half a frame, so that neighbouring frames
   // mix and frames two apart never do. The done of a frame follows its last record and
   // may follow some records of the next frame.
   function automatic void random_frames(input int k, input int frames);
     match_event events[$];
+    match_event done_list[$];
+    int done_wait[$];
     int ring_start = gen_ring[k];
     real spread = 0.45 * interleave_pct / 100.0;
     real last_done = -1.0;
@@ -316,7 +347,6 @@
     for (int i = 0; i < frames; i++) begin
       int count = (urand(0, 99) < empty_pct) ? 0 : urand(recs_min, recs_max);
       real keys[$];
-      real last_key = i + 0.5;
       match_event d = new();
       for (int j = 0; j < count; j++) begin
         int wiggle = urand(-1000, 1000);
@@ -333,11 +363,43 @@
         e = plan[k].pop_back();
         e.key = keys[j];
         events.push_back(e);
-        last_key = keys[j];
       end
       d.kind = EVENT_DONE;
       d.frame = first + i;
-      d.key = last_key + spread * urand(0, 1000) / 1000.0 + 1.0e-4;
+      done_list.push_back(d);
+      done_wait.push_back(urand(0, 1000));
+    end
+
+    // Swaps. The records of frame i that come before the first record of frame i + 1 move
+    // right behind it, so long as they still end before frame i + 2 starts.
+    if (swap_pct > 0) begin
+      for (int i = 0; i + 1 < frames; i++) begin
+        real ahead = first_key(events, first + i + 1);
+        real limit = first_key(events, first + i + 2);
+        int moved = 0;
+        if (urand(0, 99) >= swap_pct) continue;
+        if (ahead > limit - 0.01 || ahead > i + 2 - spread - 0.02) continue;
+        foreach (events[j]) begin
+          if (events[j].frame == first + i && events[j].key < ahead) begin
+            moved++;
+            events[j].key = ahead + 1.0e-7 * moved;
+          end
+        end
+      end
+    end
+
+    // Dones behind the last record of their frame
+    foreach (done_list[i]) begin
+      match_event d = done_list[i];
+      real last_key = -1.0;
+      foreach (events[j]) begin
+        if (events[j].kind == EVENT_RECORD && events[j].frame == d.frame
+            && events[j].key > last_key) begin
+          last_key = events[j].key;
+        end
+      end
+      if (last_key < 0.0) last_key = i + 0.5;
+      d.key = last_key + spread * done_wait[i] / 1000.0 + 1.0e-4;
       if (d.key > i + 2 - spread - 0.01) d.key = i + 2 - spread - 0.01;
       if (d.key <= last_done) d.key = last_done + 1.0e-4;
       last_done = d.key;
@@ -363,8 +425,11 @@
   function automatic void random_epochs(input int k, input int epochs, input int frames_min,
                                         input int frames_max);
     for (int i = 0; i < epochs; i++) begin
+      int start;
       if (i > 0) add_epoch(k, random_set(urand(0, 99) >= disabled_pct));
+      start = plan[k].size();
       random_frames(k, urand(frames_min, frames_max));
+      if (done_lag > 0) alias_dones(k, start, done_lag);
     end
   endfunction
 
@@ -473,7 +538,7 @@
     if (r.epoch != out_gen[k]) return 1'b0;
     if (r.frame > dones_issued[k] + frames_ahead) return 1'b0;
     if (!r.taken) return 1'b1;
-    if (open_queries[k] >= 2 * MATCH_PTS - 4) return 1'b0;
+    if (open_queries[k] >= open_max) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -584,6 +649,14 @@
           take_done(k, dones_issued[k]);
           dones_ahead++;
         end
+        if (r.frame < newest_commit[k] && r.frame != last_swap[k]) begin
+          logic [FRAME_NUM_W-1:0] behind;
+          swaps++;
+          last_swap[k] = r.frame;
+          behind = FRAME_NUM_W'(r.frame - 1) - dut.u_frames.next_done[k];
+          if (!behind[FRAME_NUM_W-1]) swaps_before_done++;
+        end
+        if (r.frame > newest_commit[k]) newest_commit[k] = r.frame;
       end
       tap.commit[k] <= 1'b1;
       tap.commit_idx[k] <= RING_IDX_W'(r.ring_idx);
@@ -648,8 +721,13 @@
             match_record r = e.record;
             if (!r.dropped) begin
               if (r.last_beat < 0 || r.last_beat >= cycle) break;
-              if (head_due[k] < 0) begin
+              if (head_due[k] < 0 && e.gap > 0) begin
+                head_due[k] = last_end[k] + e.gap;
+              end else if (head_due[k] < 0) begin
                 head_due[k] = r.prompt ? cycle : cycle + urand(0, end_delay_max);
+                if (hold_pct > 0 && urand(0, 99) < hold_pct) begin
+                  head_due[k] += urand(hold_max / 2, hold_max);
+                end
               end
               if (done_issued) begin
                 if (urand(0, 99) >= 30) break;

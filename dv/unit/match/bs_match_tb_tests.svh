@@ -18,6 +18,11 @@
     void'($value$plusargs("start=%d", start_pct));
     void'($value$plusargs("end_delay=%d", end_delay_max));
     void'($value$plusargs("done_delay=%d", done_delay_max));
+    void'($value$plusargs("swap=%d", swap_pct));
+    void'($value$plusargs("hold=%d", hold_pct));
+    void'($value$plusargs("hold_max=%d", hold_max));
+    void'($value$plusargs("done_lag=%d", done_lag));
+    void'($value$plusargs("ahead=%d", frames_ahead));
   endtask
 
   function automatic int total_entries();
@@ -82,6 +87,9 @@
     void'($value$plusargs("frames_max=%d", frames_max));
     void'($value$plusargs("halts=%d", halts));
     choose_streams(streams);
+
+    // A record may not wait for a done that the plan puts behind it
+    if (frames_ahead <= done_lag) frames_ahead = done_lag + 1;
     wait_reset_done();
     foreach (active[i]) begin
       int k = active[i];
@@ -96,6 +104,7 @@
     end
     run_all();
     if (halts > 0 && halts_with_waiting == 0) fail("no halt found queries waiting");
+    if (swap_pct > 0 && swaps == 0) fail("no frame committed after the next frame");
   endtask
 
   // Halts that rise on the edge after a query starts on an empty compare engine, which is
@@ -718,4 +727,115 @@
     if (region_waits == 0) fail("no frame waited for its region");
     if (room_waits == 0) fail("the pending queue never held a record back");
     if (dones_ahead == 0) fail("no frame done was due ahead of the ledger");
+  endtask
+
+  // From frame 2 on, every third frame n commits its first record after the first record of
+  // frame n + 1, while frames n - 2 and n - 1 still hold two of the three regions. Frame n
+  // then waits for a release with frame n + 1 holding a region, and every record of both
+  // frames is stored. Frames start a region clear apart, so the third region is free when
+  // frame n + 1 commits, and the done of frame n - 1 comes behind that commit, so frame
+  // n + 1 waits a few cycles for its marker. With +late=1 the frames come back to back, each
+  // waiting for a clear, the ledger's dones come behind the records of four frames later
+  // and every commit is prompt, so the done of frame n - 1 comes from the commit of frame
+  // n + 1 and is still to be taken when frame n commits. Frame n then has enough records to
+  // fill the pending queue, and a done that waits for the ledger never comes. With +full=1
+  // as well, frame n stores MATCH_PTS records and frame n + 1 has twice as many, so that
+  // the queries of both frames wait behind the first query of frame n + 1 and fill the
+  // query order, and the writer model picks records by room alone.
+  task automatic test_swap();
+    int streams = NUM_STREAMS;
+    int frames = 14;
+    int late = 0;
+    int full = 0;
+    int swap_waits = 0;
+    int marker_waits = 0;
+    int first_records = 0;
+    void'($value$plusargs("streams=%d", streams));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("late=%d", late));
+    void'($value$plusargs("full=%d", full));
+    if (full) begin
+      late = 1;
+      open_max = 1 << 30;
+    end
+    choose_streams(streams);
+    frames_ahead = 16;
+    start_pct = 100;
+    wait_reset_done();
+    repeat (MATCH_REGIONS * (CLEAR_CYCLES + 1) + 100) @(negedge clk);
+    foreach (active[i]) begin
+      int k = active[i];
+      start_stream(k, fixed_set(5, 32, 32));
+      gen_width[k] = 64;
+      gen_height[k] = 64;
+      new_scene(k, 16);
+      load_banks(k);
+      for (int f = 0; f < frames; f++) begin
+        bit swapped = (f % 3 == 2) && (f + 1 < frames);
+        bit behind = (f % 3 == 0) && (f >= 3);
+        bit precedes = (f % 3 == 1) && (f + 2 < frames);
+        int count = 3;
+        if (swapped && full) count = MATCH_PTS;
+        else if (behind && full) count = 2 * MATCH_PTS;
+        else if (swapped && late) count = bs_match_pkg::PEND_DEPTH;
+        for (int j = 0; j < count + swapped; j++) begin
+          int x, y;
+          bit lap;
+          shortint desc[DESC_DIM];
+          if (behind && j == 0) continue;
+          make_point(k, x, y, lap, desc, j);
+          void'(add_record(k, (swapped && j == 0) ? f + 1 : f, x, y, lap, desc, 1'b0, 1'(late)));
+          if (!late && j == int'(behind)) plan[k][$].gap = CLEAR_CYCLES + 500;
+          if (!late && swapped && j == 0) add_done(k, f - 1, 0);
+        end
+        if (late || !precedes) add_done(k, f, 0);
+      end
+      if (late) alias_dones(k, 0, 4);
+      gen_frame[k] = frames;
+      first_records += 3;
+    end
+
+    // Heads that wait for a region while the frame after theirs holds one, or while a region
+    // is free. The insert stage judged the regions as they were one edge earlier.
+    fork
+      begin
+        bit next_held[NUM_STREAMS];
+        bit free[NUM_STREAMS];
+        forever begin
+          @(negedge clk);
+          foreach (active[i]) begin
+            int k = active[i];
+            if (dut.u_insert.judged[k] && dut.u_insert.action[k] == bs_match_pkg::INS_WAIT) begin
+              swap_waits += next_held[k];
+              marker_waits += free[k];
+            end
+            next_held[k] = 1'b0;
+            free[k] = 1'b0;
+            for (int r = 0; r < MATCH_REGIONS; r++) begin
+              if (dut.u_frames.regions[k][r].state == bs_match_pkg::REGION_HELD
+                  && dut.u_frames.regions[k][r].frame_num
+                     == dut.u_insert.head[k].frame_num + 1'b1) begin
+                next_held[k] = 1'b1;
+              end
+              if (dut.u_frames.regions[k][r].state == bs_match_pkg::REGION_FREE) free[k] = 1'b1;
+            end
+          end
+        end
+      end
+    join_none
+    run_all();
+    $display("cycles with a frame waiting for its region behind the next frame %0d", swap_waits);
+    $display("cycles with a frame waiting beside a free region %0d", marker_waits);
+    if (swaps != active.size() * ((frames - 1) / 3)) begin
+      fail($sformatf("%0d frames committed after the next frame, %0d planned", swaps,
+                     active.size() * ((frames - 1) / 3)));
+    end
+    if (swap_waits == 0) fail("no frame waited for a region behind the next frame");
+    if (late && swaps_before_done == 0) fail("no frame committed ahead of the done before it");
+    if (!late && marker_waits == 0) fail("no frame waited for its marker beside a free region");
+    if (!full && total_not_stored() != 0) fail("records within MATCH_PTS not stored");
+    if (no_prev_seen != first_records) begin
+      fail($sformatf("%0d entries without a previous frame, frame 0 has %0d", no_prev_seen,
+                     first_records));
+    end
   endtask

@@ -95,6 +95,8 @@ module tb_match
       out_gen[k] = 0;
       epoch_target[k] = 0;
       issue_cycle[k] = -8;
+      newest_commit[k] = -1;
+      last_swap[k] = -1;
       release_time[k].delete();
       release_ptr[k] = 0;
       model[k].reset();
@@ -213,6 +215,7 @@ module tb_match
       "backlog": test_backlog();
       "arms": test_arms();
       "done_alias": test_done_alias();
+      "swap": test_swap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -222,6 +225,8 @@ module tb_match
     $display("not stored %0d, records %0d, dropped under halt %0d, cycles %0d", total_not_stored(),
              records_made, records_dropped, cycle);
     $display("picks held for room %0d", room_waits);
+    $display("frames committed after the next frame %0d, %0d of them ahead of the done before",
+             swaps, swaps_before_done);
     $display("TEST PASSED");
     $finish;
   end
