@@ -191,7 +191,7 @@ def plan_points(user, merged_tests):
                         ("match record over MATCH_PTS not stored", "cp_match_over_pts"),
                         ("match keypoints waiting for a held region", "cp_match_wait_held"),
                         ("match keypoints waiting for a region clear", "cp_match_wait_clear"),
-                        ("match keypoints waiting for the marker two frames back",
+                        ("match keypoints waiting for the done marker of two frames before",
                          "cp_match_wait_marker"),
                         ("match frame taking its region after the next frame", "cp_match_take_late"),
                         ("match pending queue full, records held in the writer", "cp_match_pend_full"),
