@@ -1023,20 +1023,20 @@ the four register reads of that release.
 
    * - Step
      - Figures
-   * - Synthesis at ``fc6dff8``
-     - 900,012 cells, of them 755 macros, and 331,453 um\ :sup:`2`, of which 14 % in
-       flops. Yosys took 49 minutes on one core with a peak of 3.06 GB beside layout runs
-       and other jobs, and ``synth_check.txt`` reports no problem.
-   * - Verilator at ``fc6dff8``, rewritten, 12 GB
-     - Passes. With ``GATE_TOP_MEM_KB=12000000`` the rewriting took 19 s, verilation
-       10 minutes 33 s with a peak of 7.62 GB and the C++ compile 13 minutes 43 s (1,418
-       processor s) with a peak of 3.92 GB. ``top_streams`` seed 8 ran in 102 s: both
+   * - Synthesis at ``ffebacd``
+     - 900,081 cells, of them 756 macros, and 331,780 um\ :sup:`2`. Yosys took 1 hour 50
+       minutes on one core beside layout runs and simulation jobs, with a peak of about
+       2.9 GB, and ``synth_check.txt`` reports no problem.
+   * - Verilator at ``ffebacd``, rewritten, 12 GB
+     - Passes. With ``GATE_TOP_MEM_KB=12000000`` the rewriting took 21 s, verilation
+       10 minutes 34 s with a peak of 7.62 GB and the C++ compile 15 minutes 6 s (1,699
+       processor s) with a peak of 3.90 GB. ``top_streams`` seed 8 ran in 186 s: both
        streams wrote their records (20 and 7, in 27 bursts), each equal to the
-       transaction-level model. ``top_match_streams`` seed 65 ran in 118 s: 30 and 18
+       transaction-level model. ``top_match_streams`` seed 65 ran in 276 s: 30 and 18
        records in 97 bursts and 30 and 18 entries (16 and 10 with a match, 10 and 6
        without a previous frame), every record and entry equal to the models.
-   * - Icarus at ``fc6dff8``, 12 GB
-     - Passes. ``iverilog`` took 3 minutes 52 s with a peak of 9.86 GB and ``vvp`` 67 s
+   * - Icarus at ``ffebacd``, 12 GB
+     - Passes. ``iverilog`` took 3 minutes 46 s with a peak of 9.86 GB and ``vvp`` 87 s
        with a peak of 3.44 GB. Every control output is known in the 20 cycles after
        reset from X, and ``ID``, ``VERSION``, ``PARAM0``, ``PARAM1``, ``PARAM2`` and
        ``STATUS`` read as expected.

@@ -166,8 +166,8 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
 | Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: every run of `bs_match` (glue and order RAM at `ffebacd`, head RAM at `fc6dff8`, entry and pending RAMs at `23944ec`, distance pipeline at `fe57cf5`, the glue and RAM runs with the cut budgets of Implementation, Constraints) and `bs_wr` at `fc6dff8`, `bs_iig` at `2ba9c5a`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again (Known issues) | `make pnr` | per run, Implementation, Layout runs |
 | Matcher and writer netlists against the RTL, reset from X | every cycle equal, control outputs known | `bs_match` passes on its synthesis of the layout build (78,067 cells, 144 macros), `bs_match_dist` and `bs_wr` on their finished layouts | `make gate`, `tb_match_gate`, `tb_match_dist_gate`, `tb_wr_gate` | `ffebacd` for `bs_match`, `fc6dff8` for `bs_wr`, `fe57cf5` for `bs_match_dist` |
-| Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 and `top_match_streams` seed 65 pass on 900,012 cells with 755 macros, every record and entry equal to the models | `make gate-top GATE_TOP_MEM_KB=12000000`, Verilator step | `fc6dff8` |
-| Synthesized layout build, reset from X with every control output known | every control output known | passes on the same netlist | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `fc6dff8` |
+| Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 and `top_match_streams` seed 65 pass on 900,081 cells with 756 macros, every record and entry equal to the models | `make gate-top GATE_TOP_MEM_KB=12000000`, Verilator step | `ffebacd` |
+| Synthesized layout build, reset from X with every control output known | every control output known | passes on the same netlist | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `ffebacd` |
 
 The match accuracy figures of the block are taken from its own records and entries,
 read back from memory after four-stream runs of generated homography sequences.
