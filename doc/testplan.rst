@@ -1111,7 +1111,8 @@ then be stored, and frame n + 1 must be matched against frame n. The bound check
        room alone
      - ``match_swap_full``
      - As above, with the records past ``MATCH_PTS`` of frame n + 1 counted as not
-       stored. It fails (Known issues).
+       stored. It hung at its watchdog with an order of ``2 * MATCH_PTS`` places, and
+       drains with the ``2 * MATCH_PTS + 6`` of the design.
    * - Random streams (``+swap``): in 60 % of the frames on one stream and 50 % on three
        streams, the records of frame n that come before the first record of frame n + 1
        move behind it, as far as frame n still ends before frame n + 2 starts. The
