@@ -286,6 +286,7 @@ def build(work, test, cache, make_flags):
     verilated = time.time()
     if result.returncode != 0 or ILLEGAL.search(log):
         return None, log, verilated - began, 0.0
+    run_tests.slow_initial(mdir, prefix)
     key = (test["flist"], test["top"])
     lock = cache.seed_lock(key)
     lock.acquire()

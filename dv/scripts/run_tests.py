@@ -16,9 +16,13 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("BS_BUILD", ROOT / "build" / "tests")).resolve()
 # Warnings do not stop a test build, but an elaboration-time $error of a checker does.
+# Functions are cut at 1,000 statements, because gcc's time grows faster than a function's
+# length. That took the evaluation code of the default top-level build from 291 to 213
+# processor seconds at -O1, and its tests ran as fast as before.
 VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR", "-Wno-lint",
-    "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "--Mdir",
+    "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "--output-split-cfuncs", "1000",
+    "--Mdir",
 ]
 # The model's evaluation code gets -O1 and Verilator's runtime -O2. The default top-level
 # build with coverage took 1,455 processor seconds to compile at -O2 and 847 at -O1, and its
@@ -37,7 +41,15 @@ VERILATE_JOBS = 2
 # Small C++ files, none of them grouped, for the file lists that mutant rows build, so that
 # a mutant build compiles only the files that its fault changes and reuses the rest of the
 # test build. The other builds keep the grouped files, which compile faster.
-SMALL_FILES = ["--output-groups", "0", "--output-split", "3000", "--output-split-cfuncs", "3000"]
+SMALL_FILES = ["--output-groups", "0", "--output-split", "3000"]
+# C++ files of at least INITIAL_LINES lines, nearly all of them initial processes, are
+# compiled as construction code. A testbench's initial process holds every task that its
+# tests call, inlined at each call, and gcc's time over one function grows faster than its
+# length: gcc took 1,030 processor seconds over the matcher testbench's 347,000-line process
+# at -O1 and 70 without optimization, and its tests ran as fast.
+INITIAL_LINES = 10000
+INITIAL_SHARE = 0.9
+DEFINITION = re.compile(r"^[A-Za-z][\w:<>*&, ]*?([\w:]+)\(.*\)\s*\{$")
 MUTANT_TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 MUTANT_TESTS = ROOT / "dv" / "mutants" / "tests.txt"
 # Each compile takes one slot and one make job, so that two builds share two cores and
@@ -144,6 +156,39 @@ def runtime_objects(mdir, prefix):
     return [name for name in names if name], hashlib.sha1("\n".join(settings).encode()).hexdigest()[:16]
 
 
+def slow_initial(mdir, prefix):
+    """Move the files of initial processes from Verilator's fast list, or from the grouped
+    file that includes them, to its slow list, and return their names."""
+    path = mdir / f"{prefix}_classes.mk"
+    text = path.read_text()
+    block = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  .*\n)*)", text, re.M)
+    moved = []
+    for name in block.group(1).replace("\\", " ").split():
+        source = mdir / f"{name}.cpp"
+        grouped = re.findall(r'^#include "(\w+)\.cpp"$', source.read_text(), re.M)
+        for member in grouped or [name]:
+            lines = (mdir / f"{member}.cpp").read_text().splitlines()
+            current, initial = "", 0
+            for line in lines:
+                match = DEFINITION.match(line)
+                if match:
+                    current = match.group(1)
+                initial += "___eval_initial__" in current
+            if len(lines) < INITIAL_LINES or initial < INITIAL_SHARE * len(lines):
+                continue
+            moved.append(member)
+            if grouped:
+                source.write_text(source.read_text().replace(f'#include "{member}.cpp"\n', ""))
+    if moved:
+        fast = "".join(line for line in block.group(1).splitlines(keepends=True)
+                       if line.strip(" \\\n") not in moved)
+        text = text[:block.start(1)] + fast + text[block.end(1):]
+        text = text.replace("VM_CLASSES_SLOW += \\\n", "VM_CLASSES_SLOW += \\\n"
+                            + "".join(f"  {name} \\\n" for name in moved), 1)
+        path.write_text(text)
+    return moved
+
+
 def build(flist, top, jobs, coverage, small_files):
     """Verilate, then compile with make. Verilator's own runtime objects depend only on the
     compile flags, so they are compiled once per set of flags and copied into later builds."""
@@ -155,6 +200,9 @@ def build(flist, top, jobs, coverage, small_files):
     returncode, output, _, cpu = measured(cmd, cwd=ROOT)
     text = " ".join(cmd) + "\n" + output
     if returncode == 0:
+        moved = slow_initial(mdir, prefix)
+        if moved:
+            text += f"compiled as construction code: {' '.join(moved)}\n"
         names, key = runtime_objects(mdir, prefix)
         cache = Path(os.environ.get("BS_RUNTIME_CACHE", BUILD / "runtime")) / key
         for name in names:
