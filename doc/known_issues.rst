@@ -91,17 +91,14 @@ Missed targets and missing features
        of the period, and no run times the wire between two runs. The assembled block is
        not shown to meet 425 MHz on such paths.
    * - CI time, ``make ci``
-     - The aim is half an hour. On eight idle cores a full run took 11.8 minutes at
-       ``02a3c75``. On two cores a full run took 71.8 minutes at ``525495e`` beside
-       layout runs and simulations that shared those cores (Top-level test plan,
-       Continuous integration). At ``40e68f5`` a full run on a clean clone, eight cores
-       and an empty ``HOME`` took 28.6 minutes. Its compiles took 4,447 processor seconds
-       and its tests 5,845, the mutants 1,994 and the proofs 267, with the six targets
-       running at once on those eight cores. At ``b236b6e`` the matcher's two unit
-       testbench builds with coverage took 974 and 923 processor seconds each. That is
-       about 105 minutes of work for two cores, over the 90 minutes that CI allows, so a
-       two-core machine would not finish it in time. It has not been run on two cores, and how much of that work is
-       contention between the targets has not been measured.
+     - The aim is half an hour. At ``46ad2c5`` a full run with three jobs on a clean
+       clone and an empty ``HOME`` took 70.4 minutes and 12,465 processor seconds, while
+       other work kept the eight cores at a mean load of 9.7 (Top-level test plan, Time
+       of a full run). That is about 104 minutes of work for two cores, over the 90
+       minutes that CI allows, so a two-core machine would not finish it in time. The 100
+       tests of the default top-level build take about half of it (6,122 processor
+       seconds), and the compiles another quarter. It has not been run on two cores, and
+       how much of the processor time is due to the load has not been measured.
    * - Gate level, ``make gate``
      - Every run passed at its own commit, all of them on a finished layout except the
        whole units ``bs_sched``, ``bs_nms`` and ``bs_match``, which pass on a synthesis

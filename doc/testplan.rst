@@ -2125,6 +2125,20 @@ static methods of one class, so that Verilator compiles each as a function of it
 Inlined into the test's initial block, they took gcc about 170 processor seconds to
 compile in every top-level build.
 
+gcc's time over one function grows faster than the function's length, so every build
+cuts Verilator's functions at 1,000 statements (``--output-split-cfuncs 1000``). That took
+the evaluation code of the default top-level build from 291 to 213 processor seconds,
+and its tests ran as fast. A unit testbench that calls its tasks from one initial block
+gets every call inlined into one function, which in the matcher's testbench
+(``dv/unit/match/match.f``) is 347,000 lines of C++ and took gcc 1,030 processor seconds
+at ``-O1`` and 70 without optimization. The test runner therefore compiles every C++ file
+of at least 10,000 lines that is at least 90 % initial processes like the construction
+code, and ``make mutants`` does the same. This applies to the testbenches of
+``bs_match``, ``bs_match_engine``, ``bs_wr``, ``bs_ori``, ``bs_msr``, ``bs_adm`` and three
+of ``bs_sched``, and their tests ran as fast as before. Neither change alters what a test
+does. At ``46ad2c5`` every test log (apart from Verilator's closing statistics) and every
+coverage file of a full run was the same as at ``00fea0f``.
+
 Every file list that a row of the mutation table builds keeps its C++ in small files
 that are not grouped (``--output-groups 0``, ``--output-split 3000``). ``make mutants``
 builds each row as ``make test`` built its list and takes the objects of that build by
@@ -2135,53 +2149,121 @@ shares it among its rows.
 Time of a full run
 ~~~~~~~~~~~~~~~~~~
 
-``taskset -c 0,1 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``525495e``,
-with an empty ``HOME``, took 71.8 minutes and ended with 410 passed and 0 failed
-(``match_reset`` and ``match_wrap`` listed then). The test stage took 63.8 minutes for
-278 tests, with 3,042 processor seconds of compiles and 4,055 of test runs, formal 8.0
-and mutants 8.0. Three layout runs and four simulation jobs, not pinned, shared the
-eight cores with it and kept the load between 15 and 19, so the run alone needs less.
-At ``d713628`` a clean clone with an empty ``HOME`` under ``taskset -c 0-5``
-(``nproc`` gives 6) took 34.3 minutes and ended with 449 passed and 0 failed
-(``top_match_random_3029`` listed), with 3,478 processor seconds of compiles and 4,823
-of test runs for 290 tests, beside a gate-level run on the other two cores. Those
-8,301 processor seconds come to about 70 minutes of the test stage on two cores.
-Release 1.0 took 50.8 minutes on two cores:
-``taskset -c 6,7 bash .ci/run`` (``nproc`` gives 2) in a clean clone at ``915ae9f``,
-with an empty ``HOME``, took 50.8 minutes and ended with 295 passed and 0 failed
-(``tlm_float_texture`` listed). The test stage took 44.4 minutes, formal 4.9 and
-mutants 6.4. Three or four layout runs of two threads each, not pinned, shared the
-eight cores with it, so the run alone needs less. Coverage was 98.9 % of lines and 99.1 % of
-branches over 180 tests. An earlier two-core run at ``d58147e`` took 77.8 minutes
-with gate-level runs in Icarus sharing its two cores for about 40 processor minutes.
-The compile times of the builds below are those of that run.
+``python3 dv/scripts/ci.py --jobs 3`` (``make ci JOBS=3``) in a clean clone at
+``46ad2c5`` with an empty ``HOME`` took 70.4 minutes and ended with 491 passed and 0
+failed (``top_match_stall_backlog_streams`` and ``top_share_small_high_octave1``
+listed). The same command at ``00fea0f`` ran out of its budget of 110 minutes in the
+mutant stage, which was then timed alone on that run's builds. Simulations and layout
+runs of other work shared the eight cores during both runs, at a mean load of 9.7, so
+the figures below are likely higher than on idle cores. The whole run at ``46ad2c5``,
+the scripts included, took 12,465 processor seconds, which comes to about 104 minutes on
+two cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 30 30
+
+   * - Stage
+     - ``00fea0f``, processor seconds
+     - ``46ad2c5``, processor seconds
+   * - Lint and elab
+     - 227
+     - 227
+   * - Test, compiles
+     - 7,213
+     - 3,067
+   * - Test, runs
+     - 8,616
+     - 7,375
+   * - Coverage
+     - 8
+     - 8
+   * - Formal
+     - 448
+     - 312
+   * - Mutants
+     - 2,965
+     - 1,374
+   * - Total
+     - 19,477
+     - 12,363
+
+Lint, elab and coverage were timed alone at ``00fea0f`` and run the same code at both
+commits. The tests and proofs do the same work at both commits, and most of the
+difference in their times is that of the load. The 100 tests of ``dv/top/tb_default.f``
+take 6,122 of the 7,375 seconds of test runs, and those tests are most of what is left.
+The builds took these processor seconds to compile:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 20 25
 
    * - Build
      - Coverage
-     - Compile, processor seconds
+     - ``00fea0f``
+     - ``46ad2c5``
    * - ``dv/top/tb_default.f``
      - yes
-     - 392
+     - 448
+     - 301
    * - ``dv/top/tb_one_engine.f``
      - no
-     - 225
+     - 316
+     - 215
    * - ``dv/top/tb_upright.f``
      - no
-     - 249
+     - 354
+     - 220
    * - ``dv/top/tb_octave1.f``
      - no
-     - 233
+     - 300
+     - 257
    * - ``dv/top/tb_layout.f``
      - no
-     - 262
-   * - 26 unit and model builds
+     - 257
+     - 207
+   * - ``dv/unit/match/match.f``
      - yes
-     - 1,855
+     - 1,181
+     - 129
+   * - ``dv/unit/match/match_small.f``
+     - yes
+     - 1,152
+     - 91
+   * - ``dv/unit/match/tb_match_engine.f``
+     - yes
+     - 281
+     - 58
+   * - ``dv/unit/wr/tb_wr.f``
+     - yes
+     - 360
+     - 66
+   * - 30 other unit and model builds
+     - yes
+     - 2,563
+     - 1,524
 
-A mutant row whose fault leaves Verilator's headers alone compiles one to four files in
-4 to 24 seconds. The nine rows that change a header, or build ``dv/mutants/sri_gate.f``
-for the first time, compile most of their build in 31 to 182 seconds.
+A mutant row whose fault leaves Verilator's headers alone compiles one to four files, in
+6 seconds for half of the rows at ``46ad2c5``. The rows that change a header, or build
+``dv/mutants/sri_gate.f`` for the first time, compile most of their build in 31 to 216
+seconds. At ``00fea0f``, before the initial processes were compiled without
+optimization, four rows of the writer took 456 to 920 seconds each.
+
+Compiling the model of ``dv/top/tb_default.f`` at ``-O2`` instead of ``-O1`` took its
+evaluation code from 213 to 300 processor seconds and made ``top_random_1`` and
+``top_perf_pool`` 2 to 6 % faster. That would save about 150 of the 12,363 seconds, less
+than the load changes from run to run, so the build stays at ``-O1``.
+
+Earlier runs, all in a clean clone with an empty ``HOME``: ``taskset -c 0,1 bash
+.ci/run`` (``nproc`` gives 2) at ``525495e`` took 71.8 minutes and ended with 410 passed
+and 0 failed (``match_reset`` and ``match_wrap`` listed then). The test stage took 63.8
+minutes for 278 tests, with 3,042 processor seconds of compiles and 4,055 of test runs,
+formal 8.0 and mutants 8.0. Three layout runs and four simulation jobs, not pinned,
+shared the eight cores with it and kept the load between 15 and 19. At ``d713628``, under
+``taskset -c 0-5`` (``nproc`` gives 6), a run took 34.3 minutes and ended with 449 passed
+and 0 failed (``top_match_random_3029`` listed), with 3,478 processor seconds of compiles
+and 4,823 of test runs for 290 tests, beside a gate-level run on the other two cores.
+Release 1.0 took 50.8 minutes on two cores (``taskset -c 6,7 bash .ci/run`` at
+``915ae9f``) and ended with 295 passed and 0 failed (``tlm_float_texture`` listed). Its
+test stage took 44.4 minutes, formal 4.9 and mutants 6.4, beside three or four layout
+runs. Coverage was 98.9 % of lines and 99.1 % of branches over 180 tests then.
