@@ -55,7 +55,6 @@
     longint number;
     int epoch;
     int shift;
-    int region_order;
     int stored;
     bit cut;
     bs_tlm_match_bucket buckets[longint];
@@ -80,7 +79,6 @@
     // Frames are numbered without wrap from reset on. done_count is the number of frame
     // done events taken, so frame done_count is the oldest frame not yet done.
     protected longint done_count;
-    protected longint newest_region;
     protected int regions_taken;
     protected bs_tlm_match_frame frames[longint];
     protected bs_tlm_match_query queries[$];
@@ -94,7 +92,6 @@
     // Reset of the unit: every frame, query and expected entry is lost
     function void reset();
       done_count = 0;
-      newest_region = -1;
       regions_taken = 0;
       frames.delete();
       queries.delete();
@@ -142,15 +139,15 @@
         return MATCH_IGNORED;
       end
 
-      // Region taken in turn by the first stored record of a frame
+      // Frames n and n + 1 can interleave in the ring, so a frame's first record takes a
+      // region even when a record of the next frame came before it
       if (!frames.exists(n)) begin
         f = new();
         f.number = n;
         f.epoch = rec.epoch;
         f.shift = rec.set.shift;
-        f.region_order = regions_taken++;
         frames[n] = f;
-        newest_region = n;
+        regions_taken++;
       end
       f = frames[n];
       if (f.epoch != rec.epoch) begin
@@ -210,13 +207,9 @@
       return queries.size();
     endfunction
 
-    // Regions taken since reset, and the turn in which a frame took its region (-1 if none)
+    // Frames that stored a record since reset
     function int region_count();
       return regions_taken;
-    endfunction
-
-    function int region_order(longint frame);
-      return frames.exists(frame) ? frames[frame].region_order : -1;
     endfunction
 
     // Answer every query whose previous frame is done, in ring order

@@ -214,18 +214,23 @@ module tb_match_model
     expect_entry(1, 1, 0, 4, 0, -1, -1);
     if (m.not_stored != 0) fail("not-stored count with matching off");
 
-    // Frame 1 takes its region first, and the later first record of frame 0 takes one of
-    // its own. Frame 1 waits for the done of frame 0 and is matched against it, and the
-    // query of frame 0 waits behind it in ring order.
+    // The first record of frame 0 commits after a record of frame 1 and is still stored.
+    // Frame 1 waits for the done of frame 0 and is matched against it, and frame 2 finds
+    // both records of frame 1.
     fresh();
     set = settings(1'b0, 5, 8, 128, 164);
     commit(0, 1, 1600, 800, 1'b0, 5);
     commit(1, 0, 1600, 800, 1'b0, 5);
+    commit(2, 1, 1600, 800, 1'b0, 7);
     expect_none();
     done(0);
     expect_entry(0, 1, 1, 3, 1, 0, -1);
     expect_entry(1, 0, 0, 4, 0, -1, -1);
-    if (m.not_stored != 0) fail("not-stored count with frame 0 committed after frame 1");
+    expect_entry(2, 1, 1, 3, 1, 4, -1);
+    done(1);
+    commit(3, 2, 1600, 800, 1'b0, 7);
+    expect_entry(3, 2, 2, 3, 2, 0, 4);
+    if (m.not_stored != 0) fail("not-stored count with frames out of commit order");
 
     // Frame number wrap: frame 0 after frame 65535 is matched against it
     fresh();
