@@ -67,6 +67,7 @@ package bs_tb_pkg;
     `include "bs_tb_regs_tests.svh"
     `include "bs_tb_halt_stall_tests.svh"
     `include "bs_tb_backlog_tests.svh"
+    `include "bs_tb_swap_tests.svh"
     `include "bs_tb_run.svh"
   endclass
 

@@ -85,6 +85,9 @@ static task automatic bs_tb_run_test(bs_tb_env env);
     "top_match_stall_backlog_halt": test_match_stall_backlog_halt(env);
     "top_match_stall_backlog_streams": test_match_stall_backlog_streams(env);
     "top_match_stall_tag": test_match_stall_tag(env);
+    "top_match_swap": test_match_swap(env);
+    "top_match_swap_halt": test_match_swap_halt(env);
+    "top_match_swap_random": test_match_swap_random(env);
     default: bs_tb_log::fatal({"unknown test ", env.test_name});
   endcase
 endtask
