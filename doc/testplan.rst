@@ -992,6 +992,20 @@ have a true match within the radius.
        is bit-exact, ``STAT_MATCH_NOT_STORED`` equals the model's count (0 in the directed
        runs) and no entry has ``NO_PREV`` unless its previous frame had no record. The run
        drains within its cycle watchdog
+   * - One matching stream of upright 64 x 64 frames at a line period of 80, R 32,
+       buckets of 32 pixels, ``VISIT_MAX`` 32, rings of 512, AW and W held low from
+       before frame 0: a texture in frame 0 that fills the record slots, one coarse point
+       in frame 1 and one fine point near the top of frame 2, so that frame 2's record
+       commits before frame 1's after the release. The same on the layout and upright
+       builds. ``_halt`` reaches the same order on three upright streams with ``HALT``
+       held until ``IDLE``, and the random runs with random stalls over coarse and fine
+       points on one to three streams.
+     - ``top_match_swap``, ``top_match_swap_layout``, ``top_match_swap_upright``,
+       ``top_match_swap_halt``, ``top_match_swap_random_1`` to ``_3``
+     - Each run first checks that a frame's first record committed after a record of the
+       next frame. Frame n's record is stored with its entry, frame n + 1's entries are
+       matched against frame n (``FOUND`` and ``RATIO`` with frame 1's record as best in
+       ``top_match_swap``), ``STAT_MATCH_NOT_STORED`` is 0 and every entry is bit-exact
    * - The same backlog with one record in each of frames 0 to 11 held by the stall, then
        a dot texture. ``CTRL.HALT`` is set once a record has waited 500 cycles for room,
        and cleared 2,000 cycles after ``IDLE``
