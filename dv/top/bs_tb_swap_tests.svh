@@ -41,8 +41,8 @@ static function automatic int swap_gap(bs_tb_stream_cfg cfg, int lines_between);
   return lines_between * int'(cfg.line_period) - int'(cfg.width) - 2;
 endfunction
 
-// Upright frames of one matching stream, R 32, buckets of 32 pixels, VISIT_MAX 32, record
-// and match rings of 512
+// An upright matching stream with R 32, buckets of 32 pixels, VISIT_MAX 32, and record and
+// match rings of 512
 static function automatic bs_tb_stream_cfg swap_cfg(bs_tb_env env, int stream, int width,
                                                     int height, int line_period);
   bs_tb_stream_cfg cfg = match_cfg(env, stream, width, height, 1);
