@@ -1136,6 +1136,11 @@ then be stored, and frame n + 1 must be matched against frame n. The bound check
      - ``match_swap_random``, ``match_swap_random_3s``
      - Some frame commits after the next frame, entries bit-exact, not-stored pulses
        exactly as the model gives them
+   * - The same on two streams with 10 to 20 frames each, 30 % of the commits held back
+       and the ledger's dones behind the records of four frames later, so that the done
+       of frame n + 4 comes due while the count of its tag is below zero
+     - ``match_swap_done_lag``
+     - As above, and no commit of a frame whose done was taken (``a_commit_after_done``)
    * - A frame holds at most one region (``a_one_region``), a record is not stored only
        when its frame's region is full (``a_not_stored_full``), a region is taken only
        while it is free (``a_take_free``) and only once the done marker of the frame two

@@ -153,7 +153,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Matching recall against the float model at equal precision | within 0.03 | 0.000 to 0.014 on 549 to 799 correspondences per set | `make test`, `tlm_float_*`, `tlm_recall_*` | `b8e5271` |
 | Points within 0.1 pixel and components within 2 LSB, block | 0.99 | 1.000 and 0.999 | `make test`, `top_accuracy` | `a6a5848` |
 | Records bit-exact against the transaction-level model | all | all compared | `make test`, top-level tests with `+tlm` | `37cf4cd` |
-| Match entries bit-exact against the matcher model | all | all compared, in the 37 `top_match_*` tests. Every entry equals the model in all of them, and `top_match_stall_backlog_streams` fails on the `NO_PREV` rule of the interface (Known issues) | `make test`, `top_match_*` | `6524650` |
+| Match entries bit-exact against the matcher model | all | all compared, in the 45 `top_match_*` tests, and every entry equals the model in all of them | `make test`, `top_match_*` | `e2585fb` |
 | Compare engine cycles per query, one bucket of 200 keypoints, `VISIT_MAX` 128 | at most visits + 16 (144) | 142 at most, 139.9 on average over 16 queries | `make test`, `match_engine_one_bucket` | `b09c087` |
 | The same at the top level, 240 keypoints in one bucket | at most visits + 16 | 134 per query over 15 back-to-back queries | `make test`, `top_match_capped` | `37cf4cd` |
 | Record targets with matching on every stream, `VISIT_MAX` 128 | 640, 214, 0.90 | 580.6, 193.4, 0.998 and 0.985 | `make test`, `top_perf_engine_match`, `top_perf_pool_match`, `top_share_high_match`, `top_share_low_match` | `6524650` |
@@ -161,7 +161,7 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, block | 0.99 | 1.000 on 1,949 and 1,828 queries | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
 | Precision and recall of ratio-passing matches against the homography, block | within 0.02 of the float matcher | precision 0.952 and 0.932 (float matcher 0.952 and 0.931), recall 0.913 and 0.934 (equal to the float matcher's) on 2,032 and 1,822 correspondences | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
-| RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 5,132 of 5,134 lines and 1,644 of 1,647 branches over 306 tests, every unit at least 99.4 % of lines and 98.6 % of branches, the matcher, the writer and the registers fully covered, every cover point of the test plan reached | `make coverage` | `b236b6e` |
+| RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 5,134 of 5,136 lines and 1,642 of 1,645 branches over 320 tests, every unit at least 99.4 % of lines and 98.6 % of branches, the matcher, the writer and the registers fully covered, every cover point of the test plan reached | `make coverage` | `e2585fb` |
 | Faults of the mutation table caught | 30, at most 2 waived | 76 rows: 73 caught, 1 proved equivalent by eqy, 2 waived as equivalent. Row 80 survived at `b236b6e` because its recorded line had moved onto the reset value of the same flag, and is caught once recorded at its line | `make mutants` | `b236b6e`, row 80 at the next commit |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
 | Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: every run of `bs_match` (glue and order RAM at `ffebacd`, head RAM at `fc6dff8`, entry and pending RAMs at `23944ec`, distance pipeline at `fe57cf5`, the glue and RAM runs with the cut budgets of Implementation, Constraints) and `bs_wr` at `fc6dff8`, `bs_iig` at `2ba9c5a`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again (Known issues) | `make pnr` | per run, Implementation, Layout runs |
