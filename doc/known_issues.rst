@@ -91,8 +91,11 @@ Missed targets and missing features
        of a full run). That is about 104 minutes of work for two cores, over the 90
        minutes that CI allows, so a two-core machine would not finish it in time. The 100
        tests of the default top-level build take about half of it (6,122 processor
-       seconds), and the compiles another quarter. It has not been run on two cores, and
-       how much of the processor time is due to the load has not been measured.
+       seconds), and the compiles another quarter. At ``5bc0659`` ``.ci/run`` on a clean
+       clone with an empty ``HOME`` passed in 36.5 minutes on eight cores and used 16,924
+       processor seconds (user and system time), about 141 minutes for two cores. It has
+       not been run on two cores, and how much of the processor time is due to the load
+       has not been measured.
    * - Gate level, ``make gate``
      - Every run passed at its own commit, all of them on a finished layout except the
        whole units ``bs_sched``, ``bs_nms`` and ``bs_match``, which pass on a synthesis

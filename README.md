@@ -161,8 +161,8 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Precision and recall of ratio-passing matches against the homography, model | within 0.02 of the float matcher | within 0.003 (precision) and 0.003 (recall) on 430 to 1,084 correspondences per set | `make test`, `tlm_match_texture`, `_mixed`, `_blobs`, `_small`, `_upright` | `2be1dce` |
 | int8 best match equal to the exact int16 best match, ratio-passing queries, block | 0.99 | 1.000 on 1,949 and 1,828 queries | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
 | Precision and recall of ratio-passing matches against the homography, block | within 0.02 of the float matcher | precision 0.952 and 0.932 (float matcher 0.952 and 0.931), recall 0.913 and 0.934 (equal to the float matcher's) on 2,032 and 1,822 correspondences | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
-| RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 5,134 of 5,136 lines and 1,642 of 1,645 branches over 320 tests, every unit at least 99.4 % of lines and 98.6 % of branches, the matcher, the writer and the registers fully covered, every cover point of the test plan reached | `make coverage` | `e2585fb` |
-| Faults of the mutation table caught | 30, at most 2 waived | 76 rows: 73 caught, 1 proved equivalent by eqy, 2 waived as equivalent. Row 80 survived at `b236b6e` because its recorded line had moved onto the reset value of the same flag, and is caught once recorded at its line | `make mutants` | `b236b6e`, row 80 at the next commit |
+| RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 5,134 of 5,136 lines and 1,642 of 1,645 branches over 321 tests, every unit at least 99.4 % of lines and 98.6 % of branches, the matcher, the writer and the registers fully covered, every cover point of the test plan reached | `make coverage` | `5bc0659` |
+| Faults of the mutation table caught | 30, at most 2 waived | 81 rows: 78 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `5bc0659` |
 | Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
 | Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: every run of `bs_match` (glue and order RAM at `ffebacd`, head RAM at `fc6dff8`, entry and pending RAMs at `23944ec`, distance pipeline at `fe57cf5`, the glue and RAM runs with the cut budgets of Implementation, Constraints) and `bs_wr` at `fc6dff8`, `bs_iig` at `2ba9c5a`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again (Known issues) | `make pnr` | per run, Implementation, Layout runs |
 | Matcher and writer netlists against the RTL, reset from X | every cycle equal, control outputs known | `bs_match` passes on its synthesis of the layout build (78,067 cells, 144 macros), `bs_match_dist` and `bs_wr` on their finished layouts | `make gate`, `tb_match_gate`, `tb_match_dist_gate`, `tb_wr_gate` | `ffebacd` for `bs_match`, `fc6dff8` for `bs_wr`, `fe57cf5` for `bs_match_dist` |
