@@ -62,7 +62,10 @@ ci:
 clean:
 	rm -rf build
 
-# Layout and synthesis with the OpenROAD flow on ASAP7 (outside the per-landing CI)
+# Layout and synthesis with the OpenROAD flow on ASAP7 (outside the per-landing CI). The
+# layout build is far over 40,000 cells, so make pnr lays it out unit by unit, as the runs
+# of syn/pnr_runs.txt, several at once, and fails if any run misses a sign-off check.
+# PNR_RUNS names some of them, and make pnr-run lays out one module by hand.
 FLOW_HOME     ?= /opt/orfs/flow
 LAYOUT_PARAMS := NUM_STREAMS 2 NUM_ENGINES 1 MAX_WIDTH 320 DET_LANES 1 MATCH_PTS 256
 PNR_TOP       ?= bs_top
@@ -70,11 +73,21 @@ PNR_PARAMS    ?= $(LAYOUT_PARAMS)
 PNR_NAME      ?= bs_layout
 PNR_JOBS      ?= 2
 PNR_GLUE      ?=
+PNR_RUNS      ?=
+PNR_PARALLEL  ?= 0
+PNR_MEM_GB    ?= 0
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk BS_ROOT=$(CURDIR) \
        WORK_HOME=$(CURDIR)/build/pnr/$(PNR_NAME) NUM_CORES=$(PNR_JOBS)
 
-.PHONY: pnr synth
+.PHONY: pnr pnr-run pnr-check synth
 pnr:
+	$(PYTHON) syn/pnr_all.py --jobs $(PNR_JOBS) --parallel $(PNR_PARALLEL) --mem-gb $(PNR_MEM_GB) $(PNR_RUNS)
+
+# Sign-off checks of finished runs again
+pnr-check:
+	$(PYTHON) syn/pnr_all.py --check-only $(PNR_RUNS)
+
+pnr-run:
 	$(ORFS) BS_TOP=$(PNR_TOP) BS_NICKNAME=$(PNR_NAME) BS_PARAMS="$(PNR_PARAMS)" BS_GLUE="$(PNR_GLUE)"
 	python3 syn/pnr_check.py build/pnr/$(PNR_NAME) $(PNR_NAME)
 

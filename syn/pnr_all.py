@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Lay out the runs of syn/pnr_runs.txt side by side and check each one."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+root = Path(__file__).resolve().parent.parent
+parser = argparse.ArgumentParser()
+parser.add_argument("runs", nargs="*", help="run names (default: every run)")
+parser.add_argument("--jobs", type=int, default=2, help="threads per run")
+parser.add_argument("--parallel", type=int, default=0, help="runs at once (default: cores / 2 + 1)")
+parser.add_argument("--mem-gb", type=float, default=0.0,
+                    help="memory for the runs' peaks (default: 90 %% of the machine)")
+parser.add_argument("--check-only", action="store_true", help="check finished runs only")
+args = parser.parse_args()
+
+# Run list
+runs = {}
+for line in (root / "syn" / "pnr_runs.txt").read_text().split("\n"):
+    if not line.strip() or line.startswith("#"):
+        continue
+    fields = [f.strip() for f in line.split("|")]
+    if len(fields) != 7:
+        sys.exit(f"syn/pnr_runs.txt: cannot read line: {line}")
+    name, top, params, glue, die, peak, hours = fields
+    runs[name] = dict(top=top, params=params, glue=glue, die=die,
+                      peak=float(peak), hours=float(hours))
+unknown = [r for r in args.runs if r not in runs]
+if unknown:
+    sys.exit("not in syn/pnr_runs.txt: " + " ".join(unknown))
+chosen = args.runs or list(runs)
+
+if args.mem_gb <= 0:
+    total_kb = int(re.search(r"MemTotal:\s+(\d+)", Path("/proc/meminfo").read_text()).group(1))
+    args.mem_gb = 0.9 * total_kb / 1024 / 1024
+if args.parallel <= 0:
+    args.parallel = (os.cpu_count() or 2) // 2 + 1
+
+
+def available_gb():
+    return int(re.search(r"MemAvailable:\s+(\d+)", Path("/proc/meminfo").read_text()).group(1)) / 1024 / 1024
+
+
+def command(name):
+    run = runs[name]
+    cmd = ["make", "--no-print-directory", "pnr-run", f"PNR_TOP={run['top']}",
+           f"PNR_PARAMS={run['params']}", f"PNR_NAME={name}", f"PNR_GLUE={run['glue']}",
+           f"PNR_JOBS={args.jobs}"]
+    if run["die"]:
+        side = float(run["die"])
+        cmd += [f"DIE_AREA=0 0 {side:g} {side:g}",
+                f"CORE_AREA=2.16 2.16 {side - 2.16:.2f} {side - 2.16:.2f}"]
+    return cmd
+
+
+# Longest runs first. A run starts while the peaks of the running ones and its own fit
+# in the memory given, because every run reaches its peak in detailed routing.
+logs = root / "build" / "pnr"
+logs.mkdir(parents=True, exist_ok=True)
+results = {}
+if not args.check_only:
+    pending = sorted(chosen, key=lambda r: -runs[r]["hours"])
+    running = {}
+    while pending or running:
+        for name, proc in list(running.items()):
+            if proc.poll() is not None:
+                results[name] = proc.returncode
+                del running[name]
+                print(f"{time.strftime('%H:%M')} {'passed' if proc.returncode == 0 else 'FAILED'} {name}",
+                      flush=True)
+        used = sum(runs[r]["peak"] for r in running)
+        for name in list(pending):
+            if len(running) >= args.parallel:
+                break
+            if running and (used + runs[name]["peak"] > args.mem_gb
+                            or available_gb() < runs[name]["peak"] + 1.5):
+                continue
+            log = open(logs / f"{name}.log", "w")
+            running[name] = subprocess.Popen(command(name), cwd=root, stdout=log,
+                                             stderr=subprocess.STDOUT)
+            used += runs[name]["peak"]
+            pending.remove(name)
+            print(f"{time.strftime('%H:%M')} started {name}", flush=True)
+        time.sleep(20)
+
+# Sign-off checks of every chosen run, finished here or before
+passed, failed = 0, 0
+for name in chosen:
+    check = subprocess.run([sys.executable, str(root / "syn" / "pnr_check.py"),
+                            str(logs / name), name], cwd=root, capture_output=True, text=True)
+    ok = check.returncode == 0 and results.get(name, 0) == 0
+    figures = dict(re.findall(r"^(.*?\S)\s{2,}(\S+) ok$", check.stdout, re.M))
+    summary = ", ".join(f"{label} {figures[key]}" for label, key in (
+        ("setup", "setup worst slack, WC (ps)"), ("/", "setup worst slack, BC (ps)"),
+        ("hold", "hold worst slack, WC (ps)"), ("/", "hold worst slack, BC (ps)"),
+        ("cells", "standard cells")) if key in figures).replace(", /", " /")
+    print(f"{'PASS' if ok else 'FAIL'}   {name:22s} {summary}")
+    for line in check.stdout.strip().split("\n"):
+        if line and not line.endswith(" ok"):
+            print(f"       {line}")
+    if ok:
+        passed += 1
+    else:
+        failed += 1
+        print(f"       see build/pnr/{name}.log")
+print(f"{passed} passed, {failed} failed")
+sys.exit(1 if failed else 0)
