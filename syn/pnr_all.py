@@ -3,6 +3,7 @@
 import argparse
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -61,17 +62,47 @@ def command(name):
 # in the memory given, because every run reaches its peak in detailed routing.
 logs = root / "build" / "pnr"
 logs.mkdir(parents=True, exist_ok=True)
+# The detailed router's memory grows until the end of the route and the machine has no
+# swap, so when memory runs short the newest run is paused until an older one has
+# finished, instead of the kernel stopping one of them.
 results = {}
+running = {}
+paused = []
+
+
+def stop_all(signum, frame):
+    for proc in running.values():
+        os.killpg(proc.pid, signal.SIGTERM)
+        os.killpg(proc.pid, signal.SIGCONT)
+    sys.exit(1)
+
+
+def note(text):
+    print(f"{time.strftime('%H:%M')} {text}", flush=True)
+
+
+signal.signal(signal.SIGTERM, stop_all)
+signal.signal(signal.SIGINT, stop_all)
 if not args.check_only:
     pending = sorted(chosen, key=lambda r: -runs[r]["hours"])
-    running = {}
     while pending or running:
         for name, proc in list(running.items()):
             if proc.poll() is not None:
                 results[name] = proc.returncode
                 del running[name]
-                print(f"{time.strftime('%H:%M')} {'passed' if proc.returncode == 0 else 'FAILED'} {name}",
-                      flush=True)
+                note(f"{'passed' if proc.returncode == 0 else 'FAILED'} {name}")
+        if paused and available_gb() > 5:
+            name = paused.pop(0)
+            os.killpg(running[name].pid, signal.SIGCONT)
+            note(f"resumed {name}")
+        active = [r for r in running if r not in paused]
+        if len(active) > 1 and available_gb() < 1:
+            paused.append(active[-1])
+            os.killpg(running[active[-1]].pid, signal.SIGSTOP)
+            note(f"paused {active[-1]}, {available_gb():.1f} GB free")
+        if paused:
+            time.sleep(20)
+            continue
         used = sum(runs[r]["peak"] for r in running)
         for name in list(pending):
             if len(running) >= args.parallel:
@@ -81,10 +112,10 @@ if not args.check_only:
                 continue
             log = open(logs / f"{name}.log", "w")
             running[name] = subprocess.Popen(command(name), cwd=root, stdout=log,
-                                             stderr=subprocess.STDOUT)
+                                             stderr=subprocess.STDOUT, start_new_session=True)
             used += runs[name]["peak"]
             pending.remove(name)
-            print(f"{time.strftime('%H:%M')} started {name}", flush=True)
+            note(f"started {name}")
         time.sleep(20)
 
 # Sign-off checks of every chosen run, finished here or before
