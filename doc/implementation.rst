@@ -213,6 +213,9 @@ these hold:
    No router DRC violation | ``detailedroute__route__drc_errors``
    Every net routed | ``5_2_route.log``, where ORFS stops on an unrouted net
    No RAM array over 4,096 bits in flops | ``results/.../mem.json``
+   Port drive and load still set | ``set_driving_cell`` and ``set_load`` in ``results/.../6_final.sdc``
+   A minimum and a maximum delay on every port bit but the clock | Ports of the top module of ``results/.../6_final.v`` against the delays of ``6_final.sdc``
+   Every cut pin of a matcher RAM or glue run at its budget | ``6_final.sdc`` against ``syn/cut_budgets.tcl``
 
 It also prints the standard cells, macros, utilization, core area, the run time (the sum
 of the steps) and the peak memory of the largest step, read from the ``Elapsed time``
@@ -226,12 +229,24 @@ Running the flow
    :widths: 32 68
    :delim: |
 
-   ``make pnr`` | Full flow on ``PNR_TOP`` with ``PNR_PARAMS``, named ``PNR_NAME``, on ``PNR_JOBS`` cores, results in ``build/pnr/<PNR_NAME>``, then ``syn/pnr_check.py``
+   ``make pnr`` | Every run of ``syn/pnr_runs.txt`` (``PNR_RUNS`` names some of them), several at once, each followed by ``syn/pnr_check.py``, then a table of the checks with one line ``N passed, N failed``. It fails if any run misses a check. Results in ``build/pnr/<run>``, the flow's output in ``build/pnr/<run>.log``
+   ``make pnr-check`` | The same table from finished runs, without running the flow
+   ``make pnr-run`` | Full flow on one module, ``PNR_TOP`` with ``PNR_PARAMS``, named ``PNR_NAME``, with ``PNR_GLUE``, on ``PNR_JOBS`` cores, then ``syn/pnr_check.py``
    ``make pnr-corners`` | Slack per corner of a finished run that predates ``syn/corner_slack.tcl``, then ``syn/pnr_check.py``
    ``make synth`` | ``syn/synth_units.sh``: every distinct unit of the full-size build synthesized on its own and taken to floorplan, results in ``build/synth/<module>``, totals by instance count (``SYNTH_UNITS`` picks units, ``SYNTH_MEM_KB`` caps each run's memory, 10 GB by default). It fails if a unit has no result or negative setup slack
    ``syn/unit.sh <module> [target]`` | ORFS up to ``target`` (default ``floorplan``) on one unit with the layout-build parameters it declares (full-size ones with ``BS_SIZE=full``). ``BS_NAME`` and ``BS_PARAMS`` name and parameterize a sub-unit, and ``BS_WORK`` moves the results
    ``syn/synth_report.sh <work> <name> [top]`` | Standard cells and macros per instance, their area after synthesis and after floorplan, worst setup slack and its path, and any RAM array over 4,096 bits in flops
    ``syn/pnr_check.py <work> <name>`` | Sign-off checks on a finished run
+
+``syn/pnr_runs.txt`` has one line per run: its name, module, parameters, the sub-unit
+modules cut out of a glue run, the die side of a run whose die is set by its pins, and
+the peak memory and run time of its last passing run. ``make pnr`` starts the longest
+runs first and starts another run only while the peaks of all running ones fit in
+``PNR_MEM_GB`` (90 % of the machine's memory unless set), up to ``PNR_PARALLEL`` runs
+(half the cores plus one unless set), each with ``PNR_JOBS`` threads (2). The machine
+has no swap and the detailed router grows until its route is done, so when less than
+1 GB is free the newest run is paused until another has finished.
+
 
 Each unit gets the layout-build values of the parameters it declares:
 
@@ -248,15 +263,16 @@ Each unit gets the layout-build values of the parameters it declares:
    ``bs_engine`` | none
    ``bs_match`` | ``NUM_STREAMS 2 MAX_WIDTH 320 MATCH_PTS 256``
 
-Every run starts from a clean worktree of a named commit, so that its figures belong to
-that commit, for example::
+Every set of runs starts from a clean worktree of a named commit, so that its figures
+belong to that commit, for example::
 
    git worktree add --detach ../pnr-a7c25d0 a7c25d0
    cd ../pnr-a7c25d0
-   make pnr PNR_TOP=bs_wr PNR_PARAMS="NUM_STREAMS 2 NUM_ENGINES 1" PNR_NAME=bs_wr PNR_JOBS=2
+   make pnr PNR_RUNS="bs_wr bs_adm"
 
-A module without parameters must be given an empty ``PNR_PARAMS=``, because the default
-is the parameter list of ``bs_top`` in the layout build.
+A module laid out by hand with ``make pnr-run`` and without parameters must be given an
+empty ``PNR_PARAMS=``, because the default is the parameter list of ``bs_top`` in the
+layout build.
 
 A unit's interface ports are elaborated with the interface's default parameters, because
 a top-level interface port cannot be given parameters. A few widths therefore differ from
@@ -293,7 +309,7 @@ because no module of the RTL holds the two together below the size limit. The tw
 evaluators of ``bs_sched`` for one scale are one module with the same parameters, so one
 run per scale stands for both streams (``k`` below). An evaluator has 1,786 port bits,
 more than the edge of a die at 35 % holds, so its runs get a die of 51.84 um square
-(core from 2.16 to 49.68 um) on the command line.
+(core from 2.16 to 49.68 um), set in their lines of ``syn/pnr_runs.txt``.
 
 ``bs_match`` has 75,624 cells and 143 ``fakeregfile_128x64`` macros after synthesis
 (``syn/unit.sh bs_match synth`` at ``474dfab``). Its distance pipeline
@@ -312,9 +328,8 @@ commands below, with the run, module and parameters of its row::
        $PWD/build/pnr/<run>/results/asap7/<run>/base/2_1_floorplan.odb
    syn/synth_report.sh build/pnr/<run> <run> <module>
 
-and is laid out with the same three values, for example::
-
-   make pnr PNR_TOP=bs_msr_scale PNR_PARAMS="S0 5 MAX_WIDTH 320" PNR_NAME=bs_msr_scale5 PNR_JOBS=2
+and is laid out by ``make pnr`` as the run of that name in ``syn/pnr_runs.txt``, for
+example ``make pnr PNR_RUNS=bs_msr_scale5``.
 
 Standard cells are counted after synthesis and the slack is the worst setup slack at WC
 after floorplan, before nets are buffered. No sub-unit has a RAM array over 4,096 bits
@@ -385,21 +400,20 @@ unit, removes each sub-unit instance and turns its pins into ports of the run, w
 ``syn/bs.sdc`` times like any other port. The sub-unit clock pins are dropped, and so is
 the port of every sub-unit input wired straight to an input of the unit, because it
 would only repeat that input and holds no cell. A glue run has few cells and thousands
-of ports, so its die is given on the command line, large enough for the pins, for
-example::
+of ports, so its die side is given in ``syn/pnr_runs.txt``, large enough for the pins.
+The same run by hand is::
 
-   make pnr PNR_TOP=bs_msr PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_msr_glue PNR_GLUE=bs_msr_scale \
+   make pnr-run PNR_TOP=bs_msr PNR_PARAMS="MAX_WIDTH 320" PNR_NAME=bs_msr_glue PNR_GLUE=bs_msr_scale \
        DIE_AREA="0 0 140.4 140.4" CORE_AREA="2.16 2.16 138.24 138.24"
 
 ``bs_det_read`` is a sub-unit with the same problem. Its 5,514 pins need a die
 perimeter of 529 um, and at 35 % utilization its die has 386 um, so pin placement
-stops (``PPL-0024``). It is given the same die as the ``bs_msr`` glue run on its command
-line.
+stops (``PPL-0024``). It is given the same die as the ``bs_msr`` glue run.
 
 ``bs_engine`` has one glue run for itself, ``bs_ori`` and ``bs_desc`` together, with every
 leaf sub-unit of the three in ``PNR_GLUE``. Its 1,731 port bits fit a die of 70.2 um square::
 
-   make pnr PNR_TOP=bs_engine PNR_PARAMS= PNR_NAME=bs_engine_glue PNR_GLUE="bs_norm \
+   make pnr-run PNR_TOP=bs_engine PNR_PARAMS= PNR_NAME=bs_engine_glue PNR_GLUE="bs_norm \
        bs_desc_addr bs_desc_acc_prod bs_desc_acc_sum bs_ori_haar bs_ori_weight bs_ori_cordic \
        bs_ori_sector" DIE_AREA="0 0 70.2 70.2" CORE_AREA="2.16 2.16 68.04 68.04"
 
@@ -415,7 +429,7 @@ the capture and pending queue, the frame regions, the insert stage, the query or
 walker, the best stage and the output registers of the RAMs (28,740 cells after
 synthesis, 6,020 port bits, no macro)::
 
-   make pnr PNR_TOP=bs_match PNR_PARAMS="NUM_STREAMS 2 MAX_WIDTH 320 MATCH_PTS 256" \
+   make pnr-run PNR_TOP=bs_match PNR_PARAMS="NUM_STREAMS 2 MAX_WIDTH 320 MATCH_PTS 256" \
        PNR_NAME=bs_match_glue PNR_GLUE="bs_match_dist bs_ram_1r1w_macro" \
        DIE_AREA="0 0 167.4 167.4" CORE_AREA="2.16 2.16 165.24 165.24"
 

@@ -16,8 +16,8 @@ export SDC_FILE           = $(BS_ROOT)/syn/bs.sdc
 # Glue run: the sub-unit modules listed in BS_GLUE are cut out by syn/glue.tcl. A pin of
 # the unit that went straight to a sub-unit is now wired to a port of the run, and is
 # left as a plain net instead of getting a buffer. A glue run has few cells and many
-# pins, so its DIE_AREA and CORE_AREA are given on the command line, large enough for
-# the pins, and replace the core utilization.
+# pins, so its die comes from its line of syn/pnr_runs.txt (DIE_AREA and CORE_AREA on
+# the command line), large enough for the pins, and replaces the core utilization.
 ifneq ($(strip $(BS_GLUE)),)
 export BS_GLUE
 export SYNTH_CANONICALIZE_TCL = $(BS_ROOT)/syn/glue.tcl

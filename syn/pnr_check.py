@@ -100,6 +100,39 @@ port_model = int("set_driving_cell" in sdc_text) + int("set_load" in sdc_text)
 
 
 
+def ports_without_delays(sdc, netlist):
+    """Port bits of the finished netlist, but the clock, that lack a minimum or a maximum
+    delay in the final constraints, as (port bits, misses)."""
+    design = re.search(r"^current_design (\S+)", sdc, re.M).group(1)
+    text = netlist.read_text(errors="replace")
+    module = re.search(rf"^module {re.escape(design)}\b.*?^endmodule", text, re.M | re.S)
+    if not module:
+        return 0, 0
+    bits = []
+    for direction, msb, lsb, port in re.findall(
+            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|[A-Za-z_][\w$]*)\s*;",
+            module.group(0), re.M):
+        port = port.lstrip("\\")
+        if port == "clk":
+            continue
+        if msb:
+            low, high = sorted((int(msb), int(lsb)))
+            bits += [(direction, f"{port}[{i}]") for i in range(low, high + 1)]
+        else:
+            bits.append((direction, port))
+    delays = {}
+    for line in sdc.split("\n"):
+        kind = re.match(r"set_(input|output)_delay ", line)
+        found = re.search(r"\[get_ports \{([^}]*)\}\]|\[get_ports (\S+?)\]", line)
+        if not kind or not found:
+            continue
+        bounds = {b for b in ("min", "max") if f" -{b} " in line} or {"min", "max"}
+        for port in (found.group(1) or found.group(2)).split():
+            delays.setdefault((kind.group(1), port.replace("\\", "")), set()).update(bounds)
+    misses = [bit for bit in bits if delays.get(bit) != {"min", "max"}]
+    return len(bits), len(misses)
+
+
 def cut_budget_misses(sdc, name):
     """Cut pins of a matcher RAM or glue run without their budget of syn/cut_budgets.tcl,
     as (pins, misses), or None for any other run."""
@@ -156,6 +189,12 @@ def cut_budget_misses(sdc, name):
     return len(cut), len(misses)
 
 
+final_netlist = work / "results" / "asap7" / name / "base" / "6_final.v"
+if not final_netlist.exists():
+    print(f"missing {final_netlist}")
+    sys.exit(1)
+port_delays = ports_without_delays(sdc_text, final_netlist)
+
 cut_budgets = cut_budget_misses(sdc_text, name)
 if cut_budgets is not None:
     print(f"matcher cut pins {cut_budgets[0]}, without their budget {cut_budgets[1]}")
@@ -165,6 +204,7 @@ checks = [
     ("setup worst slack, WC and BC (ps)", metric("finish__timing__setup__ws"), lambda v: v >= 0),
     ("hold worst slack, WC and BC (ps)", metric("finish__timing__hold__ws"), lambda v: v >= 0),
     ("port drive and load in final SDC", port_model, lambda v: v == 2),
+    ("ports without min and max delay", port_delays[1], lambda v: v == 0 and port_delays[0] > 0),
     ("matcher cut pins without their budget", "n/a" if cut_budgets is None else cut_budgets[1],
      lambda v: v == "n/a" or (v == 0 and cut_budgets[0] > 0)),
     ("corners in final timing", " ".join(corners) or "none", lambda v: v == "WC BC"),

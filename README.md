@@ -86,8 +86,10 @@ the block falls short of the requirements is listed in Known issues.
 The layout build is far over 40,000 cells, so `make pnr` lays it out unit by unit from
 one configuration (`syn/config.mk`) and one set of constraints (`syn/bs.sdc`). The units
 over about 50,000 cells are laid out as sub-units, which are modules of their RTL, and
-their remaining logic as a glue run. The units, sub-units and their parameters are given
-in Implementation, Sub-units for layout.
+their remaining logic as a glue run. The 45 runs are listed in `syn/pnr_runs.txt`, and
+`make pnr` runs them several at once, checks each with `syn/pnr_check.py` and fails if
+any run misses a check. The units, sub-units and their parameters are given in
+Implementation, Sub-units for layout.
 
 ## Repository
 
@@ -122,7 +124,8 @@ The make targets are:
 | `make formal` | The SymbiYosys tasks of `dv/formal/proofs.txt` | yes |
 | `make mutants` | The rows of `dv/mutants/table.tsv`, each against its catching test | yes |
 | `make ci` | The six targets above with one closing count (`dv/scripts/ci.py`) | yes |
-| `make pnr` | OpenROAD flow on one unit or sub-unit of the layout build (`PNR_TOP`, `PNR_PARAMS`, `PNR_NAME`, `PNR_GLUE`), then the sign-off checks of `syn/pnr_check.py` | no |
+| `make pnr` | OpenROAD flow on every run of `syn/pnr_runs.txt` (`PNR_RUNS` names some), each followed by the sign-off checks of `syn/pnr_check.py`, with one closing count | no |
+| `make pnr-run` | OpenROAD flow on one module by hand (`PNR_TOP`, `PNR_PARAMS`, `PNR_NAME`, `PNR_GLUE`), then its sign-off checks | no |
 | `make pnr-corners` | Worst setup and hold slack per corner of a finished `make pnr` run, then its sign-off checks again | no |
 | `make pnr-synth` | Synthesis of the whole layout build with its cell report | no |
 | `make synth` | Every unit of the full-size build synthesized on its own and timed after floorplan (`syn/synth_units.sh`) | no |
