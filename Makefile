@@ -75,13 +75,13 @@ PNR_JOBS      ?= 2
 PNR_GLUE      ?=
 PNR_RUNS      ?=
 PNR_PARALLEL  ?= 0
-PNR_MEM_GB    ?= 0
+PNR_OVERBOOK  ?= 0.5
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk BS_ROOT=$(CURDIR) \
        WORK_HOME=$(CURDIR)/build/pnr/$(PNR_NAME) NUM_CORES=$(PNR_JOBS)
 
 .PHONY: pnr pnr-run pnr-check synth
 pnr:
-	$(PYTHON) syn/pnr_all.py --jobs $(PNR_JOBS) --parallel $(PNR_PARALLEL) --mem-gb $(PNR_MEM_GB) $(PNR_RUNS)
+	$(PYTHON) syn/pnr_all.py --jobs $(PNR_JOBS) --parallel $(PNR_PARALLEL) --overbook $(PNR_OVERBOOK) $(PNR_RUNS)
 
 # Sign-off checks of finished runs again
 pnr-check:

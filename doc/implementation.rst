@@ -247,7 +247,6 @@ runs first and starts another run only while the peaks of all running ones fit i
 has no swap and the detailed router grows until its route is done, so when less than
 1 GB is free the newest run is paused until another has finished.
 
-
 Each unit gets the layout-build values of the parameters it declares:
 
 .. csv-table::

@@ -14,8 +14,8 @@ parser = argparse.ArgumentParser()
 parser.add_argument("runs", nargs="*", help="run names (default: every run)")
 parser.add_argument("--jobs", type=int, default=2, help="threads per run")
 parser.add_argument("--parallel", type=int, default=0, help="runs at once (default: cores / 2 + 1)")
-parser.add_argument("--mem-gb", type=float, default=0.0,
-                    help="memory for the runs' peaks (default: 90 %% of the machine)")
+parser.add_argument("--overbook", type=float, default=0.5,
+                    help="share of its peak that a run holds back before it routes")
 parser.add_argument("--check-only", action="store_true", help="check finished runs only")
 args = parser.parse_args()
 
@@ -35,9 +35,6 @@ if unknown:
     sys.exit("not in syn/pnr_runs.txt: " + " ".join(unknown))
 chosen = args.runs or list(runs)
 
-if args.mem_gb <= 0:
-    total_kb = int(re.search(r"MemTotal:\s+(\d+)", Path("/proc/meminfo").read_text()).group(1))
-    args.mem_gb = 0.9 * total_kb / 1024 / 1024
 if args.parallel <= 0:
     args.parallel = (os.cpu_count() or 2) // 2 + 1
 
@@ -58,16 +55,37 @@ def command(name):
     return cmd
 
 
-# Longest runs first. A run starts while the peaks of the running ones and its own fit
-# in the memory given, because every run reaches its peak in detailed routing.
+# Longest runs first. Every run reaches its peak in detailed routing, so a run that is
+# routing holds back all its growth to that peak, and one that is not yet routing holds
+# back OVERBOOK of it, because runs started apart reach their routes apart. The longest
+# run whose share the free memory covers, after what the running ones hold back, starts
+# next, one every half minute. The
+# machine may have no swap, so when less than 1 GB is free the newest run is paused
+# until the others leave room for it, instead of the kernel stopping one of them.
 logs = root / "build" / "pnr"
 logs.mkdir(parents=True, exist_ok=True)
-# The detailed router's memory grows until the end of the route and the machine has no
-# swap, so when memory runs short the newest run is paused until an older one has
-# finished, instead of the kernel stopping one of them.
+page_gb = os.sysconf("SC_PAGE_SIZE") / 1024 ** 3
 results = {}
 running = {}
 paused = []
+
+
+def group_rss_gb(group):
+    total = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            total += int(fields[21])
+    return total * page_gb
+
+
+def held_back(name):
+    growth = max(0.0, runs[name]["peak"] - group_rss_gb(running[name].pid))
+    routing = (logs / name / "logs" / "asap7" / name / "base" / "5_1_grt.log").exists()
+    return growth if routing else growth * args.overbook
 
 
 def stop_all(signum, frame):
@@ -90,33 +108,32 @@ if not args.check_only:
             if proc.poll() is not None:
                 results[name] = proc.returncode
                 del running[name]
+                if name in paused:
+                    paused.remove(name)
                 note(f"{'passed' if proc.returncode == 0 else 'FAILED'} {name}")
-        if paused and available_gb() > 5:
-            name = paused.pop(0)
-            os.killpg(running[name].pid, signal.SIGCONT)
-            note(f"resumed {name}")
         active = [r for r in running if r not in paused]
         if len(active) > 1 and available_gb() < 1:
             paused.append(active[-1])
             os.killpg(running[active[-1]].pid, signal.SIGSTOP)
             note(f"paused {active[-1]}, {available_gb():.1f} GB free")
-        if paused:
-            time.sleep(20)
-            continue
-        used = sum(runs[r]["peak"] for r in running)
-        for name in list(pending):
-            if len(running) >= args.parallel:
-                break
-            if running and (used + runs[name]["peak"] > args.mem_gb
-                            or available_gb() < runs[name]["peak"] + 1.5):
-                continue
+        elif paused:
+            name = paused[0]
+            growth = max(0.0, runs[name]["peak"] - group_rss_gb(running[name].pid))
+            if not active or available_gb() - 1 >= growth:
+                paused.pop(0)
+                os.killpg(running[name].pid, signal.SIGCONT)
+                note(f"resumed {name}")
+        fits = []
+        if not paused and len(running) < args.parallel:
+            room = available_gb() - 1 - sum(held_back(r) for r in running)
+            fits = [r for r in pending if not running or room >= runs[r]["peak"] * args.overbook]
+        for name in fits[:1]:
             log = open(logs / f"{name}.log", "w")
             running[name] = subprocess.Popen(command(name), cwd=root, stdout=log,
                                              stderr=subprocess.STDOUT, start_new_session=True)
-            used += runs[name]["peak"]
             pending.remove(name)
             note(f"started {name}")
-        time.sleep(20)
+        time.sleep(30)
 
 # Sign-off checks of every chosen run, finished here or before
 passed, failed = 0, 0

@@ -1,6 +1,7 @@
 // Sub-pixel solve of the 3x3 Hessian system, one entry a clock, 24 stages. The cofactor
-// half scales the system and forms its cofactors (stages 1 to 8), and the quotient half
-// forms the determinant and numerators and divides them (stages 9 to 24). The two halves
+// half scales the system, forms its cofactors and multiplies them into the products of
+// the determinant and numerators (stages 1 to 9), and the quotient half sums those
+// products and divides them (stages 10 to 24). The two halves
 // are separate modules so that each can be laid out on its own. Each half carries the
 // entry's position and the fields that bs_nms reads through its own stages.
 module bs_nms_solve
@@ -19,17 +20,16 @@ module bs_nms_solve
     output logic         [SIGMA_W-1:0] out_sigma
 );
 
-  localparam int V_W = 16;
+  localparam int P_W = 32;
 
   logic                              cof_valid;
   bs_nms_meta_t                      cof_meta;
   logic         [POS_W-1:0]          cof_x;
   logic         [POS_W-1:0]          cof_y;
-  logic         [      5:0][V_W-1:0] cof_mat;
-  logic         [      2:0][V_W-1:0] cof_rhs;
-  logic         [      5:0][V_W-1:0] cof_cof;
+  logic         [      2:0][P_W-1:0] cof_det_prod;
+  logic         [2:0][2:0][P_W-1:0]  cof_num_prod;
 
-  // Stages 1 to 8
+  // Stages 1 to 9
   bs_nms_solve_cof u_cof (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -39,12 +39,11 @@ module bs_nms_solve
       .out_meta (cof_meta),
       .out_x    (cof_x),
       .out_y    (cof_y),
-      .out_mat  (cof_mat),
-      .out_rhs  (cof_rhs),
-      .out_cof  (cof_cof)
+      .out_det_prod(cof_det_prod),
+      .out_num_prod(cof_num_prod)
   );
 
-  // Stages 9 to 24
+  // Stages 10 to 24
   bs_nms_solve_quot u_quot (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -52,9 +51,8 @@ module bs_nms_solve
       .in_meta   (cof_meta),
       .in_x      (cof_x),
       .in_y      (cof_y),
-      .in_mat    (cof_mat),
-      .in_rhs    (cof_rhs),
-      .in_cof    (cof_cof),
+      .in_det_prod(cof_det_prod),
+      .in_num_prod(cof_num_prod),
       .out_valid (out_valid),
       .out_meta  (out_meta),
       .out_accept(out_accept),

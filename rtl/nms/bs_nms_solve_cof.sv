@@ -1,13 +1,15 @@
-// First half of the sub-pixel solve, stages 1 to 8. The matrix and right side are brought
+// First half of the sub-pixel solve, stages 1 to 9. The matrix and right side are brought
 // to 16 bits by a common shift, the six cofactors of the symmetric matrix are formed, and
-// they are brought to 16 bits by a second common shift. The derivative terms are used
-// only by stage 1, so just the entry's position and the fields that bs_nms reads travel
-// on with the cofactors.
+// they are brought to 16 bits by a second common shift. Stage 9 multiplies them into the
+// products of the determinant and the three numerators of Cramer's rule. The derivative
+// terms are used only by stage 1, so just the entry's position and the fields that bs_nms
+// reads travel on with the products.
 module bs_nms_solve_cof
   import bs_pkg::*;
   import bs_nms_pkg::*;
 #(
-    localparam int V_W = 16
+    localparam int V_W = 16,
+    localparam int P_W = 32
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -20,14 +22,12 @@ module bs_nms_solve_cof
     output bs_nms_meta_t                      out_meta,
     output logic         [POS_W-1:0]          out_x,
     output logic         [POS_W-1:0]          out_y,
-    output logic         [      5:0][V_W-1:0] out_mat,
-    output logic         [      2:0][V_W-1:0] out_rhs,
-    output logic         [      5:0][V_W-1:0] out_cof
+    output logic         [      2:0][P_W-1:0] out_det_prod,
+    output logic         [2:0][2:0][P_W-1:0]  out_num_prod
 );
 
-  localparam int STAGES = 8;
+  localparam int STAGES = 9;
   localparam int M_W = A_W + 2;
-  localparam int P_W = 32;
   localparam int E_W = $clog2(M_W + 1);
 
   function automatic logic [E_W-1:0] bit_length(input logic [M_W-1:0] value);
@@ -215,14 +215,39 @@ module bs_nms_solve_cof
     rv8 <= rv7;
   end
 
+  // Stage 9: determinant and numerator products. The half ends on these registers, so
+  // that the products are not timed behind the input budget of the quotient half's run.
+  logic signed [P_W-1:0] dp[3];
+  logic signed [P_W-1:0] np[3] [3];
+
+  always_ff @(posedge clk) begin
+    logic signed [V_W-1:0] c[3][3];
+    c[0][0] = cv[0];
+    c[1][1] = cv[1];
+    c[2][2] = cv[2];
+    c[0][1] = cv[3];
+    c[1][0] = cv[3];
+    c[0][2] = cv[4];
+    c[2][0] = cv[4];
+    c[1][2] = cv[5];
+    c[2][1] = cv[5];
+    dp[0] <= mv8[0] * c[0][0];
+    dp[1] <= mv8[3] * c[0][1];
+    dp[2] <= mv8[4] * c[0][2];
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) begin
+        np[i][j] <= c[i][j] * rv8[j];
+      end
+    end
+  end
+
   // Outputs
   always_comb begin
-    for (int i = 0; i < 6; i++) begin
-      out_mat[i] = mv8[i];
-      out_cof[i] = cv[i];
-    end
     for (int i = 0; i < 3; i++) begin
-      out_rhs[i] = rv8[i];
+      out_det_prod[i] = dp[i];
+      for (int j = 0; j < 3; j++) begin
+        out_num_prod[i][j] = np[i][j];
+      end
     end
   end
 

@@ -1,12 +1,12 @@
-// Second half of the sub-pixel solve, stages 9 to 24. The determinant and the three
-// numerators of Cramer's rule are formed from the 16-bit cofactors, and the offsets are
-// quotients of two normalized 16-bit values. The quotient takes a reciprocal from a
+// Second half of the sub-pixel solve, stages 10 to 24. The determinant and the three
+// numerators of Cramer's rule are summed from the products of stage 9, and the offsets
+// are quotients of two normalized 16-bit values. The quotient takes a reciprocal from a
 // table, one Newton step, and a final correction to the exact floor.
 module bs_nms_solve_quot
   import bs_pkg::*;
   import bs_nms_pkg::*;
 #(
-    localparam int V_W = 16
+    localparam int P_W = 32
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -14,9 +14,8 @@ module bs_nms_solve_quot
     input  bs_nms_meta_t                        in_meta,
     input  logic         [  POS_W-1:0]          in_x,
     input  logic         [  POS_W-1:0]          in_y,
-    input  logic         [        5:0][V_W-1:0] in_mat,
-    input  logic         [        2:0][V_W-1:0] in_rhs,
-    input  logic         [        5:0][V_W-1:0] in_cof,
+    input  logic         [        2:0][P_W-1:0] in_det_prod,
+    input  logic         [2:0][2:0][P_W-1:0]    in_num_prod,
     output logic                                out_valid,
     output bs_nms_meta_t                        out_meta,
     output logic                                out_accept,
@@ -25,10 +24,11 @@ module bs_nms_solve_quot
     output logic         [SIGMA_W-1:0]          out_sigma
 );
 
+  localparam int V_W = 16;
+
   // Stages are numbered as in the whole solve, so that index i holds stage i + 1
-  localparam int FIRST = 8;
+  localparam int FIRST = 9;
   localparam int STAGES = 24;
-  localparam int P_W = 32;
   localparam int S_W = 34;
   localparam int K_W = 6;
   localparam int Q_W = 9;
@@ -78,42 +78,15 @@ module bs_nms_solve_quot
     end
   end
 
-  // Inputs of stage 9
-  logic signed [V_W-1:0] cv [6];
-  logic signed [V_W-1:0] mv8[6];
-  logic signed [V_W-1:0] rv8[3];
-
-  always_comb begin
-    for (int i = 0; i < 6; i++) begin
-      mv8[i] = $signed(in_mat[i]);
-      cv[i]  = $signed(in_cof[i]);
-    end
-    for (int i = 0; i < 3; i++) begin
-      rv8[i] = $signed(in_rhs[i]);
-    end
-  end
-
-  // Stage 9: determinant and numerator products
+  // Products of stage 9, from the cofactor half
   logic signed [P_W-1:0] dp[3];
   logic signed [P_W-1:0] np[3] [3];
 
-  always_ff @(posedge clk) begin
-    logic signed [V_W-1:0] c[3][3];
-    c[0][0] = cv[0];
-    c[1][1] = cv[1];
-    c[2][2] = cv[2];
-    c[0][1] = cv[3];
-    c[1][0] = cv[3];
-    c[0][2] = cv[4];
-    c[2][0] = cv[4];
-    c[1][2] = cv[5];
-    c[2][1] = cv[5];
-    dp[0] <= mv8[0] * c[0][0];
-    dp[1] <= mv8[3] * c[0][1];
-    dp[2] <= mv8[4] * c[0][2];
+  always_comb begin
     for (int i = 0; i < 3; i++) begin
+      dp[i] = $signed(in_det_prod[i]);
       for (int j = 0; j < 3; j++) begin
-        np[i][j] <= c[i][j] * rv8[j];
+        np[i][j] = $signed(in_num_prod[i][j]);
       end
     end
   end
