@@ -296,9 +296,13 @@ cells and went one level further down where a module was over, as in ``bs_ori`` 
 ``bs_desc``. Two modules had nothing inside to split along, so each was split in the RTL
 into two modules along its pipeline and is now a wrapper that only connects them:
 
-- The sub-pixel solve (``bs_nms_solve``, 76,393 cells as one module) is split after its
-  cofactors (stage 8). The derivative terms stop at stage 1, and each half carries only
-  the entry's position and the 73 bits that ``bs_nms`` reads through its own stages.
+- The sub-pixel solve (``bs_nms_solve``, 76,393 cells as one module) is split after the
+  products of its determinant and numerators (stage 9), so that the quotient half starts
+  with sums. The first cut, after the cofactors (stage 8), put the twelve products of
+  stage 9 behind the 706 ps input budget of the quotient half, whose global route then
+  ended at -2.9 ps with the port drive and load. The derivative terms stop at stage 1,
+  and each half carries only the entry's position and the 73 bits that ``bs_nms`` reads
+  through its own stages.
 - The descriptor's response datapath (``bs_desc_acc``, 56,160 cells as one module) is
   split between its products and its sums. The twelve multipliers are in
   ``bs_desc_acc_prod`` (31,672 of its 36,095 cells).

@@ -411,8 +411,8 @@ and shift ``|det|`` and every ``|num_i|`` right by k (left by -k if k < 0) to ``
 in units of 1/256 sample. The hardware forms the quotient with a reciprocal table and
 one Newton step and corrects it to the exact floor.
 
-The solve takes one queue entry a clock and has 24 stages, split after the cofactors
-(stage 8). The derivative terms G, A and B (303 bits of the entry) are read by stage 1
+The solve takes one queue entry a clock and has 24 stages, split after the products of
+the determinant and numerators (stage 9). The derivative terms G, A and B (303 bits of the entry) are read by stage 1
 only and go no further. Only what the candidate, the token and the threshold need
 travels on with the solve:
 

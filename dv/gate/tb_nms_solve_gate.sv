@@ -7,19 +7,20 @@ module tb_nms_solve_gate;
   localparam int COORD_W = 16;
   localparam int SIGMA_W = 16;
   localparam int V_W = 16;
+  localparam int P_W = 32;
   localparam int CYCLES = 3000;
   localparam int RESET_AGAIN = 1500;
   // The halves keep no state besides their pipeline, and the inputs are always known,
   // so every output bit is compared once the pipeline has filled
   localparam int FILLED = 40;
 `ifdef BS_GATE_QUOT
-  localparam int STIM_W = 2 + META_W + 2 * POS_W + 15 * V_W;
+  localparam int STIM_W = 2 + META_W + 2 * POS_W + 12 * P_W;
   localparam int RESULT_W = 2 + META_W + 2 * COORD_W + SIGMA_W;
   localparam int NUM_FIELDS = 6;
 `else
   localparam int STIM_W = 2 + ENT_W;
-  localparam int RESULT_W = 1 + META_W + 2 * POS_W + 15 * V_W;
-  localparam int NUM_FIELDS = 7;
+  localparam int RESULT_W = 1 + META_W + 2 * POS_W + 12 * P_W;
+  localparam int NUM_FIELDS = 6;
 `endif
   localparam logic [RESULT_W-1:0] CONTROL = {1'b1, {(RESULT_W - 1) {1'b0}}};
   localparam logic [RESULT_W-1:0] VALID = CONTROL;
@@ -32,9 +33,8 @@ module tb_nms_solve_gate;
   logic [ META_W-1:0]          in_meta;
   logic [  POS_W-1:0]          in_x;
   logic [  POS_W-1:0]          in_y;
-  logic [        5:0][V_W-1:0] in_mat;
-  logic [        2:0][V_W-1:0] in_rhs;
-  logic [        5:0][V_W-1:0] in_cof;
+  logic [        2:0][P_W-1:0] in_det_prod;
+  logic [   2:0][2:0][P_W-1:0] in_num_prod;
   logic                        out_valid;
   logic [ META_W-1:0]          out_meta;
   logic                        out_accept;
@@ -49,9 +49,8 @@ module tb_nms_solve_gate;
       .in_meta   (in_meta),
       .in_x      (in_x),
       .in_y      (in_y),
-      .in_mat    (in_mat),
-      .in_rhs    (in_rhs),
-      .in_cof    (in_cof),
+      .in_det_prod(in_det_prod),
+      .in_num_prod(in_num_prod),
       .out_valid (out_valid),
       .out_meta  (out_meta),
       .out_accept(out_accept),
@@ -61,7 +60,7 @@ module tb_nms_solve_gate;
   );
 
   `define BS_GATE_BENCH "tb_nms_solve_gate"
-  `define BS_GATE_INPUTS {rst_n, in_valid, in_meta, in_x, in_y, in_mat, in_rhs, in_cof}
+  `define BS_GATE_INPUTS {rst_n, in_valid, in_meta, in_x, in_y, in_det_prod, in_num_prod}
   `define BS_GATE_OUTPUTS {out_valid, out_accept, out_meta, out_x, out_y, out_sigma}
 
   function automatic string field_name(input int field);
@@ -90,9 +89,8 @@ module tb_nms_solve_gate;
   logic [META_W-1:0]          out_meta;
   logic [ POS_W-1:0]          out_x;
   logic [ POS_W-1:0]          out_y;
-  logic [       5:0][V_W-1:0] out_mat;
-  logic [       2:0][V_W-1:0] out_rhs;
-  logic [       5:0][V_W-1:0] out_cof;
+  logic [       2:0][P_W-1:0] out_det_prod;
+  logic [  2:0][2:0][P_W-1:0] out_num_prod;
 
   bs_nms_solve_cof dut (
       .clk      (clk),
@@ -103,14 +101,13 @@ module tb_nms_solve_gate;
       .out_meta (out_meta),
       .out_x    (out_x),
       .out_y    (out_y),
-      .out_mat  (out_mat),
-      .out_rhs  (out_rhs),
-      .out_cof  (out_cof)
+      .out_det_prod(out_det_prod),
+      .out_num_prod(out_num_prod)
   );
 
   `define BS_GATE_BENCH "tb_nms_solve_gate"
   `define BS_GATE_INPUTS {rst_n, ent_valid, ent}
-  `define BS_GATE_OUTPUTS {out_valid, out_meta, out_x, out_y, out_mat, out_rhs, out_cof}
+  `define BS_GATE_OUTPUTS {out_valid, out_meta, out_x, out_y, out_det_prod, out_num_prod}
 
   function automatic string field_name(input int field);
     case (field)
@@ -118,9 +115,8 @@ module tb_nms_solve_gate;
       1: return "out_meta";
       2: return "out_x";
       3: return "out_y";
-      4: return "out_mat";
-      5: return "out_rhs";
-      default: return "out_cof";
+      4: return "out_det_prod";
+      default: return "out_num_prod";
     endcase
   endfunction
 
@@ -129,8 +125,8 @@ module tb_nms_solve_gate;
       0: return 1;
       1: return META_W;
       2, 3: return POS_W;
-      4, 6: return 6 * V_W;
-      default: return 3 * V_W;
+      4: return 3 * P_W;
+      default: return 9 * P_W;
     endcase
   endfunction
 `endif
@@ -298,17 +294,16 @@ module tb_nms_solve_gate;
 
 `ifdef BS_GATE_QUOT
   // Stimulus of the second half is made by the RTL of the first half from the same kind
-  // of entries, and one entry in seven gets random 16-bit terms in place of its own so
-  // that the quotient also sees values the first half never forms.
+  // of entries, and one entry in seven gets the products of random 16-bit terms in place
+  // of its own, so that the quotient also sees values the first half never forms.
   bs_nms_ent_t                       front_ent;
   logic                              front_ent_valid;
   logic                              front_valid;
   bs_nms_meta_t                      front_meta;
   logic         [POS_W-1:0]          front_x;
   logic         [POS_W-1:0]          front_y;
-  logic         [      5:0][V_W-1:0] front_mat;
-  logic         [      2:0][V_W-1:0] front_rhs;
-  logic         [      5:0][V_W-1:0] front_cof;
+  logic         [      2:0][P_W-1:0] front_det_prod;
+  logic         [ 2:0][2:0][P_W-1:0] front_num_prod;
 
   bs_nms_solve_cof u_front (
       .clk      (clk),
@@ -319,9 +314,8 @@ module tb_nms_solve_gate;
       .out_meta (front_meta),
       .out_x    (front_x),
       .out_y    (front_y),
-      .out_mat  (front_mat),
-      .out_rhs  (front_rhs),
-      .out_cof  (front_cof)
+      .out_det_prod(front_det_prod),
+      .out_num_prod(front_num_prod)
   );
 
   task automatic drive(input int cycle);
@@ -333,18 +327,29 @@ module tb_nms_solve_gate;
     in_meta = front_meta;
     in_x = front_x;
     in_y = front_y;
-    in_mat = front_mat;
-    in_rhs = front_rhs;
-    in_cof = front_cof;
+    in_det_prod = front_det_prod;
+    in_num_prod = front_num_prod;
     if (chance(14)) begin
       int bits;
+      logic signed [V_W-1:0] mat[6], cof[6], rhs[3], c[3][3];
       bits = chance(30) ? 4 : 16;
       for (int i = 0; i < 6; i++) begin
-        in_mat[i] = V_W'(signed'(V_W'(random64()) >>> (V_W - bits)));
-        in_cof[i] = V_W'(signed'(V_W'(random64()) >>> (V_W - bits)));
+        mat[i] = V_W'(signed'(V_W'(random64()) >>> (V_W - bits)));
+        cof[i] = V_W'(signed'(V_W'(random64()) >>> (V_W - bits)));
       end
       for (int i = 0; i < 3; i++) begin
-        in_rhs[i] = V_W'(signed'(V_W'(random64()) >>> (V_W - bits)));
+        rhs[i] = V_W'(signed'(V_W'(random64()) >>> (V_W - bits)));
+      end
+
+      // Products of random 16-bit terms, in the symmetric cofactor order of stage 9
+      c = '{'{cof[0], cof[3], cof[4]}, '{cof[3], cof[1], cof[5]}, '{cof[4], cof[5], cof[2]}};
+      in_det_prod[0] = mat[0] * c[0][0];
+      in_det_prod[1] = mat[3] * c[0][1];
+      in_det_prod[2] = mat[4] * c[0][2];
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          in_num_prod[i][j] = c[i][j] * rhs[j];
+        end
       end
     end
   endtask
