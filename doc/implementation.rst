@@ -476,42 +476,42 @@ the run times are long.
    :widths: 11 9 6 6 4 6 6 6 5 5 3 5 5 13
    :delim: |
 
-   ``bs_adm`` | ``bs_adm`` | ``bb0e158`` | 30,807 | 8 | 17,233 | +156.9 | +979.6 | +48.3 | +6.2 | 0 | 1:58 h | 6.8 GB | Passes
+   ``bs_adm`` | ``bs_adm`` | ``f4cc0de`` | 31,131 | 8 | 17,254 | +161.3 | +962.5 | +46.7 | +12.5 | 0 | 2:03 h | 6.6 GB | Passes with the port drive and load
    ``bs_wr`` | ``bs_wr`` | ``fc6dff8`` | 28,356 | 2 | 10,980 | +198.6 | +925.8 | +48.1 | +15.0 | 0 | 1:04 h | 5.7 GB | Passes with the port drive and load
-   ``bs_det_sched`` | ``bs_det_sched`` | ``02b41bd`` | 8,779 | 0 | 3,040 | +591.5 | +1,142.7 | +42.0 | +14.6 | 0 | 2:15 h | 2.3 GB | Passes
+   ``bs_det_sched`` | ``bs_det_sched`` | ``f4cc0de`` | 8,734 | 0 | 3,040 | +588.0 | +1,138.9 | +47.1 | +16.7 | 0 | 0:42 h | 2.3 GB | Passes with the port drive and load
    ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
    ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
-   ``bs_det_filter21`` | ``bs_det_filter`` | ``a7c25d0`` | 13,411 | 0 | 5,760 | +674.5 | +1,168.7 | +40.6 | +10.1 | 0 | 0:44 h | 3.1 GB | Passes
-   ``bs_det_filter27`` | ``bs_det_filter`` | ``a7c25d0`` | 15,437 | 0 | 6,452 | +624.1 | +1,132.4 | +42.8 | +7.2 | 0 | 0:49 h | 3.6 GB | Passes
+   ``bs_det_filter21`` | ``bs_det_filter`` | ``f7434d8`` | 13,424 | 0 | 5,760 | +691.4 | +1,182.2 | +44.4 | +11.1 | 0 | 0:46 h | 3.6 GB | Passes with the port drive and load
+   ``bs_det_filter27`` | ``bs_det_filter`` | ``f7434d8`` | 15,105 | 0 | 6,452 | +624.3 | +1,131.7 | +44.2 | +11.7 | 0 | 1:12 h | 3.4 GB | Passes with the port drive and load
    ``bs_det_filter39`` | ``bs_det_filter`` | ``02a3c75`` | 16,014 | 0 | 7,238 | +611.4 | +1,133.3 | +44.4 | +11.4 | 0 | 0:30 h | 3.6 GB | Passes
    ``bs_det_filter51`` | ``bs_det_filter`` | ``02a3c75`` | 17,054 | 0 | 8,142 | +547.8 | +1,109.6 | +43.9 | +9.5 | 0 | 0:22 h | 4.2 GB | Passes
    ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
    ``bs_det_glue`` | ``bs_det`` | ``02a3c75`` | 9,667 | 0 | 45,959 | +1,267.9 | +1,425.9 | +21.2 | +10.5 | 0 | 0:33 h | 3.9 GB | Passes, in a die of 218.7 um square for its 7,831 port bits
-   ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``bb0e158`` | 14,864 | 28 | 24,540 | +514.3 | +983.7 | +48.3 | +1.4 | 0 | 1:54 h | 5.7 GB | Passes
+   ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``f4cc0de`` | 13,726 | 28 | 24,540 | +456.4 | +976.8 | +53.3 | +4.6 | 0 | 2:20 h | 6.0 GB | Passes with the port drive and load
    ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``73cf453`` | 34,382 | 0 | 12,404 | +39.5 | +887.4 | +29.8 | +7.8 | 0 | 0:52 h | 6.4 GB | Passes with the port drive and load
-   ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``a7c25d0`` | 41,761 | 0 | 15,258 | +34.8 | +832.2 | +20.5 | +12.1 | 0 | 1:36 h | 7.6 GB | Passes
+   ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``f7434d8`` | 20,905 | 0 | 8,040 | +338.3 | +1,016.4 | +42.4 | +12.9 | 0 | 0:45 h | 4.2 GB | Passes with the port drive and load
    ``bs_nms_rows`` | ``bs_nms_rows`` | ``3a5702f`` | 50,088 | 48 | 74,115 | +394.8 | +865.6 | +20.7 | +7.5 | 0 | 0:57 h | 14.9 GB | Passes, with 15 ps more hold margin on input port paths (below)
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
    ``bs_msr_scale2`` | ``bs_msr_scale`` | ``f14b57a`` | 39,352 | 63 | 84,308 | +353.0 | +982.3 | +39.5 | +14.1 | 0 | 0:48 h | 13.6 GB | Passes, on its fourth attempt
-   ``bs_msr_scale3`` | ``bs_msr_scale`` | ``1212c39`` | 46,189 | 47 | 64,442 | +316.7 | +1,011.6 | +27.0 | +13.2 | 0 | 1:30 h | 11.2 GB | Passes
+   ``bs_msr_scale3`` | ``bs_msr_scale`` | ``f4cc0de`` | 35,674 | 47 | 64,442 | +323.8 | +997.0 | +28.2 | +11.8 | 0 | 3:35 h | 11.0 GB | Passes with the port drive and load
    ``bs_msr_scale4`` | ``bs_msr_scale`` | ``1212c39`` | 42,501 | 39 | 54,849 | +330.6 | +1,043.2 | +30.9 | +11.7 | 0 | 0:56 h | 10.1 GB | Passes
    ``bs_msr_scale5`` | ``bs_msr_scale`` | ``915ae9f`` | 31,396 | 31 | 45,670 | +329.6 | +999.7 | +36.5 | +14.1 | 0 | 1:11 h | 8.5 GB | Passes
    ``bs_msr_glue`` | ``bs_msr`` | ``a7c25d0`` | 3,022 | 0 | 18,518 | +1,168.2 | +1,402.3 | +9.2 | +5.9 | 0 | 0:14 h | 2.4 GB | Passes
-   ``bs_sched_eval0`` | ``bs_sched_eval`` | ``415b7e2`` | 4,501 | 0 | 2,258 | +682.2 | +792.8 | +30.6 | +11.2 | 0 | 0:20 h | 1.7 GB | Passes
+   ``bs_sched_eval0`` | ``bs_sched_eval`` | ``f7434d8`` | 4,353 | 0 | 2,258 | +649.0 | +776.8 | +33.1 | +14.4 | 0 | 0:16 h | 1.7 GB | Passes with the port drive and load
    ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
-   ``bs_sched_eval2`` | ``bs_sched_eval`` | ``415b7e2`` | 4,410 | 0 | 2,258 | +658.7 | +796.9 | +27.9 | +14.6 | 0 | 0:27 h | 1.7 GB | Passes
-   ``bs_sched_eval3`` | ``bs_sched_eval`` | ``415b7e2`` | 5,878 | 0 | 2,258 | +214.9 | +794.7 | +31.1 | +13.0 | 0 | 0:32 h | 1.9 GB | Passes
+   ``bs_sched_eval2`` | ``bs_sched_eval`` | ``f7434d8`` | 4,242 | 0 | 2,258 | +625.5 | +764.9 | +30.0 | +10.1 | 0 | 0:11 h | 1.7 GB | Passes with the port drive and load
+   ``bs_sched_eval3`` | ``bs_sched_eval`` | ``f4cc0de`` | 5,746 | 0 | 2,258 | +212.6 | +777.5 | +33.7 | +13.1 | 0 | 0:54 h | 1.8 GB | Passes with the port drive and load
    ``bs_sched_glue`` | ``bs_sched`` | ``53fc8fd`` | 12,933 | 0 | 20,017 | +55.1 | +478.4 | +75.1 | +24.8 | 0 | 0:45 h | 4.1 GB | Passes, in a die of 145.8 um square for its 5,582 pins
    ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
-   ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 10,931 | 0 | 4,077 | +702.3 | +1,192.5 | +31.9 | +15.1 | 0 | 0:28 h | 2.6 GB | Passes
-   ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``a7c25d0`` | 17,026 | 0 | 6,482 | +665.3 | +1,182.2 | +37.9 | +16.1 | 0 | 0:47 h | 3.6 GB | Passes
+   ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``f7434d8`` | 10,924 | 0 | 4,077 | +725.5 | +1,203.8 | +36.2 | +14.1 | 0 | 0:23 h | 2.6 GB | Passes with the port drive and load
+   ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``f7434d8`` | 16,988 | 0 | 6,482 | +679.0 | +1,182.6 | +36.7 | +16.4 | 0 | 1:08 h | 3.4 GB | Passes with the port drive and load
    ``bs_ori_haar`` | ``bs_ori_haar`` | ``02a3c75`` | 15,488 | 0 | 6,934 | +641.3 | +1,150.7 | +43.0 | +15.4 | 0 | 0:27 h | 4.6 GB | Passes
    ``bs_ori_sector`` | ``bs_ori_sector`` | ``73cf453`` | 28,148 | 0 | 11,496 | +13.3 | +775.0 | +48.0 | +12.2 | 0 | 1:08 h | 6.3 GB | Passes with the port drive and load
    ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
    ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | ``8dbe521`` | 36,604 | 0 | 12,817 | +298.5 | +990.1 | +36.8 | +10.1 | 0 | 0:49 h | 6.6 GB | Passes
-   ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``8dbe521`` | 23,596 | 0 | 7,905 | +110.4 | +410.7 | +71.5 | +28.9 | 0 | 0:59 h | 4.9 GB | Passes
-   ``bs_norm`` | ``bs_norm`` | ``8dbe521`` | 33,584 | 0 | 12,380 | +656.1 | +767.8 | +42.6 | +13.6 | 0 | 1:04 h | 6.2 GB | Passes
-   ``bs_engine_glue`` | ``bs_engine`` | ``8dbe521`` | 10,898 | 0 | 4,340 | +433.9 | +685.8 | +32.7 | +12.0 | 0 | 0:40 h | 2.5 GB | Passes, in a die of 70.2 um square for its 1,731 port bits
+   ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``f7434d8`` | 23,582 | 0 | 7,905 | +117.2 | +455.8 | +82.0 | +30.9 | 0 | 1:53 h | 4.8 GB | Passes with the port drive and load
+   ``bs_norm`` | ``bs_norm`` | ``f7434d8`` | 33,520 | 0 | 12,380 | +479.3 | +732.7 | +47.1 | +15.2 | 0 | 1:15 h | 6.2 GB | Passes with the port drive and load
+   ``bs_engine_glue`` | ``bs_engine`` | ``f4cc0de`` | 10,830 | 0 | 4,340 | +394.4 | +667.7 | +29.5 | +11.7 | 0 | 0:50 h | 2.8 GB | Passes with the port drive and load
    ``bs_iig`` | ``bs_iig`` | ``2ba9c5a`` | 34,879 | 79 | 55,813 | +249.7 | +645.1 | +39.7 | +4.1 | 0 | 1:20 h | 10.0 GB | Passes with the port drive and load
    ``bs_regs`` | ``bs_regs`` | ``53fc8fd`` | 33,679 | 0 | 13,007 | +338.2 | +740.4 | +37.7 | +16.5 | 0 | 1:51 h | 7.2 GB | Passes with the port drive and load
    ``bs_sri`` | ``bs_sri`` | ``88734f7`` | 46,376 | 0 | 15,252 | +227.2 | +1,319.5 | +29.6 | +10.7 | 0 | 1:10 h | 8.5 GB | Passes

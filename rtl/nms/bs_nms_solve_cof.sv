@@ -41,8 +41,20 @@ module bs_nms_solve_cof
     return len;
   endfunction
 
+  // Two's complement negation by a prefix OR of the lower bits. Synthesis keeps a plain
+  // minus as a ripple carry, and the path from the entry port through it to mag1 was
+  // 2.6 ps short after global routing behind the 706 ps input budget of this half.
+  function automatic logic [M_W-1:0] negate(input logic [M_W-1:0] value);
+    logic [M_W-1:0] below;
+    below = value << 1;
+    for (int step = 1; step < M_W; step *= 2) begin
+      below = below | (below << step);
+    end
+    return value ^ below;
+  endfunction
+
   function automatic logic [M_W-1:0] magnitude(input logic signed [M_W-1:0] value);
-    return value[M_W-1] ? M_W'(-value) : M_W'(value);
+    return value[M_W-1] ? negate(value) : M_W'(value);
   endfunction
 
   // Entry fields through this half
@@ -94,7 +106,7 @@ module bs_nms_solve_cof
     m[4] = M_W'($signed(ent.b[1]));
     m[5] = M_W'($signed(ent.b[2]));
     for (int i = 0; i < 3; i++) begin
-      r[i] = -(M_W'($signed(ent.g[i])) <<< 1);
+      r[i] = negate(M_W'($signed(ent.g[i])) <<< 1);
     end
     acc = '0;
     for (int i = 0; i < 6; i++) begin
