@@ -349,8 +349,8 @@ in flops.
    ``bs_msr`` | ``bs_msr_scale5`` | ``bs_msr_scale`` | ``S0 5 MAX_WIDTH 320`` | ``g_scale[3].g_on.u_scale`` | 18,361 | 30 | +575.6 | ``9a88fe9``
    ``bs_nms`` | ``bs_nms_rows`` | ``bs_nms_rows`` | ``NUM_STREAMS 2 MAX_WIDTH 320 OCTAVE2_EN 1 DET_LANES 1`` | ``u_rows`` | 37,917 | 72 | +869.8 | ``9a88fe9``
    ``bs_nms`` | ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``DEPTH 512 HOLD_FREE 64`` | ``u_fifo`` | 5,686 | 28 | +1,193.8 | ``9a88fe9``
-   ``bs_nms`` | ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | none | ``u_solve.u_cof`` | 31,506 | 0 | +215.5 | ``9fd2dfe``
-   ``bs_nms`` | ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | none | ``u_solve.u_quot`` | 39,022 | 0 | +158.9 | ``9fd2dfe``
+   ``bs_nms`` | ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | none | ``u_solve.u_cof`` | 51,943 | 0 | +288.6 | ``e80a19f``
+   ``bs_nms`` | ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | none | ``u_solve.u_quot`` | 18,288 | 0 | +435.9 | ``f7434d8``
    ``bs_engine`` | ``bs_norm`` | ``bs_norm`` | ``ENGINE_ID 0`` | ``u_norm`` | 33,076 | 0 | +643.6 | ``9a88fe9``
    ``bs_engine`` | ``bs_desc_addr`` | ``bs_desc_addr`` | none | ``u_desc.u_addr`` | 7,165 | 0 | +637.9 | ``9a88fe9``
    ``bs_engine`` | ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | none | ``u_desc.u_acc.u_prod`` | 36,095 | 0 | +531.7 | ``d7e8fc7``
@@ -385,8 +385,8 @@ current ones.
 
 The worst paths of the two solve halves start at their input ports, whose 706 ps input
 delay stands for the register that feeds them inside ``bs_nms``: in ``bs_nms_solve_cof``
-from the entry to stage 1 (``mag1[26]``), in ``bs_nms_solve_quot`` from a cofactor
-through a product of stage 9 (``np[0][63]``). The worst path of ``bs_msr_scale3`` and
+from the entry to stage 1 (``mag1[12]``), in ``bs_nms_solve_quot`` from a product to a
+sum of stage 10 (``num_part[0][64]``). The worst path of ``bs_msr_scale3`` and
 ``bs_msr_scale5`` runs from the Haar producer to a Haar bank macro through the
 unbuffered bank address (fanout 32). The worst path of ``bs_desc_acc_sum`` runs from
 ``read_region`` through the readout multiplexer to ``read_sums``, and that of
@@ -462,14 +462,20 @@ synthesis, because the flattened glue is optimized across the former module boun
 Layout runs
 -----------
 
-The table has one row per run of the layout build: the final run of every unit and
-sub-unit that passes every sign-off check at the current RTL, with the figures that
-``syn/pnr_check.py`` prints at the end of ``make pnr``, and one row for each run not yet made. A new run replaces
-its row. Standard cells are counted after layout, with buffers, tie and tap cells and
-without fill cells. Slack is in ps. The run time is the sum of the flow's steps and the
-peak memory that of the largest step. Every run shared the machine with other layout
-runs and simulation jobs, those of ``a7c25d0`` three at a time with two cores each, so
-the run times are long.
+The table has one row per run of ``syn/pnr_runs.txt``: its last run that passed every
+sign-off check, with the figures that ``syn/pnr_check.py`` prints at the end of
+``make pnr`` and the commit it ran at. Standard cells are counted after layout, with
+buffers, tie and tap cells and without fill cells. Slack is in ps. The run time is the
+sum of the flow's steps and the peak memory that of the largest step. Every run shared
+the machine with other layout runs and simulation jobs, so the run times are long, and
+those of ``f4cc0de`` and ``f7434d8`` include the time a run was paused for memory.
+
+The runs whose result reads "with the port drive and load" were timed with a ``BUFx2``
+on every input and 10 fF on every output (Constraints). The others passed with an ideal
+input edge and no load and have not been laid out again since (Known issues). The RTL
+and configuration of every run are those of the current design, except for
+``bs_nms_solve_cof`` and the ``bs_nms`` glue, whose last passing runs had the solve cut
+after stage 8 (below).
 
 .. csv-table::
    :header: "Run", "Module", "Commit", "Std cells", "Macros", "Core (um\ :sup:`2`)", "Setup WC", "Setup BC", "Hold WC", "Hold BC", "DRC", "Time", "Peak", "Result"
@@ -480,7 +486,7 @@ the run times are long.
    ``bs_wr`` | ``bs_wr`` | ``fc6dff8`` | 28,356 | 2 | 10,980 | +198.6 | +925.8 | +48.1 | +15.0 | 0 | 1:04 h | 5.7 GB | Passes with the port drive and load
    ``bs_det_sched`` | ``bs_det_sched`` | ``f4cc0de`` | 8,734 | 0 | 3,040 | +588.0 | +1,138.9 | +47.1 | +16.7 | 0 | 0:42 h | 2.3 GB | Passes with the port drive and load
    ``bs_det_filter9`` | ``bs_det_filter`` | ``915ae9f`` | 11,375 | 0 | 4,677 | +822.0 | +1,234.4 | +45.4 | +11.6 | 0 | 0:17 h | 2.7 GB | Passes
-   ``bs_det_filter15`` | ``bs_det_filter`` | ``a7c25d0`` | 12,099 | 0 | 5,170 | +707.6 | +1,193.9 | +44.9 | +5.6 | 0 | 0:34 h | 2.9 GB | Passes
+   ``bs_det_filter15`` | ``bs_det_filter`` | ``f7434d8`` | 12,226 | 0 | 5,170 | +676.9 | +1,163.6 | +39.7 | +8.7 | 0 | 0:39 h | 2.9 GB | Passes with the port drive and load
    ``bs_det_filter21`` | ``bs_det_filter`` | ``f7434d8`` | 13,424 | 0 | 5,760 | +691.4 | +1,182.2 | +44.4 | +11.1 | 0 | 0:46 h | 3.6 GB | Passes with the port drive and load
    ``bs_det_filter27`` | ``bs_det_filter`` | ``f7434d8`` | 15,105 | 0 | 6,452 | +624.3 | +1,131.7 | +44.2 | +11.7 | 0 | 1:12 h | 3.4 GB | Passes with the port drive and load
    ``bs_det_filter39`` | ``bs_det_filter`` | ``02a3c75`` | 16,014 | 0 | 7,238 | +611.4 | +1,133.3 | +44.4 | +11.4 | 0 | 0:30 h | 3.6 GB | Passes
@@ -488,7 +494,7 @@ the run times are long.
    ``bs_det_read`` | ``bs_det_read`` | ``02a3c75`` | 31,874 | 0 | 18,518 | +751.4 | +1,371.4 | +60.3 | +17.9 | 0 | 1:28 h | 7.9 GB | Passes, in a die of 140.4 um square for its 5,514 pins
    ``bs_det_glue`` | ``bs_det`` | ``02a3c75`` | 9,667 | 0 | 45,959 | +1,267.9 | +1,425.9 | +21.2 | +10.5 | 0 | 0:33 h | 3.9 GB | Passes, in a die of 218.7 um square for its 7,831 port bits
    ``bs_nms_fifo`` | ``bs_nms_fifo`` | ``f4cc0de`` | 13,726 | 28 | 24,540 | +456.4 | +976.8 | +53.3 | +4.6 | 0 | 2:20 h | 6.0 GB | Passes with the port drive and load
-   ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``73cf453`` | 34,382 | 0 | 12,404 | +39.5 | +887.4 | +29.8 | +7.8 | 0 | 0:52 h | 6.4 GB | Passes with the port drive and load
+   ``bs_nms_solve_cof`` | ``bs_nms_solve_cof`` | ``73cf453`` | 34,382 | 0 | 12,404 | +39.5 | +887.4 | +29.8 | +7.8 | 0 | 0:52 h | 6.4 GB | Passes with the port drive and load, with the cut after stage 8. Not laid out at the current RTL
    ``bs_nms_solve_quot`` | ``bs_nms_solve_quot`` | ``f7434d8`` | 20,905 | 0 | 8,040 | +338.3 | +1,016.4 | +42.4 | +12.9 | 0 | 0:45 h | 4.2 GB | Passes with the port drive and load
    ``bs_nms_rows`` | ``bs_nms_rows`` | ``3a5702f`` | 50,088 | 48 | 74,115 | +394.8 | +865.6 | +20.7 | +7.5 | 0 | 0:57 h | 14.9 GB | Passes, with 15 ps more hold margin on input port paths (below)
    ``bs_nms_glue`` | ``bs_nms`` | ``02a3c75`` | 3,189 | 0 | 10,750 | +974.9 | +1,303.9 | +3.8 | +6.2 | 0 | 0:12 h | 2.6 GB | Passes, in a die of 108.0 um square for its 3,836 port bits
@@ -496,18 +502,18 @@ the run times are long.
    ``bs_msr_scale3`` | ``bs_msr_scale`` | ``f4cc0de`` | 35,674 | 47 | 64,442 | +323.8 | +997.0 | +28.2 | +11.8 | 0 | 3:35 h | 11.0 GB | Passes with the port drive and load
    ``bs_msr_scale4`` | ``bs_msr_scale`` | ``1212c39`` | 42,501 | 39 | 54,849 | +330.6 | +1,043.2 | +30.9 | +11.7 | 0 | 0:56 h | 10.1 GB | Passes
    ``bs_msr_scale5`` | ``bs_msr_scale`` | ``915ae9f`` | 31,396 | 31 | 45,670 | +329.6 | +999.7 | +36.5 | +14.1 | 0 | 1:11 h | 8.5 GB | Passes
-   ``bs_msr_glue`` | ``bs_msr`` | ``a7c25d0`` | 3,022 | 0 | 18,518 | +1,168.2 | +1,402.3 | +9.2 | +5.9 | 0 | 0:14 h | 2.4 GB | Passes
+   ``bs_msr_glue`` | ``bs_msr`` | ``f7434d8`` | 2,963 | 0 | 18,518 | +1,264.4 | +1,452.8 | +23.1 | +9.5 | 0 | 0:32 h | 2.3 GB | Passes with the port drive and load
    ``bs_sched_eval0`` | ``bs_sched_eval`` | ``f7434d8`` | 4,353 | 0 | 2,258 | +649.0 | +776.8 | +33.1 | +14.4 | 0 | 0:16 h | 1.7 GB | Passes with the port drive and load
-   ``bs_sched_eval1`` | ``bs_sched_eval`` | ``bb0e158`` | 5,636 | 0 | 2,258 | +233.6 | +778.7 | +29.3 | +11.4 | 0 | 0:21 h | 2.4 GB | Passes
+   ``bs_sched_eval1`` | ``bs_sched_eval`` | ``f7434d8`` | 5,439 | 0 | 2,258 | +125.5 | +777.2 | +34.8 | +13.7 | 0 | 0:40 h | 2.0 GB | Passes with the port drive and load
    ``bs_sched_eval2`` | ``bs_sched_eval`` | ``f7434d8`` | 4,242 | 0 | 2,258 | +625.5 | +764.9 | +30.0 | +10.1 | 0 | 0:11 h | 1.7 GB | Passes with the port drive and load
    ``bs_sched_eval3`` | ``bs_sched_eval`` | ``f4cc0de`` | 5,746 | 0 | 2,258 | +212.6 | +777.5 | +33.7 | +13.1 | 0 | 0:54 h | 1.8 GB | Passes with the port drive and load
-   ``bs_sched_glue`` | ``bs_sched`` | ``53fc8fd`` | 12,933 | 0 | 20,017 | +55.1 | +478.4 | +75.1 | +24.8 | 0 | 0:45 h | 4.1 GB | Passes, in a die of 145.8 um square for its 5,582 pins
-   ``bs_ori_weight`` | ``bs_ori_weight`` | ``bb0e158`` | 7,255 | 0 | 2,394 | +218.7 | +942.4 | +77.0 | +22.4 | 0 | 0:19 h | 2.0 GB | Passes
+   ``bs_sched_glue`` | ``bs_sched`` | ``53fc8fd`` | 12,933 | 0 | 20,017 | +55.1 | +478.4 | +75.1 | +24.8 | 0 | 0:45 h | 4.1 GB | Passes with the port drive and load, in a die of 145.8 um square for its 5,582 pins
+   ``bs_ori_weight`` | ``bs_ori_weight`` | ``f7434d8`` | 7,257 | 0 | 2,394 | +181.8 | +908.2 | +76.9 | +21.8 | 0 | 0:38 h | 1.9 GB | Passes with the port drive and load
    ``bs_ori_bin_cordic`` | ``bs_ori_cordic`` | ``f7434d8`` | 10,924 | 0 | 4,077 | +725.5 | +1,203.8 | +36.2 | +14.1 | 0 | 0:23 h | 2.6 GB | Passes with the port drive and load
    ``bs_ori_final_cordic`` | ``bs_ori_cordic`` | ``f7434d8`` | 16,988 | 0 | 6,482 | +679.0 | +1,182.6 | +36.7 | +16.4 | 0 | 1:08 h | 3.4 GB | Passes with the port drive and load
    ``bs_ori_haar`` | ``bs_ori_haar`` | ``02a3c75`` | 15,488 | 0 | 6,934 | +641.3 | +1,150.7 | +43.0 | +15.4 | 0 | 0:27 h | 4.6 GB | Passes
    ``bs_ori_sector`` | ``bs_ori_sector`` | ``73cf453`` | 28,148 | 0 | 11,496 | +13.3 | +775.0 | +48.0 | +12.2 | 0 | 1:08 h | 6.3 GB | Passes with the port drive and load
-   ``bs_desc_addr`` | ``bs_desc_addr`` | ``bb0e158`` | 7,552 | 0 | 2,607 | +492.6 | +1,090.8 | +32.2 | +13.7 | 0 | 0:23 h | 2.0 GB | Passes
+   ``bs_desc_addr`` | ``bs_desc_addr`` | ``f7434d8`` | 7,553 | 0 | 2,607 | +484.3 | +1,087.6 | +39.5 | +14.7 | 0 | 0:54 h | 2.4 GB | Passes with the port drive and load
    ``bs_desc_acc_prod`` | ``bs_desc_acc_prod`` | ``8dbe521`` | 36,604 | 0 | 12,817 | +298.5 | +990.1 | +36.8 | +10.1 | 0 | 0:49 h | 6.6 GB | Passes
    ``bs_desc_acc_sum`` | ``bs_desc_acc_sum`` | ``f7434d8`` | 23,582 | 0 | 7,905 | +117.2 | +455.8 | +82.0 | +30.9 | 0 | 1:53 h | 4.8 GB | Passes with the port drive and load
    ``bs_norm`` | ``bs_norm`` | ``f7434d8`` | 33,520 | 0 | 12,380 | +479.3 | +732.7 | +47.1 | +15.2 | 0 | 1:15 h | 6.2 GB | Passes with the port drive and load
@@ -522,8 +528,7 @@ the run times are long.
    ``bs_match_order_ram`` | ``bs_ram_1r1w_macro`` | ``ffebacd`` | 2,682 | 9 | 10,257 | +221.0 | +321.2 | +27.2 | +14.4 | 0 | 0:38 h | 2.1 GB | Passes with the port drive and load and the cut budgets
    ``bs_match_glue`` | ``bs_match`` | ``ffebacd`` | 37,761 | 0 | 26,595 | +129.5 | +428.6 | +28.4 | +9.2 | 0 | 2:11 h | 9.3 GB | Passes with the port drive and load and the cut budgets
 
-The RTL of every passing run is that of the current design. The store RTL of
-``1212c39``, the commit of ``bs_msr_scale3`` and ``bs_msr_scale4``, differs from the
+The store RTL of ``1212c39``, the commit of ``bs_msr_scale4``, differs from the
 current one only in a comment and in its bound checker, which synthesis does not read.
 The ``bs_det_filter9`` run of ``915ae9f`` gives the same cells, area and slacks as a run
 at ``54eaa5e`` whose results were not kept.
@@ -584,17 +589,16 @@ for the candidate queues and two for the cell counts. Its worst setup path at WC
 the grid, from ``u_grid/step[0]`` to ``u_grid/prod[36]``, as in its full-size synthesis,
 and its worst hold path at BC runs from a queue entry register into a queue macro.
 
-``bs_nms_fifo`` ends with 1.4 ps of hold slack at BC, on a path from an input port
-(``ent2[260]``) to the write data of a bank macro. The hold repair after global routing
-reached its 15 ps margin, the incremental route after it left five endpoints at -7.1 ps,
-and detailed routing ended at +1.4 ps.
+``bs_nms_fifo`` ends with 4.6 ps of hold slack at BC, on a path from an input port
+(``ent2[10]``) to the write data of a bank macro, and its worst setup path at WC runs
+from ``ent1_valid`` to a bank macro.
 
-The worst setup paths of the solve halves at WC start at their entry ports: in
-``bs_nms_solve_cof`` (+31.2 ps) from ``ent[272]`` to stage 1 (``mag1[9]``), in
-``bs_nms_solve_quot`` (+34.8 ps) from ``in_rhs[6]`` to a stage product (``np[2][92]``).
-The 706 ps input delay stands for the register that feeds each port inside ``bs_nms``.
-Between registers the worst paths have +461.0 ps (``mv[35]`` to ``cp[2][95]``) and
-+563.6 ps (``rcp19[0]`` to ``q20[8]``).
+The sub-pixel solve is cut after stage 9 (Sub-units for layout). ``bs_nms_solve_quot``
+passes at ``f7434d8``, and its worst setup path at WC (+338.3 ps) runs from the input port
+``in_num_prod[32]`` to a sum of stage 10 (``num_part[0][33]``), where the 706 ps input
+delay stands for the product register in ``bs_nms_solve_cof``. ``bs_nms_solve_cof`` now holds
+stages 1 to 9 and has not been laid out at the current RTL (Known issues). Its row in
+the table is its run of ``73cf453``, with the cut after stage 8.
 
 ``bs_msr_scale5`` passes every check at ``915ae9f``, the store with refused frames and
 the rows of at least 6 um (Power grid). Global routing left +311.2 ps of setup and
@@ -685,7 +689,11 @@ do not read the new fields, so their netlists were not made again. ``bs_match`` 
 synthesized again at ``bb5cb39``, after its RAM change below, by ``make synth
 SYNTH_UNITS=bs_match PNR_JOBS=2 SYNTH_MEM_KB=4000000`` on four cores beside one simulation
 job. It took 21 minutes (10:40 of synthesis and 9:22 of floorplan), and the floorplan
-peaked at 3.08 GB.
+peaked at 3.08 GB. ``bs_nms`` was synthesized again at ``e80a19f``, with the solve cut
+after stage 9 and the negation of its stage 1 as a prefix OR, by ``make synth
+SYNTH_UNITS=bs_nms PNR_JOBS=1 SYNTH_MEM_KB=6000000`` in 29 minutes beside layout runs and
+CI. At ``f7434d8``, before the negation changed, it had +588.7 ps on a path to
+``u_solve.u_cof/mag1[24]``.
 
 .. csv-table::
    :header: "Unit", "Count", "Std cells", "Macros", "WNS (ps)", "Worst path", "Commit"
@@ -695,7 +703,7 @@ peaked at 3.08 GB.
    ``bs_regs`` | 1 | 62,407 | 0 | +672.8 | ``out_epoch[0]`` to ``arm_pending[0]``, 6 cells | ``525495e``
    ``bs_iig`` | 4 | 24,084 | 200 | +698.3 | ``s_axis_tuser`` (port) to a column sum macro, 13 cells | ``f14b57a``
    ``bs_det`` | 1 | 179,853 | 0 | +630.8 | ``lb[3].line_seq[1]`` (port) to ``u_sched/s1_n[18]``, 24 cells | ``f14b57a``
-   ``bs_nms`` | 1 | 158,606 | 376 | +723.9 | ``u_solve.u_cof/mv[3]`` to ``u_solve.u_cof/cp[0][62]``, 32 cells | ``f14b57a``
+   ``bs_nms`` | 1 | 158,564 | 376 | +619.8 | ``u_fifo/ptr_pipe[11]`` to ``u_solve.u_cof/mag1[16]``, 29 cells | ``e80a19f``
    ``bs_msr`` | 4 | 152,120 | 628 | +157.0 | ``u_haar_ring/u_rd/s2_slot[0]`` of scale 2 to a Haar bank's read address, 21 cells, fanout 33 | ``f14b57a``
    ``bs_adm`` | 4 | 27,492 | 8 | +458.4 | ``u_grid/step[1]`` to ``u_grid/prod[36]``, 37 cells | ``f14b57a``
    ``bs_sched`` | 1 | 85,243 | 0 | +466.2 | ``cfg[381]`` (port) to ``vtime[21]``, 26 cells | ``525495e``
@@ -705,7 +713,7 @@ peaked at 3.08 GB.
    ``bs_match`` | 1 | 378,806 | 2,517 | +223.5 | ``g_table[3].u_entry_ram.wr_data_q[0]`` to a write data pin of the stream 0 entry RAM, 1 cell, fanout 240 | ``bb5cb39``
 
 No RAM array over 4,096 bits is left in flops. Weighted by their counts, the units add up
-to 2,415,286 standard cells and 6,243 macros. ``bs_engine`` holds ``bs_ori`` (83,159
+to 2,415,244 standard cells and 6,243 macros. ``bs_engine`` holds ``bs_ori`` (83,159
 cells), ``bs_desc`` (69,174) and ``bs_norm`` (32,902), and the four scales of ``bs_msr``
 have 46,073, 40,005, 34,567 and 31,276 cells with 243, 161, 124 and 100 macros.
 
@@ -895,8 +903,8 @@ writes the vectors where they were out of date.
    ``bs_msr_scale2`` | Finished layout | ``f14b57a`` | 9,000 | 72 s | Pass
    ``bs_nms_fifo`` | Finished layout | ``bb0e158`` | 6,000 | 155 s | Pass
    ``bs_nms_rows`` | Finished layout | ``3a5702f`` | 9,000 | 60 s | Pass
-   ``bs_nms_solve_cof`` | Finished layout | ``bb0e158`` | 3,000 | 291 s | Pass
-   ``bs_nms_solve_quot`` | Finished layout | ``a7c25d0`` | 3,000 | 1,860 s | Pass
+   ``bs_nms_solve_cof`` | Finished layout | ``bb0e158`` | 3,000 | 291 s | Pass, with the cut after stage 8, and not run on the current RTL (Known issues)
+   ``bs_nms_solve_quot`` | Finished layout | ``f7434d8`` | 3,000 | 82 s | Pass, with the cut after stage 9
    ``bs_sched_eval0``, ``bs_sched_eval2``, ``bs_sched_eval3`` | Finished layout | ``415b7e2`` | 5,000 | 5 s | Pass
    ``bs_sched_eval1`` | Finished layout | ``bb0e158`` | 5,000 | 29 s | Pass
    ``bs_ori_weight`` | Finished layout | ``bb0e158`` | 2,000 | 25 s | Pass

@@ -64,19 +64,33 @@ Missed targets and missing features
        weight 3, which gives it a third claim now and then. The claim follows from the
        single read port of a store, so the scheduler cannot give the third engine to the
        overloaded stream.
-   * - Layout and gate level of release 1.1
-     - Every input of a run is now driven by a ``BUFx2`` and every output drives 10 fF
-       (Implementation, Constraints). The runs laid out again with them are those of
-       ``bs_iig``, ``bs_regs``, the ``bs_sched`` glue, ``bs_wr`` and every run of
-       ``bs_match``, whose RTL changed, and ``bs_ori_sector`` and ``bs_nms_solve_cof``,
-       whose thin setup margins were on port paths (Implementation, Layout runs). The
-       other passing runs were timed with an ideal input edge and no load, and their
-       layouts were not kept, so they have not been timed again. Their thinnest margins
-       are on port paths (1.4 ps of hold on ``bs_nms_fifo``, about 35 ps of setup on
-       ``bs_nms_solve_quot``), and the ``bs_ori_sector`` run lost 16 ps of setup with the
-       new constraints, so some may fail until they are laid out again. The
-       ``bs_sched_e3`` netlist of the gate-level runs has not been made again since
-       ``02a3c75``.
+   * - Layout runs not made again
+     - ``make pnr`` lays out the 45 runs of ``syn/pnr_runs.txt`` and fails if any of
+       them misses a check. Every input of a run is driven by a ``BUFx2`` and every
+       output drives 10 fF (Implementation, Constraints). With them, 31 runs pass at the
+       current RTL and configuration (Implementation, Layout runs): 20 laid out by
+       ``make pnr`` at ``f4cc0de`` and ``f7434d8``, and those of ``bs_iig``,
+       ``bs_regs``, ``bs_wr``, the ``bs_sched`` glue, ``bs_ori_sector`` and the six runs
+       of ``bs_match`` at earlier commits. The 13 runs of ``bs_det_filter9``,
+       ``bs_det_filter39``, ``bs_det_filter51``, ``bs_det_read``, ``bs_det_glue``,
+       ``bs_nms_rows``, ``bs_nms_glue``, ``bs_msr_scale2``, ``bs_msr_scale4``,
+       ``bs_msr_scale5``, ``bs_ori_haar``, ``bs_desc_acc_prod`` and ``bs_sri`` passed at
+       earlier commits with an ideal input edge and no load and have not been laid out
+       again with the port drive and load, so ``make pnr`` may fail on them. The
+       ``bs_nms`` glue run of ``02a3c75`` also had the solve cut after stage 8, so its
+       ports are not those of the current RTL. ``bs_sri`` and ``bs_desc_acc_prod`` were
+       started at ``f7434d8`` and stopped by the kernel for lack of memory in detailed
+       routing. ``bs_nms_solve_cof`` holds stages 1 to 9 since the solve was cut after
+       its products (51,943 cells). Its run at ``f7434d8`` ended global routing at -2.6
+       ps of setup at WC, from the entry port ``ent[274]`` through the ripple carry of
+       the magnitudes of stage 1 to ``mag1[8]``, and was stopped in detailed routing to
+       free memory. ``e80a19f`` made that negation a prefix OR, which took the path from
+       +211.8 to +288.6 ps after floorplan, but that RTL has not been laid out, so
+       ``make pnr`` fails on ``bs_nms_solve_cof`` until it has. Its last passing layout,
+       at ``73cf453`` with +39.5 ps, had the cut after stage 8. The ``bs_sched_e3``
+       netlist of the gate-level runs has not been made again since ``02a3c75``, and of
+       the solve halves only the ``bs_nms_solve_quot`` netlist of ``f7434d8`` has run
+       (``make gate`` passes).
    * - Paths between layout runs
      - A pin cut between two runs has the budget of a block port on each side, 30 % of
        the period outside it, except the pins between the matcher's glue and its RAM runs,
@@ -255,12 +269,16 @@ Matching:
 
 Layout:
 
-- The thinnest margins of the runs timed without port drive and load are 1.4 ps of hold
-  at BC on ``bs_nms_fifo``, 3.5 ps on ``bs_match_pend_ram`` and 7.5 ps on
-  ``bs_nms_rows``, all on paths from an input port. ``bs_nms_rows`` needs 15 ps more
-  hold margin on its input ports in the repair (``HOLD_PORT_MARGIN``), and its detailed
-  route peaks at 14.9 GB, so it and the store scales must run with no other large layout
-  beside them.
+- The thinnest hold margins with the port drive and load are 4.1 ps at BC on
+  ``bs_iig`` and 4.6 ps on ``bs_nms_fifo``, both into a macro, the second from an input
+  port. ``bs_nms_rows`` needs 15 ps more hold margin on its input ports in the repair
+  (``HOLD_PORT_MARGIN``), and its detailed route peaked at 14.9 GB, so ``make pnr`` can
+  run it beside little else on a 24 GB machine.
+- ``make pnr`` starts a run only while the free memory covers the growth that the
+  running ones still hold back, but runs started close together can still reach their
+  detailed routes together, and a test build or synthesis beside it takes memory it
+  does not know of. The kernel then stops a run, which fails and must be run again
+  (``make pnr PNR_RUNS=<run>``).
 
 Front end:
 

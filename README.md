@@ -166,8 +166,8 @@ recorded. Figures of release 1.0 that the matcher does not touch keep their comm
 | Precision and recall of ratio-passing matches against the homography, block | within 0.02 of the float matcher | precision 0.952 and 0.932 (float matcher 0.952 and 0.931), recall 0.913 and 0.934 (equal to the float matcher's) on 2,032 and 1,822 correspondences | `make test`, `top_match_sequence`, `top_match_sequence_2` | `1424397` |
 | RTL lines and branches covered per unit, cover points of the test plan | 90 % in every unit, every point | 5,134 of 5,136 lines and 1,642 of 1,645 branches over 321 tests, every unit at least 99.4 % of lines and 98.6 % of branches, the matcher, the writer and the registers fully covered, every cover point of the test plan reached | `make coverage` | `5bc0659` |
 | Faults of the mutation table caught | 30, at most 2 waived | 81 rows: 78 caught, 1 proved equivalent by eqy, 2 waived as equivalent | `make mutants` | `5bc0659` |
-| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,286 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `f14b57a` for the others |
-| Layout runs through every sign-off check | every unit | With a `BUFx2` driving every input and 10 fF on every output: every run of `bs_match` (glue and order RAM at `ffebacd`, head RAM at `fc6dff8`, entry and pending RAMs at `23944ec`, distance pipeline at `fe57cf5`, the glue and RAM runs with the cut budgets of Implementation, Constraints) and `bs_wr` at `fc6dff8`, `bs_iig` at `2ba9c5a`, `bs_regs` and the `bs_sched` glue at `53fc8fd`, and `bs_ori_sector` and `bs_nms_solve_cof` at `73cf453`. The other runs passed at earlier commits with an ideal input edge and no load and have not been timed again (Known issues) | `make pnr` | per run, Implementation, Layout runs |
+| Worst setup slack per unit of the full-size build after floorplan, WC | 0 or more | +157.0 ps (`bs_msr`) to +765.7 ps (`bs_engine`), +223.5 ps for `bs_match`, 2,415,244 cells and 6,243 macros in all | `make synth` | `bb5cb39` for `bs_match`, `525495e` for `bs_wr`, `bs_regs` and `bs_sched`, `e80a19f` for `bs_nms`, `f14b57a` for the others |
+| Layout runs through every sign-off check | every unit | `make pnr` lays out the 45 runs of `syn/pnr_runs.txt`. With a `BUFx2` driving every input and 10 fF on every output, 31 runs pass at the current RTL and configuration, 20 of them at `f4cc0de` and `f7434d8`. 13 runs passed at earlier commits only with an ideal input edge and no load and were not laid out again, and `bs_nms_solve_cof` has not been laid out since `e80a19f` changed it, so `make pnr` is not shown to pass as a whole (Known issues, Layout runs not made again) | `make pnr` | per run, Implementation, Layout runs |
 | Matcher and writer netlists against the RTL, reset from X | every cycle equal, control outputs known | `bs_match` passes on its synthesis of the layout build (78,067 cells, 144 macros), `bs_match_dist` and `bs_wr` on their finished layouts | `make gate`, `tb_match_gate`, `tb_match_dist_gate`, `tb_wr_gate` | `ffebacd` for `bs_match`, `fc6dff8` for `bs_wr`, `fe57cf5` for `bs_match_dist` |
 | Synthesized layout build, top-level tests | records and entries bit-exact against the models | `top_streams` seed 8 and `top_match_streams` seed 65 pass on 900,081 cells with 756 macros, every record and entry equal to the models | `make gate-top GATE_TOP_MEM_KB=12000000`, Verilator step | `ffebacd` |
 | Synthesized layout build, reset from X with every control output known | every control output known | passes on the same netlist | `make gate-top GATE_TOP_MEM_KB=12000000`, `tb_top_gate` in Icarus | `ffebacd` |
