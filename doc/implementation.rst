@@ -241,11 +241,13 @@ Running the flow
 ``syn/pnr_runs.txt`` has one line per run: its name, module, parameters, the sub-unit
 modules cut out of a glue run, the die side of a run whose die is set by its pins, and
 the peak memory and run time of its last passing run. ``make pnr`` starts the longest
-runs first and starts another run only while the peaks of all running ones fit in
-``PNR_MEM_GB`` (90 % of the machine's memory unless set), up to ``PNR_PARALLEL`` runs
-(half the cores plus one unless set), each with ``PNR_JOBS`` threads (2). The machine
-has no swap and the detailed router grows until its route is done, so when less than
-1 GB is free the newest run is paused until another has finished.
+runs first and starts another run only while the free memory, less 1 GB and the
+growth to their peaks that the running ones still hold back (``PNR_OVERBOOK``, 0.5
+unless set, of it before they route), covers ``PNR_OVERBOOK`` of its peak, up to
+``PNR_PARALLEL`` runs (half the cores plus one unless set), each with ``PNR_JOBS``
+threads (2). The machine has no swap and the detailed router grows until its route is
+done, so when less than 1 GB is free the newest run is paused until the free memory
+covers its growth.
 
 Each unit gets the layout-build values of the parameters it declares:
 

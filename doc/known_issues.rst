@@ -274,11 +274,10 @@ Layout:
   port. ``bs_nms_rows`` needs 15 ps more hold margin on its input ports in the repair
   (``HOLD_PORT_MARGIN``), and its detailed route peaked at 14.9 GB, so ``make pnr`` can
   run it beside little else on a 24 GB machine.
-- ``make pnr`` starts a run only while the free memory covers the growth that the
-  running ones still hold back, but runs started close together can still reach their
-  detailed routes together, and a test build or synthesis beside it takes memory it
-  does not know of. The kernel then stops a run, which fails and must be run again
-  (``make pnr PNR_RUNS=<run>``).
+- ``make pnr``'s memory rule (Implementation, Running the flow) does not keep runs
+  started close together from reaching their detailed routes together, and a test
+  build or synthesis beside it takes memory it does not know of. The kernel then stops
+  a run, which fails and must be run again (``make pnr PNR_RUNS=<run>``).
 
 Front end:
 

@@ -58,10 +58,10 @@ def command(name):
 # Longest runs first. Every run reaches its peak in detailed routing, so a run that is
 # routing holds back all its growth to that peak, and one that is not yet routing holds
 # back OVERBOOK of it, because runs started apart reach their routes apart. The longest
-# run whose share the free memory covers, after what the running ones hold back, starts
-# next, one every half minute. The
-# machine may have no swap, so when less than 1 GB is free the newest run is paused
-# until the others leave room for it, instead of the kernel stopping one of them.
+# pending run of which the free memory, less 1 GB and what the running ones hold back,
+# covers OVERBOOK of its peak starts next, one every half minute. The machine may have
+# no swap, so when less than 1 GB is free the newest run is paused until the free
+# memory, less 1 GB, covers its growth, instead of the kernel stopping one of them.
 logs = root / "build" / "pnr"
 logs.mkdir(parents=True, exist_ok=True)
 page_gb = os.sysconf("SC_PAGE_SIZE") / 1024 ** 3
